@@ -1,0 +1,58 @@
+# Meuse-RT build targets
+
+SHELL := /bin/bash
+BUILD ?= build
+RTL_F := rtl/mrt.f
+RTL_SRC := $(shell grep -v '^[+#]' $(RTL_F) 2>/dev/null)
+TOP ?= mrt_top
+
+# shipped builds: name and parameter overrides
+LINT_BUILDS ?= $(shell cat rtl/builds.txt 2>/dev/null | grep -v '^\#' | tr ' ' '@')
+
+.PHONY: all lint test test-long elab model formal synth pnr mutants clean
+
+all: lint test elab
+
+lint:
+	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }
+	@set -e; for build in $(LINT_BUILDS); do \
+	  top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr '@' ' '); \
+	  [ "$$build" = "$$top" ] && params=""; \
+	  echo "lint verilator $$top $$params"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $$top -f $(RTL_F) $$params; \
+	  echo "lint slang $$top $$params"; \
+	  slang --quiet -Irtl/include --top $$top -f $(RTL_F) $$(echo $$params | sed 's/-G/-G /g'); \
+	done
+	@echo "format check"
+	@verible-verilog-format --verify --inplace $(RTL_SRC) rtl/include/*.vh
+	@echo "lint passed"
+
+test:
+	@scripts/run_tests.sh
+
+test-long:
+	@LONG=1 scripts/run_tests.sh
+
+elab:
+	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }
+	@mkdir -p $(BUILD)
+	@set -e; for build in $(LINT_BUILDS); do \
+	  top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr '@' ' '); \
+	  [ "$$build" = "$$top" ] && params=""; \
+	  echo "elab $$top $$params"; \
+	  yosys -q -l $(BUILD)/elab_$$top.log -p "read_slang -Irtl/include -f $(RTL_F) --top $$top $$(echo $$params | sed 's/-G/-G /g'); hierarchy -top $$top; proc; flatten; opt_clean; check -assert; select -assert-none t:\$$dlatch* t:\$$sr t:\$$dlatchsr"; \
+	done
+	@echo "elab passed"
+
+model:
+	@scripts/run_models.sh
+
+formal:
+	@ls dv/formal/*.sby >/dev/null || { echo "FAIL no proofs found"; exit 1; }
+	@set -e; for sby_file in dv/formal/*.sby; do \
+	  echo "formal $$sby_file"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$sby_file .sby) $$sby_file; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,731 @@
+Meuse-RT interface specification
+================================
+
+Meuse-RT is a retimer for a die-to-die link. It sits between a compute die on
+port A (the near hop) and an I/O die on port B (the far hop), terminates the
+link layer of each hop and forwards 256-byte flits between them. Each neighbor
+sees an ordinary link partner. A flit arriving on one port is checked,
+corrected where possible, stored, acknowledged to its sender and sent again on
+the other port under that hop's own sequence numbers, acknowledgments and
+credits. The payload and the stack ID pass through unchanged, and the CRC is
+carried across by a linear update for the header bytes that change.
+
+This document is the contract at the ports and registers. Everything that a
+testbench needs to predict the outputs is here. Internal structure is in
+``architecture.rst``.
+
+Parameters
+----------
+
+============== ======= ============ ==================================================
+Parameter      Default Range        Meaning
+============== ======= ============ ==================================================
+NUM_STACKS     4       1 to 4       protocol stacks carried (stack IDs 0 to NUM_STACKS-1)
+SFB_DEPTH      64      16 to 64     store-and-forward entries per direction
+RPLY_DEPTH     64      32 to 128    replay descriptors per transmit port
+EB_DEPTH       8       4, 8, 16     receive elastic buffer depth in beats
+============== ======= ============ ==================================================
+
+SFB_DEPTH must be at least 4 x NUM_STACKS + 4. RPLY_DEPTH is at most 128, and
+a transmit port never has more than min(RPLY_DEPTH, 127) payload flits
+unacknowledged.
+
+Ports
+-----
+
+Ports A and B are identical and carry the prefixes ``a_`` and ``b_``. In the
+table ``x_`` stands for either.
+
+==================== === ===== =========== ============= ======================================================
+Port                 Dir Width Clock       Reset value   Meaning
+==================== === ===== =========== ============= ======================================================
+clk                  in  1                               core and transmit clock, 450 MHz
+rst_n                in  1     async                     core reset, active low
+x_rx_clk             in  1                               forwarded receive clock of port x, 450 MHz nominal
+x_rx_rst_n           in  1     async                     receive front end reset of port x, active low
+x_rx_data            in  576   x_rx_clk                  18 physical lanes of 32 bits
+x_rx_detect          in  18    async                     per physical lane detect status from the PHY
+x_tx_data            out 576   clk         0             transmit word, same layout as x_rx_data
+x_tx_idle            out 18    clk         all ones      per physical lane electrical idle
+x_sb_tx_clk          out 1     clk         0             sideband clock out
+x_sb_tx_data         out 1     clk         0             sideband data out
+x_sb_rx_clk          in  1     async                     sideband clock in, oversampled
+x_sb_rx_data         in  1     async                     sideband data in, oversampled
+paddr                in  12    clk                       APB4 address (byte address, bits 1:0 ignored)
+psel                 in  1     clk
+penable              in  1     clk
+pwrite               in  1     clk
+pwdata               in  32    clk
+pstrb                in  4     clk                       byte strobes
+pprot                in  3     clk                       ignored
+prdata               out 32    clk         0
+pready               out 1     clk         0
+pslverr              out 1     clk         0
+irq                  out 1     clk         0             level interrupt, high while an enabled status bit is set
+==================== === ===== =========== ============= ======================================================
+
+All outputs are driven from flops clocked by ``clk``.
+
+Clocks
+------
+
+``clk`` runs the whole core, the transmit words, the sideband and APB.
+``x_rx_clk`` is the PHY's forwarded receive clock of port x. It comes from the
+neighbor's reference, so it can differ from ``clk`` by up to 200 ppm in
+service. The design is tested at 300 ppm in either sign. Only the receive front
+end of a port and the write side of its elastic buffer run on ``x_rx_clk``.
+
+Resets
+------
+
+Each reset is asserted asynchronously and released through a two-flop reset
+synchronizer in its own clock domain, so the logic behind a reset leaves reset
+on the second rising edge of its clock after the reset input rises.
+
+================= ======================================================================
+Reset asserted    Effect
+================= ======================================================================
+x_rx_rst_n alone  The receive front end of port x (alignment, deskew, descrambler, the
+                  write side of its elastic buffer) is cleared and ignores x_rx_data.
+                  The core side of the elastic buffer sees the reset through a
+                  synchronizer and holds the buffer empty. The port's training logic
+                  sees the loss of alignment and retrains the hop. Sequence numbers,
+                  replay contents and credits of both hops are kept, so no flit is lost
+                  and the other hop keeps running.
+rst_n             Everything is cleared. x_tx_idle is all ones and x_tx_data zero, the
+                  sideband outputs are low, pready is low and irq is low. Both hops
+                  start again from detect without kept state (see Training), so both
+                  neighbors see a link down. Flits held at the time are lost.
+================= ======================================================================
+
+No port accepts a transfer while the logic behind it is in reset:
+
+================ ====================================================================
+Port             First cycle in which a transfer is accepted again
+================ ====================================================================
+APB              pready stays low while the core is in reset. An access whose setup
+                 phase falls in the first cycle after rst_n rises is held with pready
+                 low and completes in the first access cycle after the core leaves
+                 reset, that is on the third rising edge of clk after rst_n rises.
+x_rx_data        Words are ignored until the front end leaves reset (second rising
+                 edge of x_rx_clk after x_rx_rst_n rises) and the port has trained.
+x_sb_rx          The sideband receiver ignores its inputs until the core leaves reset
+                 and then waits for the clock wire to be low for 8 bit times before it
+                 accepts a message start.
+================ ====================================================================
+
+Lanes, words and bit order
+--------------------------
+
+A PHY word has 18 physical lanes of 32 bits. Physical lane P occupies bits
+32P+31 to 32P, and bit 32P is the earliest bit in time. Lanes 0 to 15 are the
+data lanes of a straight connection and lanes 16 and 17 are spares, but
+training may map any 16 (or 8) good lanes to the logical lanes.
+
+A flit is sent as four beats of 64 bytes. Beat k holds flit bytes 64k to
+64k+63. Logical lane L carries beat bytes 4L to 4L+3, lowest byte first and
+lowest bit first. Inside a 512-bit beat vector byte b is bits 8b+7 to 8b, so
+logical lane L's word is simply bits 32L+31 to 32L of the beat.
+
+At 16 lanes a beat takes one word time. At 8 lanes a beat takes two word
+times on logical lanes 0 to 7: the first carries beat lanes 0 to 7 and the
+second beat lanes 8 to 15, each on the physical lane mapped to logical lane
+L mod 8. Skip sets and SDS take two word times as well.
+
+Physical lanes not in use are held in electrical idle (x_tx_idle bit set) with
+their data bits zero.
+
+Flit format
+-----------
+
+========= ========================================
+Bytes     Content
+========= ========================================
+0 to 3    hop header
+4 to 243  payload (240 bytes, opaque)
+244 to 247 CRC-32, little-endian
+248 to 255 RS parity of two interleaved codewords
+========= ========================================
+
+Hop header
+~~~~~~~~~~
+
+Header bit i is flit bit i (byte i/8, bit i mod 8).
+
+====== ===== =============== =====================================================
+Bits   Width Field           Meaning
+====== ===== =============== =====================================================
+1:0    2     type            0 NOP, 1 payload, 2 and 3 reserved (unknown type)
+3:2    2     stack           stack ID of a payload flit, 0 in a NOP
+11:4   8     seq             payload: sequence number. NOP: the sequence number of
+                             the next new payload flit its sender will send
+19:12  8     ack             cumulative ACK: sequence number of the last payload
+                             flit committed in order
+20     1     nak             1: this flit carries a NAK naming ``ack``
+22:21  2     credit_stack    stack whose credit count follows
+30:23  8     credit_count    cumulative credits granted to credit_stack, modulo 256
+31     1     reserved        sent as 0, ignored on receive
+====== ===== =============== =====================================================
+
+A NOP carries zero in bytes 4 to 243.
+
+CRC
+~~~
+
+The CRC is CRC-32 with the IEEE 802.3 polynomial exactly as zlib's ``crc32``
+computes it over bytes 0 to 243, stored in bytes 244 to 247 with the least
+significant byte first. Because the CRC of a fixed length message is affine,
+two flits that differ only in the header satisfy
+``crc(new) = crc(old) xor M * (hdr_old xor hdr_new)`` for a constant 32 by 32
+matrix M. The retimer forwards a payload flit with exactly this update, never
+with a CRC recomputed from its buffered data, so a payload or stack bit flipped
+inside the retimer leaves the outgoing CRC wrong and is caught downstream.
+
+Reed-Solomon parity
+~~~~~~~~~~~~~~~~~~~
+
+Two RS(128,124) codewords over GF(2^8) protect the flit, with field polynomial
+0x11D, generator 2 and first consecutive root alpha^0. Symbol j of codeword c
+(c is 0 or 1) is flit byte 2j+c, and symbol 0 is the highest-degree
+coefficient. Each codeword therefore has 124 data symbols in bytes 0 to 247 and
+four parity symbols in bytes 248+c, 250+c, 252+c and 254+c. This is the
+systematic code of ``reedsolo`` (``RSCodec(4, nsize=128, fcr=0, prim=0x11d,
+generator=2)``) applied to bytes c, c+2, ..., c+254. Each codeword corrects
+two symbol errors.
+
+Line coding
+-----------
+
+Scrambling
+~~~~~~~~~~
+
+Every bit of every flit beat is scrambled. Logical lane L has its own 23-bit
+LFSR with polynomial x^23 + x^18 + 1. With state s[22:0], each bit in time
+order is XORed with s[22], after which the state becomes
+{s[21:0], s[22] xor s[17]}. A lane word therefore uses 32 LFSR bits, bit 0 of
+the word first. Skip sets, SDS and training sets are not scrambled and the LFSR
+holds during them. At 8 lanes the scrambling is the same on the logical beat,
+before it is split over two word times.
+
+All sixteen LFSRs load their seeds when an SDS is sent or received, so the
+first flit beat after an SDS uses the seed state.
+
+==== ======== ==== ======== ==== ======== ==== ========
+Lane Seed     Lane Seed     Lane Seed     Lane Seed
+==== ======== ==== ======== ==== ======== ==== ========
+0    0x651715 4    0x5E5BCE 8    0x1C22BE 12   0x435943
+1    0x3462A9 5    0x0760D7 9    0x764403 13   0x4D5E0C
+2    0x134785 6    0x36BB4D 10   0x74133C 14   0x7C6BB0
+3    0x24BD72 7    0x5E5703 11   0x05A8C2 15   0x69078F
+==== ======== ==== ======== ==== ======== ==== ========
+
+Training set
+~~~~~~~~~~~~
+
+A training set (TS) is eight words on every lane it is sent on. The words are
+the same on every lane except word 1, which carries the number of the
+physical transmit lane.
+
+==== ============================================
+Word Value
+==== ============================================
+0    0xB3C70F2D (marker)
+1    {16'hC35A, ~lane[7:0], lane[7:0]}, lane = physical transmit lane 0 to 17
+2    0x5A5A0FF0
+3    0x4B4B1EE1
+4    0x78782DD2
+5    0x69693CC3
+6    0x1E1E4BB4
+7    0x0F0F5AA5
+==== ============================================
+
+The marker does not occur at any other bit offset of a repeated training set,
+so a receiver can find the bit alignment of each lane by sliding over the
+bits until the marker is seen at the same offset in two successive sets. Lane
+skew of up to 64 UI is less than half a set, so the word holding the marker
+also gives the word alignment of the lanes.
+
+Skip set and SDS
+~~~~~~~~~~~~~~~~
+
+A skip set is one beat of 0x8E3B55C1 on every logical lane, unscrambled. An
+SDS (start of data stream) is one beat of 0xD2F0961E on every logical lane. At
+8 lanes each takes two word times with the same word in both.
+
+A receiver recognises either pattern when at least 12 of 16 logical lanes (6
+of 8 at 8 lanes) match exactly, and looks for a skip set only where a flit
+may start. Skip sets are sent only between flits. A transmitter may send any
+number of skip sets between two flits. It sends one whenever its skip interval
+counter (register SKIP_INTERVAL, counted in beats) has expired, at the next
+flit boundary, and may send additional ones, for example while the first flit
+of a replay is being read.
+
+Link states and training
+------------------------
+
+Each port runs its own link state machine. Every step is agreed with the
+neighbor over the sideband (see Sideband). The states are reported in the
+port's STATUS register.
+
+========= ==== =================================================================
+State     Code Meaning
+========= ==== =================================================================
+DOWN      0    port disabled or waiting to retry; transmitter idle
+DETECT    1    waiting for at least 8 detected lanes and the neighbor's DETECT
+LANE_TEST 2    training sets on all 18 lanes, per-lane error counting
+CONFIG    3    lane map agreed, training sets on the chosen lanes, deskew
+ALIGN     4    deskewed, waiting for the neighbor's ALIGNED and the SDS
+ACTIVE    5    flits flow
+RETRAIN   6    reported while a retrain of an active hop is in progress
+LOW_POWER 7    electrical idle on every lane
+========= ==== =================================================================
+
+Link-up
+~~~~~~~
+
+1. DETECT. The port leaves DOWN when it is enabled (CTRL) and at least 8 bits
+   of x_rx_detect are set. It sends TRN_DETECT with its kept flag and waits for
+   the neighbor's TRN_DETECT. The kept flag is 1 only if the port holds the
+   link-layer state of an earlier active period of this hop.
+2. If either kept flag is 0, both ends clear the hop's link-layer state before
+   going further (sequence numbers restart at 0, replay ring empty, credit
+   counts 0) and the retimer reports a link down of that hop. A retrain
+   therefore never resumes against a neighbor that lost its state.
+3. LANE_TEST. Both ends send training sets on all 18 lanes. The receiver
+   aligns every lane and reads the lane number in word 1, then counts words in
+   error per lane over a window of 1,024 words. A lane is good if it is
+   aligned, shows a consistent lane number 0 to 17 and has at most 2 words in
+   error. The receiver then sends TRN_LANES with an 18-bit mask of the good
+   lanes, indexed by the neighbor's transmit lane number.
+4. Width. When both TRN_LANES have been exchanged, both ends compute the hop
+   width from both masks: 16 if both have at least 16 good lanes, otherwise 8
+   if both have at least 8, otherwise the attempt fails.
+5. CONFIG. Each transmitter maps logical lanes 0 to W-1 onto the W
+   lowest-numbered lanes of the mask it received, in ascending order, sends
+   training sets on those lanes only and idles the rest. Each receiver maps
+   logical lane L to the physical receive lane that carries that transmit
+   lane, so lane reversal and spare lanes need no special case. When the
+   receiver has deskewed the used lanes it sends TRN_ALIGNED.
+6. ALIGN. A port that has sent and received TRN_ALIGNED finishes the training
+   set in progress, sends an SDS and then flits. Its receiver enters ACTIVE on
+   the first SDS after it sent TRN_ALIGNED.
+
+A step that does not complete within 65,536 cycles fails the attempt. After a
+failed attempt the port waits 4,096 cycles in DOWN and starts again from
+DETECT.
+
+Retrain
+~~~~~~~
+
+A port retrains its hop when, in ACTIVE:
+
+* the number of NAKs sent, NAKs received and replay timeouts since the last
+  progress reaches RETRAIN_CFG.ERR_LIMIT (progress is a received ACK that
+  frees a flit or a newly committed flit),
+* no good flit, NOP or payload, has arrived for RETRAIN_CFG.IDLE_LIMIT flit
+  slots,
+* a used lane loses its detect status, or the receive front end loses
+  alignment (including a reset of x_rx_rst_n),
+* software writes CTRL.x_RETRAIN, or
+* the neighbor sends TRN_DETECT.
+
+A retrain runs the link-up steps with the kept flag set. Link-layer state of
+the hop is kept, and both ends then replay from their oldest unacknowledged
+flit. The other hop keeps running. While a hop retrains, flits for it collect
+in the store-and-forward buffer until its upstream credits run out.
+
+Link down
+~~~~~~~~~
+
+A port takes its hop to link down when RETRAIN_CFG.RETRAIN_LIMIT consecutive
+retrains, successful or not, have passed without progress. It logs a fatal
+error naming the oldest unacknowledged entry, sets the status bit for link
+down and sends TRN_DOWN. On link down the hop's link-layer state is cleared,
+the flits queued or waiting for acknowledgment toward that hop are discarded
+and counted in the port's DROPPED counter, and their entries are returned to
+the upstream credit pool. Flits that arrive for a hop while it is down are
+committed, acknowledged upstream, discarded and counted in the same way. The
+port retries from DETECT with the kept flag clear.
+
+Low power
+~~~~~~~~~
+
+The retimer enters low power only as a whole, and only with CTRL.LP_EN set
+(otherwise every request is declined).
+
+1. A neighbor asks with LP_REQ. The retimer holds the first request pending,
+   with no reply and NOPs still flowing.
+2. If the waiting neighbor sends a payload flit, or LP_CFG.TIMEOUT expires,
+   the retimer sends LP_DECLINE to it.
+3. When both neighbors have asked and both store-and-forward buffers and both
+   replay rings are empty, no NAK is outstanding and no retrain runs, it sends
+   LP_GRANT to both, and otherwise LP_DECLINE to both.
+4. A neighbor that receives LP_GRANT stops sending payload and answers
+   LP_CONFIRM, or LP_ABORT if it sent payload after its request.
+5. After both confirmations the retimer checks again that everything is
+   empty. It then sends LP_ENTER to both and drives electrical idle on every
+   lane. Otherwise it sends LP_CANCEL to both and traffic continues.
+
+In LOW_POWER an LP_WAKE message from either neighbor, or a write of CTRL.WAKE,
+wakes both hops. The retimer sends LP_WAKE to both neighbors and both hops
+retrain with the kept flag set.
+
+Hop link protocol
+-----------------
+
+The two ends of a hop follow the same rules. What follows is written for one
+direction: a sender and a receiver.
+
+Sequence numbers and acknowledgment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Payload flits carry sequence numbers modulo 256, starting at 0 after a fresh
+link-up. NOPs are never stored for replay. A sender never has more than 127
+payload flits unacknowledged.
+
+The receiver keeps E, the next expected sequence number. A flit is good when
+its RS check passes (after correction) and its CRC is right. For a good flit,
+d = (seq - E) mod 256 classifies it:
+
+========= ================= ========================================================
+d         Payload flit      NOP
+========= ================= ========================================================
+0         new: committed    nothing missing: clears NAK state
+1..127    gap: NAK          gap: NAK
+128..255  duplicate:        ignored
+          dropped, counted
+========= ================= ========================================================
+
+A new payload flit is committed when its stack has a granted credit. Only then
+is it written into the store-and-forward buffer, and only once it is written
+does E advance. Every flit the receiver's port sends carries ack = E-1, so
+acknowledgments coalesce without extra traffic.
+
+NAK
+~~~
+
+A bad flit, a gap, or a new payload flit that cannot be committed makes the
+receiver send one NAK: the next flit it sends carries nak = 1 and ack = E-1,
+and the receiver enters NAK state. It sends no further NAK until NAK state
+clears, which happens when the expected flit is committed or when a good NOP
+arrives whose seq equals E. Later flits carry nak = 0 with the same ack.
+
+Replay
+~~~~~~
+
+A sender keeps every payload flit it sent until it is acknowledged. On an ACK
+it frees every flit up to and including the named one. On a NAK naming n it
+also frees up to n, then sends again every flit after n in order, then goes on
+with new flits. A NAK during a replay restarts the replay from its own point.
+A replayed flit keeps its sequence number and payload. An ACK or NAK naming a
+number outside [oldest-1, next-1] is a protocol error and is ignored.
+
+The replay timer restarts on every ACK that frees a flit and runs while flits
+are unacknowledged. When it reaches REPLAY_TIMEOUT cycles the sender replays
+from its oldest unacknowledged flit.
+
+Credits
+~~~~~~~
+
+Credits are granted per stack by a cumulative count, modulo 256, that only the
+receiver advances, by one for each store-and-forward entry it makes available
+to that stack. Both counts start at 0 after a fresh link-up. Each flit's header
+carries one stack's current count. The sender accepts a count when
+(new - old) mod 256 is 1 to 127 and otherwise keeps its old one. It may send a
+new payload flit of stack s while it has sent fewer first transmissions of
+stack s than the count allows. A replayed flit uses no credit. A NOP needs no
+credit, so ACKs and credit counts always flow.
+
+The retimer's receiver grants from its store-and-forward buffer of SFB_DEPTH
+entries per direction. Each stack always owns 4 entries, granted or occupied.
+The remaining SFB_DEPTH - 4 x NUM_STACKS form a shared pool, of which a stack
+may hold at most POOL_CAP entries (granted or occupied). An entry is freed
+when the downstream neighbor acknowledges its flit. At every cycle, for every
+stack s, occupied(s) + outstanding(s) is at most 4 + POOL_CAP(s), and the sum
+over stacks is at most SFB_DEPTH. The header names stacks in turn, each time
+choosing the next stack whose count changed since it was last sent, or the
+next stack in turn when none changed.
+
+Order
+~~~~~
+
+Order is kept per stack in each direction. Flits of different stacks may pass
+each other in the retimer, because the transmitter interleaves stacks by
+deficit round robin and a stack without downstream credit must not block the
+others.
+
+Transmit scheduling
+~~~~~~~~~~~~~~~~~~~
+
+Each transmit flit slot carries, in priority order: the next flit of a replay;
+a new payload flit chosen by deficit round robin over stacks that have a
+queued flit, downstream credit, and room under the unacknowledged limit and in
+the replay ring, with DRR_QUANTUM flits per stack per round; otherwise a NOP.
+A retimer never withholds a NOP slot, so acknowledgments and credits flow in
+both directions whatever the traffic.
+
+Errors
+~~~~~~
+
+================================ ================================================ =========
+Error                            Outcome                                          Log code
+================================ ================================================ =========
+CRC failure                      flit dropped, NAK, CRC_FAIL counted              0x01
+uncorrectable RS                 flit dropped, NAK, UNCORRECTABLE counted         0x02
+sequence gap                     flit dropped, NAK                                0x03
+payload without credit           flit dropped, NAK, PROTO_ERR counted             0x04
+unknown type                     flit dropped, NAK, PROTO_ERR counted             0x05
+stack ID >= NUM_STACKS           flit dropped, NAK, PROTO_ERR counted             0x06
+ACK or NAK outside the window    field ignored, PROTO_ERR counted                 0x07
+credit count outside the window  field ignored, PROTO_ERR counted                 0x08
+  or credit stack >= NUM_STACKS
+elastic buffer overflow          beat dropped, EB_ERR counted, flit then bad      0x09
+elastic buffer underflow         bubble, EB_ERR counted, flit then bad            0x0A
+lane loss                        retrain                                          0x0B
+retrains without progress        link down, fatal                                 0x0C
+sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
+duplicate                        dropped, acknowledged, DUPLICATES counted        none
+================================ ================================================ =========
+
+The first error of a kind listed with a log code is written to the error log
+when the log is empty, and the matching interrupt status bit is set. None of
+these errors corrupts link state.
+
+Sideband
+--------
+
+Physical layer
+~~~~~~~~~~~~~~
+
+Each port has a sideband pair in each direction, clock and data, at 112.5
+Mb/s (clk divided by four). The clock wire toggles only during a message. The
+transmitter holds the clock low for two cycles and high for two cycles per
+bit, changes data at the falling clock edge, and sends message bit 0 first.
+The receiver oversamples both wires through synchronizers and takes the data
+bit at each rising clock edge. A message is 64 bits. Between messages the
+clock stays low for at least 8 bit times (32 cycles). A receiver that sees the
+clock low for 8 bit times in the middle of a message discards the partial
+message.
+
+Message format
+~~~~~~~~~~~~~~
+
+====== ===== =========================================================
+Bits   Width Field
+====== ===== =========================================================
+3:0    4     opcode
+7:4    4     seq (0 in SB_ACK and SB_NAK)
+55:8   48    body, by opcode
+63:56  8     CRC-8 over bits 55:0
+====== ===== =========================================================
+
+The CRC-8 uses polynomial x^8 + x^2 + x + 1 with initial value 0: for bit i
+from 0 to 55, with f = crc[7] xor bit i, crc becomes {crc[6:0], 0} xor
+(f ? 0x07 : 0x00).
+
+Acknowledgment and retry
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every message other than SB_ACK and SB_NAK carries a sequence number modulo
+16, and a sender has at most 4 messages unacknowledged. The receiver accepts a
+message whose seq is the next expected one, and answers every good message
+with SB_ACK naming the last seq accepted in order, which also re-acknowledges
+duplicates. A message with a bad CRC is dropped and answered with SB_NAK
+naming the next expected seq. A sender resends from the named seq on SB_NAK,
+and from its oldest unacknowledged message when none has been acknowledged for
+2,048 cycles. Each message is therefore delivered once and in order.
+
+Opcodes
+~~~~~~~
+
+====== ========== ==========================================================
+Opcode Name       Body
+====== ========== ==========================================================
+0x0    SB_ACK     [3:0] last seq accepted
+0x1    SB_NAK     [3:0] next expected seq
+0x2    REG_RD     [11:0] byte address, [15:12] tag
+0x3    REG_WR     [11:0] byte address, [15:12] tag, [47:16] data
+0x4    REG_CPL    [0] error, [15:12] tag, [47:16] read data (0 for a write)
+0x5    TRN        [3:0] kind, rest by kind (below)
+0x6    LP         [3:0] kind: 0 REQ, 1 GRANT, 2 DECLINE, 3 CONFIRM, 4 ABORT,
+                  5 ENTER, 6 CANCEL, 7 WAKE
+0x7    FWD        [47:0] forwarded unchanged to the other port's neighbor
+0x8    ERR_RPT    [7:0] log code, [8] port (0 A, 1 B), [47:16] detail
+0x9    IRQ        [0] level of irq
+others            reserved: dropped, acknowledged, SB_ERR counted
+====== ========== ==========================================================
+
+====== ============= ==========================================================
+Kind   TRN message   Body bits
+====== ============= ==========================================================
+0      TRN_DETECT    [4] kept
+1      TRN_LANES     [22:5] good lane mask, indexed by the receiver's view of
+                     the sender's transmit lanes
+2      TRN_ALIGNED   none
+3      TRN_DOWN      none
+====== ============= ==========================================================
+
+A register request arriving on a sideband is executed like an APB access and
+answered with REG_CPL carrying the same tag. An address that APB would answer
+with PSLVERR gives error = 1. ERR_RPT and IRQ are sent to the neighbors
+selected in IRQ_DEST.
+
+Registers
+---------
+
+Registers are 32 bits at word addresses. Reads of unmapped addresses return 0
+with PSLVERR. Writes to unmapped addresses and to read-only registers are
+ignored with PSLVERR. pstrb selects the bytes written. Every access completes
+with pready high in its first access cycle, except while the core is in reset.
+
+============ ================ ====== ========== ============================================
+Address      Name             Access Reset      Fields
+============ ================ ====== ========== ============================================
+0x000        ID               RO     0x4D525401 block ID and version
+0x004        PARAM            RO     build      [2:0] NUM_STACKS, [15:8] SFB_DEPTH,
+                                                [23:16] RPLY_DEPTH, [28:24] EB_DEPTH
+0x008        CTRL             RW     0x00000003 [0] A_EN, [1] B_EN, [4] LP_EN,
+                                                [8] A_RETRAIN, [9] B_RETRAIN, [12] WAKE
+                                                (bits 8, 9 and 12 write 1 to act, read 0)
+0x00C        SKIP_INTERVAL    RW     1024       [12:0] beats between skip sets, clamped
+                                                to 256..4096 on write
+0x010        REPLAY_TIMEOUT   RW     1024       [15:0] cycles, 0 reads as written and
+                                                acts as 1
+0x014        RETRAIN_CFG      RW     0x10000408 [7:0] ERR_LIMIT (8), [11:8] RETRAIN_LIMIT
+                                                (4), [14:12] reserved, [31:16] IDLE_LIMIT
+                                                in flit slots (4096), 0 disables
+0x018        DRR_QUANTUM      RW     0x01010101 [8s+7:8s] quantum of stack s in flits,
+                                                0 acts as 1
+0x01C        POOL_CAP         RW     see text   [8s+7:8s] pool cap of stack s
+0x020        LP_CFG           RW     0x00000400 [15:0] pending request timeout in units
+                                                of 16 cycles
+0x040        A_STATUS         RO     0          [3:0] link state, [4] width 8, [5] kept,
+                                                [12:8] elastic buffer fill
+0x044        A_RX_LANES       RO     0          [17:0] good receive lanes of the last
+                                                lane test
+0x048        A_TX_LANES       RO     0          [17:0] transmit lanes in use
+0x050        B_STATUS         RO     0          as A_STATUS
+0x054        B_RX_LANES       RO     0          as A_RX_LANES
+0x058        B_TX_LANES       RO     0          as A_TX_LANES
+0x060        LP_STATUS        RO     0          [0] low power, [1] A request pending,
+                                                [2] B request pending
+0x080        IRQ_STATUS       W1C    0          see below
+0x084        IRQ_ENABLE       RW     0          same bits as IRQ_STATUS
+0x088        IRQ_DEST         RW     0x00000001 [0] irq pin, [1] IRQ and ERR_RPT messages
+                                                to neighbor A, [2] to neighbor B
+0x08C        ERRLOG_CODE      RW     0          [7:0] log code, [8] port, [31] valid;
+                                                writing 1 to bit 31 clears the log
+0x090        ERRLOG_DETAIL    RO     0          code-specific detail (received header,
+                                                or sfb entry and sequence number)
+0x100-0x13C  A counters       RC     0          per-hop counters of port A (below)
+0x140-0x17C  B counters       RC     0          per-hop counters of port B
+0x200-0x244  A lane counters  RC     0          one per physical receive lane 0 to 17
+0x280-0x2C4  B lane counters  RC     0          one per physical receive lane 0 to 17
+============ ================ ====== ========== ============================================
+
+POOL_CAP resets to (SFB_DEPTH - 4 x NUM_STACKS) / 2 in every field, which is 24
+at the default sizes. A cap larger than the pool acts as the pool size.
+
+IRQ_STATUS bits, for port A at bit 2k and port B at bit 2k+1: link down (k=0),
+retrain (k=1), protocol error (k=2), uncorrectable or CRC failure (k=3),
+elastic buffer error (k=4), fatal (k=5), sideband error (k=6). irq is high
+while (IRQ_STATUS and IRQ_ENABLE) is nonzero and IRQ_DEST bit 0 is set.
+
+Per-hop counters, at offset 4i from the port's base:
+
+== ============== =====================================================
+i  Name           Counts
+== ============== =====================================================
+0  CORRECTED      symbols corrected
+1  CRC_FAIL       flits with a CRC failure
+2  UNCORRECTABLE  flits the RS check could not correct
+3  NAK_SENT       NAKs sent
+4  NAK_RCVD       NAKs received
+5  REPLAYS        replays started (NAK or timeout)
+6  TIMEOUTS       replay timer expiries
+7  RETRAINS       retrains started
+8  DUPLICATES     duplicate flits dropped
+9  PROTO_ERR      protocol errors
+10 FLITS_RX       payload flits committed
+11 FLITS_TX       payload flits sent for the first time
+12 SKIP_DEL       skip sets deleted by the elastic buffer
+13 SKIP_INS       skip sets inserted by the elastic buffer
+14 EB_ERR         elastic buffer overflows and underflows
+15 DROPPED        flits discarded at link down
+== ============== =====================================================
+
+Lane counters count, per physical receive lane, the words in error seen
+during lane tests plus the symbols corrected on the logical lane mapped to
+it. Counters are 32 bits and saturate at all ones. A read returns the value
+and clears it (RC). An event in the same cycle as the clearing read is counted
+after it, so the counter then holds 1.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+========================================== ==========================================
+Requests meeting                            Outcome
+========================================== ==========================================
+APB and one or both sidebands on any        Served one per cycle, APB first, then
+register in one cycle                       sideband A, then sideband B. Each sees the
+                                            effect of those before it.
+W1C write and a new event on one status     The bit stays set.
+bit in one cycle
+Counter read and its increment in one       The read returns the old value and the
+cycle                                       counter then holds 1.
+Register write and a hardware update of     The write wins for that cycle, the update
+the same RW field                           is lost. No RW field is updated by hardware.
+ACK freeing an entry while a commit         Both take effect. A freed entry can be
+enters the same stack queue                 allocated again from the next cycle on.
+NAK and a transmit slot already chosen      The slot is taken back if its first beat
+                                            has not reached x_tx_data, and the replay
+                                            fills it. A flit already on the wire
+                                            finishes.
+Credit count received and a payload flit    The flit is sent only if the old count
+sent of the same stack in one cycle         allowed it. The new count applies from the
+                                            next cycle.
+Credit grant and commit of the same stack   Both take effect. The invariants of Credits
+in one cycle                                hold at every cycle.
+LP_REQ from both neighbors in one cycle     Treated as both pending. Order is free.
+========================================== ==========================================
+
+Targets and how they are measured
+---------------------------------
+
+Forwarding latency is counted in clk cycles from the x_rx_clk edge that
+samples the receive word in which the flit's first beat is complete on every
+used lane, to the clk edge at which the first beat of the same flit is on
+x_tx_data. Lane skew and bit offsets delay that word and are not counted. The
+deskew stages are counted.
+
+============================================================ =========
+Case (16 lanes, empty queues, elastic buffer at nominal fill) Limit
+============================================================ =========
+clean flit, any transmit slot phase                          24
+clean flit meeting a skip set on receive or transmit         28
+flit with a corrected codeword, and flits waiting behind it  36
+============================================================ =========
+
+Replay after a NAK is bounded at 12 cycles from the cycle the retimer accepts
+the flit that carries the NAK to the cycle the replayed flit's first beat is
+on x_tx_data, at 16 and at 8 lanes. Acceptance follows the last beat of that
+flit through the receive path, so at the ports the bound is 26 cycles at 16
+lanes and 32 cycles at 8 lanes, counted like the forwarding latency from the
+receive word in which the NAK flit's first beat is complete.
+
+Throughput: with four stacks saturating both directions, at +200 and at -200
+ppm on both receive clocks, at least 97 percent of transmit flit slots carry
+payload over 50,000 flits, with neighbor round trips of 12 flit times on port
+A and 35 on port B.
+
+The elastic buffer absorbs a clock offset of up to 900,000 / N ppm at a skip
+interval of N beats:
+
+================ ==================
+SKIP_INTERVAL    Largest offset
+================ ==================
+256              3,515 ppm
+1,024 (default)  879 ppm
+2,048            439 ppm
+4,096            219 ppm
+================ ==================

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/mrt_sync.v
+rtl/mrt_rst_sync.v
+rtl/mrt_cdc_bus.v
+rtl/mrt_ram_sp.v
+rtl/mrt_clkgate.v
