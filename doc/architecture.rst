@@ -82,7 +82,8 @@ rxeb_rd_tag          3     {skip, beat index}
 rxeb_rd_data         B     beat
 ==================== ===== ===================================================
 
-A beat with tag index 3 closes a flit. mrt_fdec, mrt_lrx and the landing
+A flit beat with index 3 closes a flit. A skip beat never closes a flit,
+whatever its index bits. mrt_fdec, mrt_lrx and the landing
 storage each see exactly one flit per closing beat, in the same order, so they
 need no flit identifier between them. The flit is well formed only if the
 three beats before the closing beat were valid flit beats with indices 0, 1
@@ -155,13 +156,18 @@ Signal              Width Meaning
 =================== ===== =========================================================
 fdec_verdict_valid  1     pulse, one per closing beat, two cycles after it
 fdec_clean          1     both codewords have zero syndromes
-fdec_fixable        1     nonzero syndromes that the correction path will correct.
-                          Until the correction path is built this is 0 and such a
-                          flit is uncorrectable
-fdec_fix_valid      1     pulse: correction result of the oldest fixable flit
-fdec_fix_bytes      32    up to four corrected byte positions, 8 bits each
+fdec_syndromes      64    syndromes of the last verdict, S_i of codeword c in bits
+                          8(4c+i)+7 to 8(4c+i), held until the next verdict
+fdec_fixable        1     nonzero syndromes. The flit waits for its correction
+                          result. Tied to 0 until the correction path is
+                          connected, so such a flit is uncorrectable
+fdec_fix_valid      1     pulse, exactly 8 cycles after the verdict of every flit
+                          with fdec_fixable, in verdict order
+fdec_fix_bytes      32    corrected byte positions, 8 bits each, codeword 0 first,
+                          unused slots 0
 fdec_fix_values     32    their error values, XORed into the landing copy
-fdec_fix_count      3     number of corrected bytes (0 to 4)
+fdec_fix_count      3     number of corrected bytes (1 to 4). 0 means the flit is
+                          uncorrectable
 =================== ===== =========================================================
 
 mrt_lrx and mrt_sfb (the direction it feeds)

@@ -4,3 +4,5 @@ rtl/mrt_rst_sync.v
 rtl/mrt_cdc_bus.v
 rtl/mrt_ram_sp.v
 rtl/mrt_clkgate.v
+rtl/mrt_fdec.v
+rtl/mrt_fdec_fix.v
