@@ -6,3 +6,8 @@ rtl/mrt_ram_sp.v
 rtl/mrt_clkgate.v
 rtl/mrt_fdec.v
 rtl/mrt_fdec_fix.v
+rtl/mrt_sb_txphy.v
+rtl/mrt_sb_rxphy.v
+rtl/mrt_sb.v
+rtl/mrt_trn_lanes.v
+rtl/mrt_trn.v
