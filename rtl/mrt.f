@@ -11,3 +11,8 @@ rtl/mrt_sb_rxphy.v
 rtl/mrt_sb.v
 rtl/mrt_trn_lanes.v
 rtl/mrt_trn.v
+rtl/mrt_rxln_align.v
+rtl/mrt_rxln_cross.v
+rtl/mrt_rxln.v
+rtl/mrt_ftx_rs.v
+rtl/mrt_ftx.v

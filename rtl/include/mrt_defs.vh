@@ -113,5 +113,4 @@ localparam MRT_TXKIND_W = 2;
 localparam [1:0] MRT_TXK_IDLE = 2'd0;
 localparam [1:0] MRT_TXK_FLIT = 2'd1;
 localparam [1:0] MRT_TXK_SKIP = 2'd2;
-localparam [1:0] MRT_TXK_SDS = 2'd3;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,124 @@
+// Deskew, beat stream and descrambler checks for mrt_rxln (receive clock side).
+module mrt_rxln_chk (
+    input logic          rx_clk,
+    input logic          rx_rst_n,
+    input logic          rxln_width8_rx,
+    input logic [  15:0] rxln_used,
+    input logic          rxln_deskew_set,
+    input logic          rxln_active_rx,
+    input logic [  15:0] rxln_log_locked,
+    input logic [  31:0] rxln_delay_q,
+    input logic [1151:0] rxln_pick_q,
+    input logic [ 367:0] rxln_lfsr_q,
+    input logic [  10:0] rxln_window_q,
+    input logic          rxeb_wr_valid,
+    input logic [   2:0] rxeb_wr_tag
+);
+
+  localparam int LANES = 16;
+  localparam int LFSR_W = 23;
+  localparam int PICK_W = 72;
+  localparam int DELAY_W = 2;
+
+  // deskew: mapped lanes stay locked, each picks one tap, the latest lane waits 0
+  a_used_lanes_locked :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxln_deskew_set |-> (rxln_log_locked | ~rxln_used) == '1)
+  else $error("mrt_rxln: a mapped lane lost lock after deskew");
+
+  function automatic bit picks_onehot(logic [LANES*PICK_W-1:0] pick, logic [LANES-1:0] used);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (used[lane] && !$onehot(pick[PICK_W*lane+:PICK_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_pick_onehot :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_deskew_set |-> picks_onehot(
+      rxln_pick_q, rxln_used
+  ))
+  else $error("mrt_rxln: a logical lane selects no tap or several");
+
+  function automatic bit some_delay_zero(logic [LANES*DELAY_W-1:0] delay, logic [LANES-1:0] used);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (used[lane] && delay[DELAY_W*lane+:DELAY_W] == '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_latest_lane_undelayed :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_deskew_set |-> some_delay_zero(
+      rxln_delay_q, rxln_used
+  ))
+  else $error("mrt_rxln: every mapped lane is delayed");
+
+  a_window_bound :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_window_q <= 11'd1024);
+
+  // beat stream into the elastic buffer
+  a_one_write_per_two_at_8 :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxln_width8_rx && rxeb_wr_valid |=> !rxeb_wr_valid)
+  else $error("mrt_rxln: back-to-back writes at 8 lanes");
+
+  a_skip_tag_index_zero :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxeb_wr_valid && rxeb_wr_tag[2] |-> rxeb_wr_tag[1:0] == 2'd0);
+
+  logic [1:0] chk_next_idx;
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      chk_next_idx <= 2'd0;
+    end else if (!rxln_active_rx && !rxeb_wr_valid) begin
+      chk_next_idx <= 2'd0;
+    end else if (rxeb_wr_valid && !rxeb_wr_tag[2]) begin
+      chk_next_idx <= rxeb_wr_tag[1:0] + 2'd1;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxeb_wr_valid && !rxeb_wr_tag[2] |-> rxeb_wr_tag[1:0] == chk_next_idx)
+  else $error("mrt_rxln: beat %0d written, %0d expected", rxeb_wr_tag[1:0], chk_next_idx);
+
+  a_skip_at_boundary :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxeb_wr_valid && rxeb_wr_tag[2] |-> chk_next_idx == 2'd0)
+  else $error("mrt_rxln: skip beat inside a flit");
+
+  a_write_when_active :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxeb_wr_valid |-> $past(
+      rxln_active_rx, 2
+  ))
+  else $error("mrt_rxln: beat written outside the active state");
+
+  // descrambler state
+  function automatic bit lfsr_all_nonzero(logic [LANES*LFSR_W-1:0] state);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (state[LFSR_W*lane+:LFSR_W] == '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_lfsr_nonzero :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) lfsr_all_nonzero(rxln_lfsr_q))
+  else $error("mrt_rxln: a descrambler LFSR is zero");
+
+endmodule
+
+bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (
+    .rx_clk         (rx_clk),
+    .rx_rst_n       (rxln_rx_rst_n),
+    .rxln_width8_rx (rxln_width8_rx),
+    .rxln_used      (rxln_used),
+    .rxln_deskew_set(rxln_ds_q >= DS_CHECK),
+    .rxln_active_rx (rxln_active_rx),
+    .rxln_log_locked(rxln_log_locked),
+    .rxln_delay_q   (rxln_delay_q),
+    .rxln_pick_q    (rxln_pick_q),
+    .rxln_lfsr_q    (rxln_lfsr_q),
+    .rxln_window_q  (rxln_window_q),
+    .rxeb_wr_valid  (rxeb_wr_valid),
+    .rxeb_wr_tag    (rxeb_wr_tag)
+);

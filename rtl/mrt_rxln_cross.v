@@ -1,0 +1,193 @@
+// Resets and clock crossings of mrt_rxln. Both crossings run back to back
+// through mrt_cdc_bus, so the far side is refreshed every few cycles and a
+// test start pulse travels as a toggle. Either reset clears the front end and
+// both crossings together, as mrt_cdc_bus requires.
+module mrt_rxln_cross (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         rx_clk,
+    input  wire         rx_rst_n,
+    input  wire [  1:0] trn_rx_mode,
+    input  wire         trn_rx_width8,
+    input  wire [ 79:0] trn_rx_map,
+    input  wire         trn_rx_test_start,
+    output wire         cross_rx_rst_n,
+    output reg  [  1:0] cross_mode_rx,
+    output reg          cross_width8_rx,
+    output reg  [ 79:0] cross_map_rx,
+    output reg          cross_test_start_rx,
+    input  wire         cross_lost_rx,
+    input  wire         cross_active_rx,
+    input  wire         cross_deskewed_rx,
+    input  wire         cross_done_tgl_rx,
+    input  wire [197:0] cross_errors_rx,
+    input  wire [ 17:0] cross_good_rx,
+    input  wire [ 89:0] cross_id_rx,
+    input  wire [ 17:0] cross_locked_rx,
+    output reg  [ 17:0] rxln_lane_locked,
+    output reg  [ 89:0] rxln_lane_id,
+    output reg          rxln_test_done,
+    output reg  [ 17:0] rxln_lane_good,
+    output reg  [197:0] rxln_lane_errors,
+    output reg          rxln_deskewed,
+    output reg          rxln_active,
+    output reg          rxln_align_lost
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
+  `include "mrt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam MAP_W = MRT_LANES * MRT_LANE_IDX_W;
+  localparam ID_ALL_W = MRT_PHYS_LANES * MRT_LANE_IDX_W;
+  localparam ERR_W = 11;
+  localparam ERR_ALL_W = MRT_PHYS_LANES * ERR_W;
+  localparam LANE_INFO_W = ERR_ALL_W + MRT_PHYS_LANES + ID_ALL_W + MRT_PHYS_LANES;
+  localparam CFG_W = 1 + 1 + MAP_W + 2;
+  localparam STATUS_W = 4 + LANE_INFO_W;
+  localparam DONE_BIT = LANE_INFO_W;
+  localparam DESKEWED_BIT = LANE_INFO_W + 1;
+  localparam ACTIVE_BIT = LANE_INFO_W + 2;
+  localparam LOST_BIT = LANE_INFO_W + 3;
+
+  localparam [1:0] MODE_OFF = 2'd0;
+  localparam [1:0] MODE_DATA = 2'd2;
+
+  // resets
+  wire cross_any_rst_n;
+  wire cross_core_rst_n;
+
+  assign cross_any_rst_n = rst_n & rx_rst_n;
+
+  mrt_rst_sync u_rst_rx (
+      .clk      (rx_clk),
+      .rst_n_in (cross_any_rst_n),
+      .rst_n_out(cross_rx_rst_n)
+  );
+
+  mrt_rst_sync u_rst_core (
+      .clk      (clk),
+      .rst_n_in (cross_any_rst_n),
+      .rst_n_out(cross_core_rst_n)
+  );
+
+  // configuration into the receive clock
+  reg              cross_start_tgl_q;
+  wire [CFG_W-1:0] cross_cfg_src;
+  wire             cross_cfg_busy;
+  wire [CFG_W-1:0] cross_cfg_dst;
+  wire             cross_cfg_valid;
+  reg              cross_start_tgl_rx;
+
+  always @(posedge clk or negedge cross_core_rst_n) begin
+    if (!cross_core_rst_n) begin
+      cross_start_tgl_q <= 1'b0;
+    end else if (trn_rx_test_start) begin
+      cross_start_tgl_q <= ~cross_start_tgl_q;
+    end
+  end
+
+  assign cross_cfg_src = {cross_start_tgl_q, trn_rx_width8, trn_rx_map, trn_rx_mode};
+
+  mrt_cdc_bus #(
+      .WIDTH(CFG_W)
+  ) u_cfg_cdc (
+      .src_clk  (clk),
+      .src_rst_n(cross_core_rst_n),
+      .src_data (cross_cfg_src),
+      .src_valid(!cross_cfg_busy),
+      .src_busy (cross_cfg_busy),
+      .dst_clk  (rx_clk),
+      .dst_rst_n(cross_rx_rst_n),
+      .dst_data (cross_cfg_dst),
+      .dst_valid(cross_cfg_valid)
+  );
+
+  always @(posedge rx_clk or negedge cross_rx_rst_n) begin
+    if (!cross_rx_rst_n) begin
+      cross_mode_rx       <= MODE_OFF;
+      cross_width8_rx     <= 1'b0;
+      cross_map_rx        <= {MAP_W{1'b0}};
+      cross_start_tgl_rx  <= 1'b0;
+      cross_test_start_rx <= 1'b0;
+    end else begin
+      cross_test_start_rx <= 1'b0;
+      if (cross_cfg_valid) begin
+        {cross_start_tgl_rx, cross_width8_rx, cross_map_rx, cross_mode_rx} <= cross_cfg_dst;
+        cross_test_start_rx <= cross_cfg_dst[CFG_W-1] ^ cross_start_tgl_rx;
+      end
+    end
+  end
+
+  // status back to clk
+  wire [STATUS_W-1:0] cross_status_src;
+  wire                cross_status_busy;
+  wire [STATUS_W-1:0] cross_status_dst;
+  wire                cross_status_valid;
+
+  assign cross_status_src = {
+    cross_lost_rx,
+    cross_active_rx,
+    cross_deskewed_rx,
+    cross_done_tgl_rx,
+    cross_errors_rx,
+    cross_good_rx,
+    cross_id_rx,
+    cross_locked_rx
+  };
+
+  mrt_cdc_bus #(
+      .WIDTH(STATUS_W)
+  ) u_status_cdc (
+      .src_clk  (rx_clk),
+      .src_rst_n(cross_rx_rst_n),
+      .src_data (cross_status_src),
+      .src_valid(!cross_status_busy),
+      .src_busy (cross_status_busy),
+      .dst_clk  (clk),
+      .dst_rst_n(cross_core_rst_n),
+      .dst_data (cross_status_dst),
+      .dst_valid(cross_status_valid)
+  );
+
+  reg  cross_done_tgl_q;
+  wire cross_trn_data;
+
+  assign cross_trn_data = (trn_rx_mode == MODE_DATA);
+
+  // The data mode flags are dropped as soon as training leaves data mode. A
+  // front end reset leaves rxln_align_lost set until then.
+  always @(posedge clk or negedge cross_core_rst_n) begin
+    if (!cross_core_rst_n) begin
+      rxln_lane_locked <= {MRT_PHYS_LANES{1'b0}};
+      rxln_lane_id     <= {ID_ALL_W{1'b0}};
+      rxln_lane_good   <= {MRT_PHYS_LANES{1'b0}};
+      rxln_lane_errors <= {ERR_ALL_W{1'b0}};
+      cross_done_tgl_q <= 1'b0;
+      rxln_test_done   <= 1'b0;
+      rxln_deskewed    <= 1'b0;
+      rxln_active      <= 1'b0;
+      rxln_align_lost  <= 1'b1;
+    end else begin
+      rxln_test_done <= 1'b0;
+      if (cross_status_valid) begin
+        {rxln_lane_errors, rxln_lane_good, rxln_lane_id, rxln_lane_locked} <=
+            cross_status_dst[LANE_INFO_W-1:0];
+        cross_done_tgl_q <= cross_status_dst[DONE_BIT];
+        rxln_test_done <= cross_status_dst[DONE_BIT] ^ cross_done_tgl_q;
+      end
+      if (!cross_trn_data) begin
+        rxln_deskewed   <= 1'b0;
+        rxln_active     <= 1'b0;
+        rxln_align_lost <= 1'b0;
+      end else if (cross_status_valid) begin
+        rxln_deskewed <= cross_status_dst[DESKEWED_BIT];
+        rxln_active   <= cross_status_dst[ACTIVE_BIT];
+        if (cross_status_dst[LOST_BIT]) begin
+          rxln_align_lost <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
