@@ -16,3 +16,6 @@ rtl/mrt_rxln_cross.v
 rtl/mrt_rxln.v
 rtl/mrt_ftx_rs.v
 rtl/mrt_ftx.v
+rtl/mrt_csr_cnt.v
+rtl/mrt_csr_sbq.v
+rtl/mrt_csr.v
