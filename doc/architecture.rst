@@ -130,7 +130,25 @@ ftx_data_active     1     out the SDS has been sent and flit beats are flowing
 
 When trn_tx_mode changes from 1 to 2, mrt_ftx finishes the training set in
 progress, sends one SDS, loads the scrambler seeds and starts taking beats from
-mrt_txs.
+mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 2 sends the
+SDS at once, and a change from 2 to 1 takes effect at the next beat boundary
+with the training set starting at word 0. A beat accepted in cycle t is on
+x_tx_data in cycle t+3. ftx_ts_end is high while word 7 of a training set is on
+x_tx_data, and ftx_data_active while skip set or flit words are. If no beat is
+offered while ftx_beat_ready is high, a skip set is sent.
+
+A lane of mrt_rxln that has lost lock tries each bit offset for one training
+set and locks when the marker appears again at the same offset eight words
+later. In train mode it unlocks after two missing markers in a row, and in data
+mode locked lanes stay locked. During the lane test window every word of a lane
+that is not locked counts as an error, and so does a word that differs from
+the expected training set word. A lane is good only if it is still locked at
+the end of the window. At 8 lanes the SDS and the skip set are recognised on
+their first word time. The status outputs lag the receive side by up to about
+10 clk cycles. rxln_align_lost is set by a reset of either domain and stays
+set until trn_rx_mode leaves 2. The receive side has four stages after its
+input register: bit alignment, remap with deskew, descramble, and the write
+into the elastic buffer.
 
 mrt_txs and mrt_ftx
 ~~~~~~~~~~~~~~~~~~~
@@ -277,6 +295,13 @@ rply_replay_start   1     out pulse: a NAK or timeout restarted the replay. mrt_
 rply_free_valid     1     out pulse: free entry rply_free_entry in the sfb feeding
 rply_free_entry     EW    out this port
 =================== ===== === =====================================================
+
+mrt_csr
+~~~~~~~
+
+mrt_csr drives the acting values on its cfg_* outputs: 0 becomes 1 for
+REPLAY_TIMEOUT and for each DRR_QUANTUM byte, and each POOL_CAP byte is
+limited to the pool size.
 
 mrt_sb clients
 ~~~~~~~~~~~~~~

@@ -103,10 +103,11 @@ No port accepts a transfer while the logic behind it is in reset:
 ================ ====================================================================
 Port             First cycle in which a transfer is accepted again
 ================ ====================================================================
-APB              pready stays low while the core is in reset. An access whose setup
-                 phase falls in the first cycle after rst_n rises is held with pready
-                 low and completes in the first access cycle after the core leaves
-                 reset, that is on the third rising edge of clk after rst_n rises.
+APB              pready stays low while the core is in reset. An access waiting for
+                 pready when the core leaves reset is carried out at the third rising
+                 edge of clk after rst_n rises and completes, with pready high, on
+                 the fourth. This holds even if the access had been started before
+                 the reset.
 x_rx_data        Words are ignored until the front end leaves reset (second rising
                  edge of x_rx_clk after x_rx_rst_n rises) and the port has trained.
 x_sb_rx          The sideband receiver ignores its inputs until the core leaves reset
@@ -289,10 +290,13 @@ Link-up
    link-layer state of an earlier active period of this hop.
 2. If either kept flag is 0, both ends clear the hop's link-layer state before
    going further (sequence numbers restart at 0, replay ring empty, credit
-   counts 0) and the retimer reports a link down of that hop. A retrain
-   therefore never resumes against a neighbor that lost its state.
+   counts 0). A port that held state reports a link down of the hop. A port
+   that held none, as at the first link-up after reset, reports none. A
+   retrain therefore never resumes against a neighbor that lost its state.
 3. LANE_TEST. Both ends send training sets on all 18 lanes. The receiver
-   aligns every lane and reads the lane number in word 1, then counts words in
+   aligns every lane and reads the lane number in word 1. It starts the window
+   when every detected lane is aligned, at least 256 and at most 8,192 cycles
+   after LANE_TEST begins, then counts words in
    error per lane over a window of 1,024 words. A lane is good if it is
    aligned, shows a consistent lane number 0 to 17 and has at most 2 words in
    error. The receiver then sends TRN_LANES with an 18-bit mask of the good
@@ -309,6 +313,10 @@ Link-up
 6. ALIGN. A port that has sent and received TRN_ALIGNED finishes the training
    set in progress, sends an SDS and then flits. Its receiver enters ACTIVE on
    the first SDS after it sent TRN_ALIGNED.
+
+A TRN_DETECT that arrives while training is held and used at the next DETECT
+step. One held from before ACTIVE is discarded on entering ACTIVE. A
+TRN_DETECT discards any TRN_LANES and TRN_ALIGNED received before it.
 
 A step that does not complete within 65,536 cycles fails the attempt. After a
 failed attempt the port waits 4,096 cycles in DOWN and starts again from
@@ -329,23 +337,35 @@ A port retrains its hop when, in ACTIVE:
 * software writes CTRL.x_RETRAIN, or
 * the neighbor sends TRN_DETECT.
 
-A retrain runs the link-up steps with the kept flag set. Link-layer state of
-the hop is kept, and both ends then replay from their oldest unacknowledged
-flit. The other hop keeps running. While a hop retrains, flits for it collect
+A retrain runs the link-up steps with the kept flag set. Every flit in flight
+on the hop is lost. Sequence numbers, replay rings, credit counts and NAK
+state of both ends are kept, and both ends then replay from their oldest
+unacknowledged flit. The other hop keeps running. While a hop retrains, flits for it collect
 in the store-and-forward buffer until its upstream credits run out.
 
 Link down
 ~~~~~~~~~
 
-A port takes its hop to link down when RETRAIN_CFG.RETRAIN_LIMIT consecutive
-retrains, successful or not, have passed without progress. It logs a fatal
+Every DETECT entered while the port holds state counts as one retrain, and
+progress clears the count. A retrain trigger or a failed attempt with the
+count at RETRAIN_CFG.RETRAIN_LIMIT or above takes the hop to link down, so a
+limit of 0 takes it down at the first trigger. It logs a fatal
 error naming the oldest unacknowledged entry, sets the status bit for link
 down and sends TRN_DOWN. On link down the hop's link-layer state is cleared,
 the flits queued or waiting for acknowledgment toward that hop are discarded
 and counted in the port's DROPPED counter, and their entries are returned to
 the upstream credit pool. Flits that arrive for a hop while it is down are
-committed, acknowledged upstream, discarded and counted in the same way. The
-port retries from DETECT with the kept flag clear.
+committed, acknowledged upstream, discarded and counted in the same way.
+Flits that came from the downed hop and wait in the other buffer are still
+forwarded, because they were acknowledged. Delivery is exactly once and in
+order per stack and direction for every flit that did not cross a link down.
+A flit that was unacknowledged at its sender, or queued in the retimer toward
+a hop, when that hop went down may be lost. It is never delivered twice, and
+a later flit of its stack never overtakes it. The
+port retries from DETECT with the kept flag clear. A port that receives
+TRN_DOWN clears the hop's link-layer state in the same way, reports a link
+down if it held state (not fatal), waits 4,096 cycles in DOWN and retries from
+DETECT with the kept flag clear.
 
 Low power
 ~~~~~~~~~
@@ -361,12 +381,14 @@ The retimer enters low power only as a whole, and only with CTRL.LP_EN set
    replay rings are empty, no NAK is outstanding and no retrain runs, it sends
    LP_GRANT to both, and otherwise LP_DECLINE to both.
 4. A neighbor that receives LP_GRANT stops sending payload and answers
-   LP_CONFIRM, or LP_ABORT if it sent payload after its request.
+   LP_CONFIRM if it has sent no payload flit since its request and has no
+   unacknowledged flit, and LP_ABORT otherwise.
 5. After both confirmations the retimer checks again that everything is
    empty. It then sends LP_ENTER to both and drives electrical idle on every
    lane. Otherwise it sends LP_CANCEL to both and traffic continues.
 
-In LOW_POWER an LP_WAKE message from either neighbor, or a write of CTRL.WAKE,
+On entry both hops go idle and every flit in flight is dropped. In LOW_POWER
+an LP_WAKE message from either neighbor, or a write of CTRL.WAKE,
 wakes both hops. The retimer sends LP_WAKE to both neighbors and both hops
 retrain with the kept flag set.
 
@@ -392,7 +414,7 @@ d         Payload flit      NOP
 ========= ================= ========================================================
 0         new: committed    nothing missing: clears NAK state
 1..127    gap: NAK          gap: NAK
-128..255  duplicate:        ignored
+128..255  duplicate:        protocol error, ignored
           dropped, counted
 ========= ================= ========================================================
 
@@ -421,7 +443,7 @@ A replayed flit keeps its sequence number and payload. An ACK or NAK naming a
 number outside [oldest-1, next-1] is a protocol error and is ignored.
 
 The replay timer restarts on every ACK that frees a flit and runs while flits
-are unacknowledged. When it reaches REPLAY_TIMEOUT cycles the sender replays
+are unacknowledged. Its limit must be longer than the hop's round trip. When it reaches REPLAY_TIMEOUT cycles the sender replays
 from its oldest unacknowledged flit.
 
 Credits
@@ -431,7 +453,9 @@ Credits are granted per stack by a cumulative count, modulo 256, that only the
 receiver advances, by one for each store-and-forward entry it makes available
 to that stack. Both counts start at 0 after a fresh link-up. Each flit's header
 carries one stack's current count. The sender accepts a count when
-(new - old) mod 256 is 1 to 127 and otherwise keeps its old one. It may send a
+(new - old) mod 256 is 1 to 127. An equal count carries no news, and an older
+one is a protocol error. The modulus of 256 is sound because a stack never
+owns more than 127 entries of one buffer. It may send a
 new payload flit of stack s while it has sent fewer first transmissions of
 stack s than the count allows. A replayed flit uses no credit. A NOP needs no
 credit, so ACKs and credit counts always flow.
@@ -456,6 +480,10 @@ others.
 
 Transmit scheduling
 ~~~~~~~~~~~~~~~~~~~
+
+A NAK flag goes out on the next flit the receiver's port sends, payload or
+NOP, and its ACK field holds the expected number minus one at the time it is
+sent.
 
 Each transmit flit slot carries, in priority order: the next flit of a replay;
 a new payload flit chosen by deficit round robin over stacks that have a
@@ -514,7 +542,7 @@ Message format
 Bits   Width Field
 ====== ===== =========================================================
 3:0    4     opcode
-7:4    4     seq (0 in SB_ACK and SB_NAK)
+7:4    4     seq (0 in SB_ACK, SB_NAK and SB_SYNC)
 55:8   48    body, by opcode
 63:56  8     CRC-8 over bits 55:0
 ====== ===== =========================================================
@@ -526,7 +554,7 @@ from 0 to 55, with f = crc[7] xor bit i, crc becomes {crc[6:0], 0} xor
 Acknowledgment and retry
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every message other than SB_ACK and SB_NAK carries a sequence number modulo
+Every message other than SB_ACK, SB_NAK and SB_SYNC carries a sequence number modulo
 16, and a sender has at most 4 messages unacknowledged. The receiver accepts a
 message whose seq is the next expected one, and answers every good message
 with SB_ACK naming the last seq accepted in order, which also re-acknowledges
@@ -534,6 +562,19 @@ duplicates. A message with a bad CRC is dropped and answered with SB_NAK
 naming the next expected seq. A sender resends from the named seq on SB_NAK,
 and from its oldest unacknowledged message when none has been acknowledged for
 2,048 cycles. Each message is therefore delivered once and in order.
+An SB_ACK or SB_NAK outside the sender's window is ignored. A partial message
+that is dropped gets neither SB_NAK nor an error count and is resent after the
+timeout.
+
+Sequence numbers are brought into step with SB_SYNC. After its reset a port
+numbers its messages from 0, sends SB_SYNC with body bit 0 clear (request)
+and sends no sequenced message until it receives an SB_SYNC reply, repeating
+the request every 2,048 cycles. A port that receives an SB_SYNC request sets
+its next expected sequence number to 0, renumbers its unacknowledged messages
+from 0 and sends them again in order, and answers with SB_SYNC with body bit 0
+set (reply). Any SB_SYNC also sets the receiver's next expected number to 0.
+A reset of one end alone, such as a pulse of rst_n while the neighbor keeps
+running, therefore loses no message that the other end still holds.
 
 Opcodes
 ~~~~~~~
@@ -552,6 +593,7 @@ Opcode Name       Body
 0x7    FWD        [47:0] forwarded unchanged to the other port's neighbor
 0x8    ERR_RPT    [7:0] log code, [8] port (0 A, 1 B), [47:16] detail
 0x9    IRQ        [0] level of irq
+0xA    SB_SYNC    [0] 0 request, 1 reply (seq field 0)
 others            reserved: dropped, acknowledged, SB_ERR counted
 ====== ========== ==========================================================
 
@@ -613,7 +655,7 @@ Address      Name             Access Reset      Fields
 0x084        IRQ_ENABLE       RW     0          same bits as IRQ_STATUS
 0x088        IRQ_DEST         RW     0x00000001 [0] irq pin, [1] IRQ and ERR_RPT messages
                                                 to neighbor A, [2] to neighbor B
-0x08C        ERRLOG_CODE      RW     0          [7:0] log code, [8] port, [31] valid;
+0x08C        ERRLOG_CODE      W1C    0          [7:0] log code, [8] port, [31] valid;
                                                 writing 1 to bit 31 clears the log
 0x090        ERRLOG_DETAIL    RO     0          code-specific detail (received header,
                                                 or sfb entry and sequence number)
@@ -625,6 +667,31 @@ Address      Name             Access Reset      Fields
 
 POOL_CAP resets to (SFB_DEPTH - 4 x NUM_STACKS) / 2 in every field, which is 24
 at the default sizes. A cap larger than the pool acts as the pool size.
+SKIP_INTERVAL clamps the written value, after byte strobes are applied, to
+256 to 4,096, so 9,000 reads as 4,096. ERR_LIMIT 0 disables the error
+trigger. IDLE_LIMIT counts flit slots of 4 cycles at 16 lanes and 8 cycles at
+8 lanes.
+
+Clearing CTRL.x_EN takes the port to DOWN at once and keeps the hop's state,
+so enabling it again starts a retrain. x_RETRAIN is ignored unless the port is
+ACTIVE. The state field of x_STATUS reads RETRAIN from a retrain trigger until
+ACTIVE, including the wait in DOWN after a failed retrain attempt. Its kept
+bit is 1 from the first ACTIVE until the hop's state is cleared.
+
+ERRLOG_CODE bits 8 to 0 are read-only. Writing 1 to bit 31 clears the log and
+ERRLOG_DETAIL to 0, and an error in the same cycle as the clearing write is
+logged. Writes to counters are ignored with PSLVERR. An APB access takes
+effect at the rising edge that ends its setup phase, and the same-cycle rules
+below refer to that edge. A sideband register request is served from the
+cycle after it is delivered. A neighbor keeps at most 4 register requests
+outstanding on a port. irq changes in the same cycle as the register that
+causes it.
+
+An IRQ message is sent to each neighbor selected in IRQ_DEST whenever
+(IRQ_STATUS and IRQ_ENABLE) being nonzero differs from the level last sent to
+it, whatever IRQ_DEST bit 0 is. Changes while the message port is busy are
+merged. One ERR_RPT waits per neighbor, and a newer log entry while one waits
+is not reported.
 
 IRQ_STATUS bits, for port A at bit 2k and port B at bit 2k+1: link down (k=0),
 retrain (k=1), protocol error (k=2), uncorrectable or CRC failure (k=3),
@@ -680,7 +747,9 @@ enters the same stack queue                 allocated again from the next cycle 
 NAK and a transmit slot already chosen      The slot is taken back if its first beat
                                             has not reached x_tx_data, and the replay
                                             fills it. A flit already on the wire
-                                            finishes.
+                                            finishes. An ACK or NAK is applied before
+                                            the slot decision of the cycle in which it
+                                            is accepted.
 Credit count received and a payload flit    The flit is sent only if the old count
 sent of the same stack in one cycle         allowed it. The new count applies from the
                                             next cycle.
@@ -706,7 +775,8 @@ clean flit meeting a skip set on receive or transmit         28
 flit with a corrected codeword, and flits waiting behind it  36
 ============================================================ =========
 
-Replay after a NAK is bounded at 12 cycles from the cycle the retimer accepts
+The transmit pipeline model puts the worst case at 8 cycles at 16 lanes and
+10 at 8 lanes. Replay after a NAK is bounded at 12 cycles from the cycle the retimer accepts
 the flit that carries the NAK to the cycle the replayed flit's first beat is
 on x_tx_data, at 16 and at 8 lanes. Acceptance follows the last beat of that
 flit through the receive path, so at the ports the bound is 26 cycles at 16
