@@ -354,8 +354,9 @@ error naming the oldest unacknowledged entry, sets the status bit for link
 down and sends TRN_DOWN. On link down the hop's link-layer state is cleared,
 the flits queued or waiting for acknowledgment toward that hop are discarded
 and counted in the port's DROPPED counter, and their entries are returned to
-the upstream credit pool. Flits that arrive for a hop while it is down are
-committed, acknowledged upstream, discarded and counted in the same way.
+the upstream credit pool. Flits that arrive for a hop after it went down
+wait in the buffer, and the upstream hop stalls when its credits run out,
+until the hop is up again.
 Flits that came from the downed hop and wait in the other buffer are still
 forwarded, because they were acknowledged. Delivery is exactly once and in
 order per stack and direction for every flit that did not cross a link down.
@@ -512,6 +513,7 @@ elastic buffer underflow         bubble, EB_ERR counted, flit then bad          
 lane loss                        retrain                                          0x0B
 retrains without progress        link down, fatal                                 0x0C
 sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
+NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
 ================================ ================================================ =========
 
@@ -567,14 +569,26 @@ that is dropped gets neither SB_NAK nor an error count and is resent after the
 timeout.
 
 Sequence numbers are brought into step with SB_SYNC. After its reset a port
-numbers its messages from 0, sends SB_SYNC with body bit 0 clear (request)
-and sends no sequenced message until it receives an SB_SYNC reply, repeating
-the request every 2,048 cycles. A port that receives an SB_SYNC request sets
-its next expected sequence number to 0, renumbers its unacknowledged messages
-from 0 and sends them again in order, and answers with SB_SYNC with body bit 0
-set (reply). Any SB_SYNC also sets the receiver's next expected number to 0.
+numbers its messages from 0 and sends SB_SYNC with body bit 0 clear
+(request). Until it receives an SB_SYNC reply it sends nothing but SB_SYNC and
+takes no message from its clients. It also accepts no sequenced message and
+ignores SB_ACK and SB_NAK. A message with a bad CRC is still counted but gets
+no SB_NAK. The request is sent again 2,048 cycles after the previous one as
+long as no reply has arrived.
+
+A port that receives an SB_SYNC request, whether or not it is waiting itself,
+sets its next expected sequence number to 0 and answers with SB_SYNC with body
+bit 0 set (reply), which goes out before any other message. Its oldest
+unacknowledged message then becomes seq 0, and all unacknowledged messages are
+sent again in order. Any SB_SYNC also sets the receiver's next expected number
+to 0 and cancels an SB_ACK or SB_NAK still owed. SB_SYNC is never
+acknowledged.
+
 A reset of one end alone, such as a pulse of rst_n while the neighbor keeps
-running, therefore loses no message that the other end still holds.
+running, therefore loses no message that the other end still holds. Messages
+queued at the end that was reset are lost with it. A message that end
+delivered before its reset but had not yet acknowledged is delivered again
+after the exchange.
 
 Opcodes
 ~~~~~~~

@@ -4,7 +4,9 @@
 // messages are accepted strictly in sequence, delivered to the client that owns
 // the opcode and answered with SB_ACK or SB_NAK. Acknowledgments alternate with
 // data messages whenever both are waiting, so neither direction can starve the
-// other's window.
+// other's window. After reset the port only exchanges SB_SYNC until its request
+// is answered, and a request from the neighbor restarts our numbering at the
+// oldest unacknowledged message.
 module mrt_sb (
     input  wire        clk,
     input  wire        rst_n,
@@ -52,6 +54,7 @@ module mrt_sb (
   // ---------------------------------------------------------------------
   // client arbitration into the window
   // ---------------------------------------------------------------------
+  reg                sb_sync_wait;
   reg  [        3:0] sb_tx_base;
   reg  [        3:0] sb_tx_next;
   reg  [        3:0] sb_tx_send;
@@ -99,7 +102,7 @@ module mrt_sb (
     endcase
   end
 
-  assign sb_window_take  = (|sb_client_valid) && (sb_tx_count != WINDOW);
+  assign sb_window_take  = (|sb_client_valid) && (sb_tx_count != WINDOW) && !sb_sync_wait;
   assign sb_trn_tx_ready = sb_window_take && sb_client_grant[CLIENT_TRN];
   assign sb_csr_tx_ready = sb_window_take && sb_client_grant[CLIENT_CSR];
   assign sb_fwd_tx_ready = sb_window_take && sb_client_grant[CLIENT_FWD];
@@ -147,6 +150,9 @@ module mrt_sb (
   wire        sb_rx_good;
   wire        sb_rx_is_ack;
   wire        sb_rx_is_nak;
+  wire        sb_rx_is_sync;
+  wire        sb_rx_sync_request;
+  wire        sb_rx_sync_reply;
   wire        sb_rx_is_data;
   wire        sb_rx_to_trn;
   wire        sb_rx_to_csr;
@@ -165,7 +171,10 @@ module mrt_sb (
   assign sb_rx_good = sb_rx_msg_valid && sb_rx_crc_ok;
   assign sb_rx_is_ack = sb_rx_good && (sb_rx_op == MRT_SB_OP_ACK);
   assign sb_rx_is_nak = sb_rx_good && (sb_rx_op == MRT_SB_OP_NAK);
-  assign sb_rx_is_data = sb_rx_good && !sb_rx_is_ack && !sb_rx_is_nak;
+  assign sb_rx_is_sync = sb_rx_good && (sb_rx_op == MRT_SB_OP_SYNC);
+  assign sb_rx_sync_reply = sb_rx_is_sync && sb_rx_payload[MRT_SB_BODY_LSB+MRT_SB_SYNC_REPLY_BIT];
+  assign sb_rx_sync_request = sb_rx_is_sync && !sb_rx_sync_reply;
+  assign sb_rx_is_data = sb_rx_good && !sb_rx_is_ack && !sb_rx_is_nak && !sb_rx_is_sync;
 
   assign sb_rx_to_trn = (sb_rx_op == MRT_SB_OP_TRN) || (sb_rx_op == MRT_SB_OP_LP);
   assign sb_rx_to_csr = (sb_rx_op == MRT_SB_OP_REG_RD) || (sb_rx_op == MRT_SB_OP_REG_WR) ||
@@ -177,7 +186,11 @@ module mrt_sb (
   // a FWD message that finds the hold register full is not accepted, so its
   // sender retries it after the acknowledgment timeout
   assign sb_rx_fwd_blocked = sb_rx_to_fwd && sb_fwd_rx_valid && !fwd_sb_rx_ready;
-  assign sb_rx_accept = sb_rx_is_data && (sb_rx_seq == sb_rx_expected) && !sb_rx_fwd_blocked;
+
+  // While we wait for our reply the neighbor may still be sending with its old
+  // numbers, and a message taken now could come again after it renumbers.
+  assign sb_rx_accept = sb_rx_is_data && (sb_rx_seq == sb_rx_expected) && !sb_rx_fwd_blocked &&
+      !sb_sync_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +200,9 @@ module mrt_sb (
       sb_fwd_rx_valid <= 1'b0;
       sb_err          <= 1'b0;
     end else begin
-      if (sb_rx_accept) begin
+      if (sb_rx_is_sync) begin
+        sb_rx_expected <= 4'd0;
+      end else if (sb_rx_accept) begin
         sb_rx_expected <= sb_rx_expected + 4'd1;
       end
       sb_trn_rx_valid <= sb_rx_accept && sb_rx_to_trn;
@@ -222,12 +237,17 @@ module mrt_sb (
   wire       sb_ctl_load;
 
   // A NAK already owed survives a later message that is not accepted, so the
-  // neighbor still hears about the gap.
+  // neighbor still hears about the gap. Nothing is owed while we wait for our
+  // reply, and an SB_SYNC drops what is owed, because the neighbor would read
+  // an old number against its new window.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_ctl_owed <= 1'b0;
       sb_ctl_nak  <= 1'b0;
       sb_ctl_seq  <= 4'd0;
+    end else if (sb_sync_wait || sb_rx_is_sync) begin
+      sb_ctl_owed <= 1'b0;
+      sb_ctl_nak  <= 1'b0;
     end else if (sb_rx_msg_valid && !sb_rx_crc_ok) begin
       sb_ctl_owed <= 1'b1;
       sb_ctl_nak  <= 1'b1;
@@ -251,6 +271,8 @@ module mrt_sb (
   // acknowledgments received, retry timer, send pointer
   // ---------------------------------------------------------------------
   reg  [MRT_SB_RETRY_W-1:0] sb_retry_timer;
+  reg  [               3:0] sb_seq_offset;
+  wire [               3:0] sb_rx_ack_seq;
   wire [               3:0] sb_ack_advance;
   wire                      sb_ack_in_window;
   wire                      sb_ack_frees;
@@ -259,23 +281,34 @@ module mrt_sb (
   wire                      sb_retry_expired;
   wire                      sb_data_load;
   wire                      sb_tx_goback;
+  wire                      sb_sync_repeat;
+  wire                      sb_sync_request_load;
 
-  assign sb_ack_advance = sb_rx_is_nak ? (sb_rx_ack_field - sb_tx_base) :
-      (sb_rx_ack_field + 4'd1 - sb_tx_base);
-  assign sb_ack_in_window = (sb_rx_is_ack || sb_rx_is_nak) && (sb_ack_advance <= sb_tx_count);
+  // Pointers run on unchanged after a renumbering. Wire numbers are the
+  // pointers less sb_seq_offset, which is the pointer of our message 0.
+  assign sb_rx_ack_seq = sb_rx_ack_field + sb_seq_offset;
+  assign sb_ack_advance = sb_rx_is_nak ? (sb_rx_ack_seq - sb_tx_base) :
+      (sb_rx_ack_seq + 4'd1 - sb_tx_base);
+  assign sb_ack_in_window = (sb_rx_is_ack || sb_rx_is_nak) && !sb_sync_wait &&
+      (sb_ack_advance <= sb_tx_count);
   assign sb_ack_frees = sb_ack_in_window && (sb_ack_advance != 4'd0);
   assign sb_tx_base_acked = sb_tx_base + sb_ack_advance;
   assign sb_nak_goback = sb_ack_in_window && sb_rx_is_nak;
   assign sb_retry_expired = (sb_tx_count != 4'd0) && (sb_retry_timer == RETRY_LAST) &&
-      !sb_ack_frees && !sb_nak_goback;
-  assign sb_tx_goback = sb_nak_goback || sb_retry_expired;
+      !sb_ack_frees && !sb_nak_goback && !sb_rx_sync_request;
+  assign sb_tx_goback = sb_nak_goback || sb_retry_expired || sb_rx_sync_request;
+  assign sb_sync_repeat = sb_sync_wait && (sb_retry_timer == RETRY_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_tx_base <= 4'd0;
-      sb_tx_next <= 4'd0;
-      sb_tx_send <= 4'd0;
+      sb_tx_base    <= 4'd0;
+      sb_tx_next    <= 4'd0;
+      sb_tx_send    <= 4'd0;
+      sb_seq_offset <= 4'd0;
     end else begin
+      if (sb_rx_sync_request) begin
+        sb_seq_offset <= sb_tx_base;
+      end
       if (sb_ack_in_window) begin
         sb_tx_base <= sb_tx_base_acked;
       end
@@ -283,8 +316,8 @@ module mrt_sb (
         sb_tx_next <= sb_tx_next + 4'd1;
       end
       if (sb_nak_goback) begin
-        sb_tx_send <= sb_rx_ack_field;
-      end else if (sb_retry_expired) begin
+        sb_tx_send <= sb_rx_ack_seq;
+      end else if (sb_retry_expired || sb_rx_sync_request) begin
         sb_tx_send <= sb_tx_base;
       end else if (sb_ack_in_window && (sb_ack_advance > sb_tx_sent)) begin
         sb_tx_send <= sb_tx_base_acked;
@@ -294,13 +327,53 @@ module mrt_sb (
     end
   end
 
+  // while we wait, the same timer paces our SB_SYNC requests
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_retry_timer <= {MRT_SB_RETRY_W{1'b0}};
+    end else if (sb_sync_wait) begin
+      if (sb_sync_request_load) begin
+        sb_retry_timer <= {MRT_SB_RETRY_W{1'b0}};
+      end else begin
+        sb_retry_timer <= sb_retry_timer + 1'b1;
+      end
     end else if (sb_ack_frees || sb_tx_goback || (sb_tx_count == 4'd0)) begin
       sb_retry_timer <= {MRT_SB_RETRY_W{1'b0}};
     end else begin
       sb_retry_timer <= sb_retry_timer + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // SB_SYNC requests and replies
+  // ---------------------------------------------------------------------
+  reg  sb_sync_request_owed;
+  reg  sb_sync_reply_owed;
+  wire sb_sync_owed;
+  wire sb_sync_load;
+  wire sb_sync_reply_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_sync_wait         <= 1'b1;
+      sb_sync_request_owed <= 1'b1;
+    end else if (sb_rx_sync_reply) begin
+      sb_sync_wait         <= 1'b0;
+      sb_sync_request_owed <= 1'b0;
+    end else if (sb_sync_request_load) begin
+      sb_sync_request_owed <= 1'b0;
+    end else if (sb_sync_repeat) begin
+      sb_sync_request_owed <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_sync_reply_owed <= 1'b0;
+    end else if (sb_rx_sync_request) begin
+      sb_sync_reply_owed <= 1'b1;
+    end else if (sb_sync_reply_load) begin
+      sb_sync_reply_owed <= 1'b0;
     end
   end
 
@@ -312,17 +385,28 @@ module mrt_sb (
   wire        sb_pick_ctl;
   wire        sb_phy_ready;
   wire [51:0] sb_send_msg;
+  wire [ 3:0] sb_send_seq;
   wire [55:0] sb_data_payload;
   wire [55:0] sb_ctl_payload;
+  wire [55:0] sb_sync_payload;
+  wire [55:0] sb_load_payload;
+
+  // SB_SYNC goes first, so a reply always leads the messages it renumbered
+  assign sb_sync_owed = sb_sync_reply_owed || sb_sync_request_owed;
+  assign sb_sync_load = sb_phy_ready && sb_sync_owed;
+  assign sb_sync_reply_load = sb_sync_load && sb_sync_reply_owed;
+  assign sb_sync_request_load = sb_sync_load && !sb_sync_reply_owed;
 
   assign sb_data_waiting = (sb_tx_send != sb_tx_next);
   assign sb_pick_ctl = sb_ctl_owed && (!sb_data_waiting || !sb_last_was_ctl);
-  assign sb_ctl_load = sb_phy_ready && sb_pick_ctl;
-  assign sb_data_load = sb_phy_ready && !sb_pick_ctl && sb_data_waiting;
+  assign sb_ctl_load = sb_phy_ready && !sb_sync_owed && !sb_sync_wait && sb_pick_ctl;
+  assign sb_data_load = sb_phy_ready && !sb_sync_owed && !sb_sync_wait && !sb_pick_ctl &&
+      sb_data_waiting;
 
   assign sb_send_msg = sb_window[sb_tx_send[1:0]];
+  assign sb_send_seq = sb_tx_send - sb_seq_offset;
   assign sb_data_payload = {
-    sb_send_msg[MRT_SB_CLIENT_BODY_LSB+:MRT_SB_BODY_W], sb_tx_send, sb_send_msg[MRT_SB_OP_W-1:0]
+    sb_send_msg[MRT_SB_CLIENT_BODY_LSB+:MRT_SB_BODY_W], sb_send_seq, sb_send_msg[MRT_SB_OP_W-1:0]
   };
   assign sb_ctl_payload = {
     {(MRT_SB_BODY_W - MRT_SB_SEQ_W) {1'b0}},
@@ -330,6 +414,11 @@ module mrt_sb (
     4'd0,
     sb_ctl_nak ? MRT_SB_OP_NAK : MRT_SB_OP_ACK
   };
+  assign sb_sync_payload = {
+    {(MRT_SB_BODY_W - 1) {1'b0}}, sb_sync_reply_owed, {MRT_SB_SEQ_W{1'b0}}, MRT_SB_OP_SYNC
+  };
+  assign sb_load_payload = sb_sync_owed ? sb_sync_payload :
+      (sb_pick_ctl ? sb_ctl_payload : sb_data_payload);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,8 +433,8 @@ module mrt_sb (
   mrt_sb_txphy u_txphy (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_valid  (sb_ctl_load || sb_data_load),
-      .load_payload(sb_ctl_load ? sb_ctl_payload : sb_data_payload),
+      .load_valid  (sb_sync_load || sb_ctl_load || sb_data_load),
+      .load_payload(sb_load_payload),
       .load_ready  (sb_phy_ready),
       .sb_tx_clk   (sb_tx_clk),
       .sb_tx_data  (sb_tx_data)

@@ -1,5 +1,7 @@
 // Meuse-RT register map, fields, reset values, error codes and counters
 
+/* verilator lint_off UNUSEDPARAM */  // every unit includes the whole file
+
 // register byte addresses
 localparam MRT_REG_ADDR_W = 12;
 localparam MRT_REG_W = 32;
@@ -141,6 +143,7 @@ localparam [7:0] MRT_ERR_EB_UNDERFLOW = 8'h0A;
 localparam [7:0] MRT_ERR_LANE_LOSS = 8'h0B;
 localparam [7:0] MRT_ERR_NO_PROGRESS = 8'h0C;
 localparam [7:0] MRT_ERR_SB_CRC = 8'h0D;
+localparam [7:0] MRT_ERR_NOP_SEQ = 8'h0E;
 
 // counters, 32 bits, saturating, clear on read
 localparam MRT_CNT_W = 32;
@@ -166,3 +169,4 @@ localparam MRT_CNT_SKIP_DEL = 12;
 localparam MRT_CNT_SKIP_INS = 13;
 localparam MRT_CNT_EB_ERR = 14;
 localparam MRT_CNT_DROPPED = 15;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,7 @@
 // Meuse-RT sideband: message layout, opcodes, link timing, TRN and LP kinds
 
+/* verilator lint_off UNUSEDPARAM */  // every unit includes the whole file
+
 // message layout on the wire
 localparam MRT_SB_MSG_BITS = 64;
 localparam MRT_SB_PAYLOAD_BITS = 56;
@@ -38,7 +40,8 @@ localparam [3:0] MRT_SB_OP_LP = 4'h6;
 localparam [3:0] MRT_SB_OP_FWD = 4'h7;
 localparam [3:0] MRT_SB_OP_ERR_RPT = 4'h8;
 localparam [3:0] MRT_SB_OP_IRQ = 4'h9;
-localparam [3:0] MRT_SB_OP_FIRST_RSVD = 4'hA;
+localparam [3:0] MRT_SB_OP_SYNC = 4'hA;
+localparam [3:0] MRT_SB_OP_FIRST_RSVD = 4'hB;
 
 // body fields, bit positions inside the 48-bit body
 localparam MRT_SB_ACKSEQ_LSB = 0;
@@ -55,6 +58,7 @@ localparam MRT_SB_ERR_PORT_BIT = 8;
 localparam MRT_SB_ERR_DETAIL_LSB = 16;
 localparam MRT_SB_ERR_DETAIL_W = 32;
 localparam MRT_SB_IRQ_LEVEL_BIT = 0;
+localparam MRT_SB_SYNC_REPLY_BIT = 0;
 localparam MRT_SB_KIND_LSB = 0;
 localparam MRT_SB_KIND_W = 4;
 localparam MRT_SB_TRN_KEPT_BIT = 4;
@@ -76,3 +80,4 @@ localparam [3:0] MRT_LP_ABORT = 4'd4;
 localparam [3:0] MRT_LP_ENTER = 4'd5;
 localparam [3:0] MRT_LP_CANCEL = 4'd6;
 localparam [3:0] MRT_LP_WAKE = 4'd7;
+/* verilator lint_on UNUSEDPARAM */

@@ -169,5 +169,6 @@
 #define MRT_ERR_LANE_LOSS          0x0Bu
 #define MRT_ERR_NO_PROGRESS        0x0Cu
 #define MRT_ERR_SB_CRC             0x0Du
+#define MRT_ERR_NOP_SEQ            0x0Eu
 
 #endif /* MRT_REGS_H */
