@@ -54,5 +54,24 @@ formal:
 	  sby -f -d $(BUILD)/formal/$$(basename $$sby_file .sby) $$sby_file; \
 	done
 
+mutants:
+	@scripts/mutants.py run --out $(BUILD)/mutants $(if $(UNITS),--units $(UNITS))
+
+# The OpenROAD flow: synthesis of the whole design, then timing at floorplan
+ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn
+
+synth:
+	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
+	$(ORFS) DESIGN_NAME=mrt_top floorplan
+	@grep -h -A3 "report_worst_slack\|report_tns" $(BUILD)/syn/logs/asap7/mrt_top/base/2_1_floorplan.log
+
+# Place and route unit by unit, from the same configuration and constraints
+PNR_BLOCKS ?= $(shell grep -v '^\#' syn/pnr_blocks.txt 2>/dev/null)
+
+pnr:
+	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(PNR_BLOCKS)" ] || { echo "FAIL no blocks in syn/pnr_blocks.txt"; exit 1; }
+	@set -e; for block in $(PNR_BLOCKS); do $(ORFS) DESIGN_NAME=$$block; done
+
 clean:
 	rm -rf $(BUILD)

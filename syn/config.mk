@@ -1,0 +1,29 @@
+# OpenROAD flow configuration for Meuse-RT on ASAP7
+# DESIGN_NAME selects the block: mrt_top for synthesis and timing of the whole
+# design, or one unit for place and route (see the README)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= mrt_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+MRT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(MRT_ROOT)/,$(shell grep -v '^[+#]' $(MRT_ROOT)/rtl/mrt.f))
+export VERILOG_INCLUDE_DIRS = $(MRT_ROOT)/rtl/include
+export VERILOG_DEFINES = -D MRT_ASAP7_MACROS
+export SDC_FILE = $(MRT_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
