@@ -51,7 +51,7 @@ formal:
 	@ls dv/formal/*.sby >/dev/null || { echo "FAIL no proofs found"; exit 1; }
 	@set -e; for sby_file in dv/formal/*.sby; do \
 	  echo "formal $$sby_file"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$sby_file .sby) $$sby_file; \
+	  mkdir -p $(BUILD)/formal; sby -f --prefix $(BUILD)/formal/$$(basename $$sby_file .sby) $$sby_file; \
 	done
 
 mutants:

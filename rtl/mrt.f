@@ -19,3 +19,7 @@ rtl/mrt_ftx.v
 rtl/mrt_csr_cnt.v
 rtl/mrt_csr_sbq.v
 rtl/mrt_csr.v
+rtl/mrt_sfb_land.v
+rtl/mrt_sfb_queue.v
+rtl/mrt_sfb_credit.v
+rtl/mrt_sfb.v

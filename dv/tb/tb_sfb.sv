@@ -1,0 +1,758 @@
+// mrt_sfb with an upstream sender, an lrx model, a txs model and an rply model.
+module tb_sfb;
+  timeunit 1ns; timeprecision 1ps;
+
+  /* verilator lint_off BLKSEQ */  // models keep their state in blocking variables
+  /* verilator lint_off PROCASSINIT */  // counters and model state start from their declarations
+  /* verilator lint_off UNUSEDSIGNAL */  // stack fields are wider than NUM_STACKS needs
+
+  parameter int NUM_STACKS = 4;
+  parameter int SFB_DEPTH = 64;
+
+  localparam int ENTRY_W = $clog2(SFB_DEPTH);
+  localparam int RESERVE = 4;
+  localparam int POOL = SFB_DEPTH - RESERVE * NUM_STACKS;
+  localparam int BEAT_W = 512;
+  localparam int FLIT_W = 2048;
+  localparam int WORDS = FLIT_W / 32;
+  localparam int DECIDE_DELAY = 3;
+  localparam int SHADOW = 11;
+  localparam int RD_LAT = 2;
+  localparam int DONE_LIMIT = 64;
+  localparam int BYP_WINDOW = 3;
+
+  // ---------------------------------------------------------------------
+  // options
+  // ---------------------------------------------------------------------
+  int unsigned seed = 1;
+  int flits = 1500;
+  int payload_pct = 70;
+  int bad_pct = 10;
+  int late_pct = 15;
+  int skip_pct = 5;
+  int gap_pct = 10;
+  int lanes8 = 0;
+  int pop_pct = 40;
+  int byp_pct = 70;
+  int reread_pct = 25;
+  int rd_pct = 80;
+  int free_delay = 40;
+  int cr_delay = 6;
+  int stall = -1;
+  int cap = -1;
+  int cap_rand = 0;
+  int flush_at = 0;
+  int clear_at = 0;
+  longint cycle_limit = 400_000;
+
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned rand_range(input int unsigned high, input int unsigned low = 0);
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return rand_range(99) < pct;
+  endfunction
+
+  logic [NUM_STACKS*8-1:0] cfg_pool_cap;
+  int cap_eff[NUM_STACKS];
+  int cap_sum;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("flits=%d", flits));
+    void'($value$plusargs("payload=%d", payload_pct));
+    void'($value$plusargs("bad=%d", bad_pct));
+    void'($value$plusargs("late=%d", late_pct));
+    void'($value$plusargs("skip=%d", skip_pct));
+    void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("lanes8=%d", lanes8));
+    void'($value$plusargs("pop=%d", pop_pct));
+    void'($value$plusargs("byp=%d", byp_pct));
+    void'($value$plusargs("reread=%d", reread_pct));
+    void'($value$plusargs("rd=%d", rd_pct));
+    void'($value$plusargs("free_delay=%d", free_delay));
+    void'($value$plusargs("cr_delay=%d", cr_delay));
+    void'($value$plusargs("stall=%d", stall));
+    void'($value$plusargs("cap=%d", cap));
+    void'($value$plusargs("cap_rand=%d", cap_rand));
+    void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("clear_at=%d", clear_at));
+    void'($value$plusargs("cycles=%d", cycle_limit));
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'd0, seed};
+    cap_sum   = 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      int field;
+      field = (cap >= 0) ? cap : POOL / 2;
+      if (cap_rand != 0) field = rand_range(POOL + 2);
+      cfg_pool_cap[s*8+:8] = field[7:0];
+      cap_eff[s] = (field > POOL) ? POOL : field;
+      cap_sum += cap_eff[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // clock, reset, watchdog
+  // ---------------------------------------------------------------------
+  logic   clk = 1'b0;
+  /* verilator lint_off SYNCASYNCNET */  // the bound checker samples the reset in disable iff
+  logic   rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  longint cycle = 0;
+
+  initial begin
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    #20;
+    @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  initial forever #1.111 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) $fatal(1, "FAIL tb_sfb: watchdog after %0d cycles", cycle);
+  end
+
+  int errors = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL %s at cycle %0d", what, cycle);
+    if (errors > 20) $fatal(1, "FAIL tb_sfb: too many errors");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // unit under test
+  // ---------------------------------------------------------------------
+  logic                          rxeb_rd_valid = 1'b0;
+  logic [                   2:0] rxeb_rd_tag = '0;
+  logic [            BEAT_W-1:0] rxeb_rd_data = '0;
+  logic                          lrx_commit_valid = 1'b0;
+  logic                          lrx_commit_keep = 1'b0;
+  logic [                   1:0] lrx_commit_stack = '0;
+  logic [        NUM_STACKS-1:0] sfb_credit_ok;
+  logic                          sfb_commit_done;
+  logic [        NUM_STACKS-1:0] sfb_q_valid;
+  logic [NUM_STACKS*ENTRY_W-1:0] sfb_q_head;
+  logic                          txs_q_pop = 1'b0;
+  logic [                   1:0] txs_q_stack = '0;
+  logic                          txs_rd_valid = 1'b0;
+  logic [           ENTRY_W-1:0] txs_rd_entry = '0;
+  logic                          sfb_rd_ready;
+  logic                          sfb_rd_valid;
+  logic [                   1:0] sfb_rd_idx;
+  logic [            BEAT_W-1:0] sfb_rd_data;
+  logic                          sfb_byp_valid;
+  logic [                   1:0] sfb_byp_stack;
+  logic [           ENTRY_W-1:0] sfb_byp_entry;
+  logic [            FLIT_W-1:0] sfb_byp_flit;
+  logic [      NUM_STACKS*8-1:0] sfb_cr_count;
+  logic                          rply_free_valid = 1'b0;
+  logic [           ENTRY_W-1:0] rply_free_entry = '0;
+  logic                          sfb_clear = 1'b0;
+  logic                          sfb_flush = 1'b0;
+  logic                          sfb_dropped;
+  logic                          sfb_empty;
+
+  mrt_sfb #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_sfb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rxeb_rd_valid   (rxeb_rd_valid),
+      .rxeb_rd_tag     (rxeb_rd_tag),
+      .rxeb_rd_data    (rxeb_rd_data),
+      .lrx_commit_valid(lrx_commit_valid),
+      .lrx_commit_keep (lrx_commit_keep),
+      .lrx_commit_stack(lrx_commit_stack),
+      .sfb_credit_ok   (sfb_credit_ok),
+      .sfb_commit_done (sfb_commit_done),
+      .sfb_q_valid     (sfb_q_valid),
+      .sfb_q_head      (sfb_q_head),
+      .txs_q_pop       (txs_q_pop),
+      .txs_q_stack     (txs_q_stack),
+      .txs_rd_valid    (txs_rd_valid),
+      .txs_rd_entry    (txs_rd_entry),
+      .sfb_rd_ready    (sfb_rd_ready),
+      .sfb_rd_valid    (sfb_rd_valid),
+      .sfb_rd_idx      (sfb_rd_idx),
+      .sfb_rd_data     (sfb_rd_data),
+      .sfb_byp_valid   (sfb_byp_valid),
+      .sfb_byp_stack   (sfb_byp_stack),
+      .sfb_byp_entry   (sfb_byp_entry),
+      .sfb_byp_flit    (sfb_byp_flit),
+      .sfb_cr_count    (sfb_cr_count),
+      .rply_free_valid (rply_free_valid),
+      .rply_free_entry (rply_free_entry),
+      .cfg_pool_cap    (cfg_pool_cap),
+      .sfb_clear       (sfb_clear),
+      .sfb_flush       (sfb_flush),
+      .sfb_dropped     (sfb_dropped),
+      .sfb_empty       (sfb_empty)
+  );
+
+  function automatic int head_of(input int s);
+    return int'(sfb_q_head[s*ENTRY_W+:ENTRY_W]);
+  endfunction
+
+  function automatic int cr_of(input int s);
+    return int'(sfb_cr_count[s*8+:8]);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // model state
+  // ---------------------------------------------------------------------
+  // upstream sender and its credit tracker
+  int payload_sent = 0;
+  int serial = 0;
+  int seen[NUM_STACKS];
+  int used[NUM_STACKS];
+  logic [NUM_STACKS*8-1:0] cr_history[$];
+  bit tx_busy = 0;
+  int tx_beat = 0;
+  bit tx_malformed = 0;
+  bit tx_keep = 0;
+  int tx_stack = 0;
+  logic [FLIT_W-1:0] tx_data;
+  bit pause = 0;
+  int replay_stack[$];
+  logic [FLIT_W-1:0] replay_data[$];
+
+  // lrx: decisions in closing-beat order
+  longint dec_due[$];
+  bit dec_keep[$];
+  int dec_stack[$];
+  logic [FLIT_W-1:0] dec_data[$];
+  longint done_times[$];
+  int kept_total = 0;
+  int kept_since[NUM_STACKS];
+
+  // txs: expected queue contents, bypass takes, reads
+  logic [FLIT_W-1:0] exp_q[NUM_STACKS][$];
+  bit byp_pending = 0;
+  int byp_stack_tb = 0;
+  int byp_entry_tb = 0;
+  longint byp_take_at = 0;
+  logic [FLIT_W-1:0] byp_data;
+  bit pops_paused = 0;
+  int rd_queue[$];
+  int acc_entry[$];
+  longint acc_cycle[$];
+  int popped_total = 0;
+  int byp_offers = 0;
+  int byp_taken = 0;
+  int land_reads = 0;
+
+  // entries held by txs and rply
+  bit held[SFB_DEPTH];
+  int held_stack[SFB_DEPTH];
+  logic [FLIT_W-1:0] entry_data[SFB_DEPTH];
+  int rd_pending[SFB_DEPTH];
+  bit free_sched[SFB_DEPTH];
+  longint free_due[SFB_DEPTH];
+  int freed_total = 0;
+
+  // credits seen at the outputs
+  int granted[NUM_STACKS];
+  int occ_tb[NUM_STACKS];
+  int cr_prev[NUM_STACKS];
+
+  // phases
+  int dropped_count = 0;
+  int drop_expect = 0;
+  bit flush_done = 0;
+  bit flushing = 0;
+  bit clear_done = 0;
+  bit stall_on = 0;
+  int quiet_wait = 0;
+  int final_stage = 0;
+  int checks_done = 0;
+
+  initial begin
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      seen[s] = 0;
+      used[s] = 0;
+      kept_since[s] = 0;
+      granted[s] = 0;
+      occ_tb[s] = 0;
+      cr_prev[s] = 0;
+    end
+    for (int e = 0; e < SFB_DEPTH; e++) begin
+      held[e] = 0;
+      rd_pending[e] = 0;
+      free_sched[e] = 0;
+    end
+    stall_on = (stall >= 0 && stall < NUM_STACKS);
+    if (stall_on && NUM_STACKS == 1)
+      $fatal(1, "FAIL tb_sfb: a stalled stack needs another stack to flow");
+  end
+
+  function automatic logic [FLIT_W-1:0] random_flit(input int tag);
+    logic [FLIT_W-1:0] flit;
+    for (int w = 0; w < WORDS; w++) flit[w*32+:32] = rand32();
+    flit[31:0] = tag;
+    return flit;
+  endfunction
+
+  function automatic int avail(input int s);
+    int diff;
+    diff = (seen[s] - used[s]) & 255;
+    return (diff >= 1 && diff <= 127) ? diff : 0;
+  endfunction
+
+  function automatic bit decisions_idle();
+    return !tx_busy && dec_due.size() == 0 && !lrx_commit_valid;
+  endfunction
+
+  // idle when nothing but the stalled stack holds entries
+  function automatic bit traffic_idle();
+    if (!decisions_idle() || replay_stack.size() != 0 || byp_pending || rd_queue.size() != 0 || acc_entry.size() != 0)
+      return 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (exp_q[s].size() != 0 && !(stall_on && s == stall)) return 0;
+    end
+    for (int e = 0; e < SFB_DEPTH; e++) if (held[e]) return 0;
+    return 1;
+  endfunction
+
+  // no stack may take a further credit
+  task automatic check_saturated(input string when);
+    int pool_used;
+    int owned;
+    pool_used = 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      owned = occ_tb[s] + granted[s] - kept_since[s];
+      if (owned > RESERVE) pool_used += owned - RESERVE;
+    end
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      owned = occ_tb[s] + granted[s] - kept_since[s];
+      if (owned < RESERVE) fail($sformatf("%s: stack %0d owns only %0d entries", when, s, owned));
+      else if (owned - RESERVE < cap_eff[s] && pool_used < POOL) begin
+        fail($sformatf(
+             "%s: stack %0d owns %0d entries, pool %0d of %0d, could take more",
+             when,
+             s,
+             owned,
+             pool_used,
+             POOL
+             ));
+      end
+    end
+    checks_done++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // every cycle: observe the outputs of this cycle, then drive its inputs
+  // ---------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      rxeb_rd_valid = 1'b0;
+      lrx_commit_valid = 1'b0;
+      txs_q_pop = 1'b0;
+      txs_rd_valid = 1'b0;
+      rply_free_valid = 1'b0;
+      sfb_clear = 1'b0;
+      sfb_flush = 1'b0;
+    end else begin
+      observe();
+      drive();
+    end
+  end
+
+  task automatic observe();
+    int owned_sum;
+    int delta;
+    int grants;
+
+    // read beats against the data committed for the entry
+    if (sfb_rd_valid) begin
+      if (acc_entry.size() == 0) begin
+        fail("read beat without an accepted request");
+      end else begin
+        int e;
+        e = acc_entry[0];
+        if (sfb_rd_idx == 2'd0 && cycle != acc_cycle[0] + longint'(RD_LAT)) begin
+          fail($sformatf("beat 0 of entry %0d %0d cycles after acceptance", e, cycle - acc_cycle[0]
+               ));
+        end
+        if (cycle != acc_cycle[0] + longint'(RD_LAT) + longint'(sfb_rd_idx)) begin
+          fail($sformatf("beat %0d of entry %0d out of time", sfb_rd_idx, e));
+        end
+        if (sfb_rd_data !== entry_data[e][sfb_rd_idx*BEAT_W+:BEAT_W]) begin
+          fail($sformatf("entry %0d beat %0d read back wrong", e, sfb_rd_idx));
+        end
+        if (sfb_rd_idx == 2'd3) begin
+          void'(acc_entry.pop_front());
+          void'(acc_cycle.pop_front());
+          rd_pending[e]--;
+          if (rd_pending[e] == 0) begin
+            free_sched[e] = 1;
+            free_due[e]   = cycle + longint'(rand_range(free_delay));
+          end
+        end
+      end
+    end
+
+    // commit_done, one per kept flit, in bounded time
+    if (sfb_commit_done) begin
+      if (done_times.size() == 0) fail("commit_done without a kept flit");
+      else begin
+        if (cycle - done_times[0] > longint'(DONE_LIMIT)) fail("commit_done late");
+        void'(done_times.pop_front());
+      end
+    end
+
+    // queue state
+    if (!flushing) begin
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        if (sfb_q_valid[s] != (exp_q[s].size() != 0)) begin
+          fail($sformatf(
+               "queue %0d valid %0d, expected %0d flits", s, sfb_q_valid[s], exp_q[s].size()));
+        end
+      end
+    end
+
+    // bypass offers
+    if (sfb_byp_valid) begin
+      int s;
+      s = int'(sfb_byp_stack);
+      byp_offers++;
+      if (s >= NUM_STACKS || exp_q[s].size() != 1) fail("bypass for a queue that was not empty");
+      else if (sfb_byp_flit !== exp_q[s][0]) fail("bypass flit differs from the committed flit");
+      else if (head_of(s) != int'(sfb_byp_entry)) fail("bypass entry is not the queue head");
+      else if (!byp_pending && !pops_paused && !(stall_on && s == stall) && chance(byp_pct)) begin
+        byp_pending = 1;
+        byp_stack_tb = s;
+        byp_entry_tb = int'(sfb_byp_entry);
+        byp_take_at = cycle + longint'(rand_range(BYP_WINDOW));
+        byp_data = exp_q[s][0];
+      end
+    end
+
+    if (sfb_dropped) dropped_count++;
+
+    // credits: grants seen on the counts, occupancy from commits and frees
+    owned_sum = 0;
+    grants = 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      int owned;
+      delta = (cr_of(s) - cr_prev[s]) & 255;
+      if (delta > 1) fail($sformatf("credit count of stack %0d jumped by %0d", s, delta));
+      grants += delta;
+      granted[s] += delta;
+      cr_prev[s] = cr_of(s);
+      owned = occ_tb[s] + granted[s] - kept_since[s];
+      owned_sum += owned;
+      if (granted[s] < kept_since[s])
+        fail($sformatf("stack %0d used more credits than granted", s));
+      if (sfb_credit_ok[s] != (granted[s] > kept_since[s])) begin
+        fail($sformatf(
+             "credit_ok of stack %0d is %0d with %0d credits outstanding",
+             s,
+             sfb_credit_ok[s],
+             granted[s] - kept_since[s]
+             ));
+      end
+      // the drain frees entries of unknown stacks until the flush completes
+      if (!flushing && owned > RESERVE + cap_eff[s]) begin
+        fail($sformatf("stack %0d owns %0d entries, above 4 + cap %0d", s, owned, cap_eff[s]));
+      end
+    end
+    if (grants > 1) fail("more than one credit granted in a cycle");
+    if (!flushing && owned_sum > SFB_DEPTH)
+      fail($sformatf("%0d entries owned, depth %0d", owned_sum, SFB_DEPTH));
+
+    // sender's view of the counts, some cycles late
+    cr_history.push_back(sfb_cr_count);
+    if (cr_history.size() > cr_delay) begin
+      logic [NUM_STACKS*8-1:0] old;
+      old = cr_history.pop_front();
+      for (int s = 0; s < NUM_STACKS; s++) seen[s] = int'(old[s*8+:8]);
+    end
+  endtask
+
+  task automatic drive();
+    int s;
+    bit popped;
+
+    txs_q_pop = 1'b0;
+    rply_free_valid = 1'b0;
+    lrx_commit_valid = 1'b0;
+    rxeb_rd_valid = 1'b0;
+    txs_rd_valid = 1'b0;
+    sfb_clear = 1'b0;
+    sfb_flush = 1'b0;
+    rxeb_rd_data = {16{rand32()}};
+
+    // txs pops: a bypass take first, otherwise a random stack
+    popped = 0;
+    if (byp_pending && cycle == byp_take_at) begin
+      s = byp_stack_tb;
+      if (head_of(s) != byp_entry_tb || !sfb_q_valid[s]) fail("bypass entry left its queue head");
+      if (sfb_byp_flit !== byp_data) fail("bypass flit not held");
+      pop_stack(s);
+      byp_pending = 0;
+      byp_taken++;
+      popped = 1;
+    end
+    if (!popped && !pops_paused && chance(pop_pct)) begin
+      int pick;
+      pick = rand_range(NUM_STACKS - 1);
+      for (int k = 0; k < NUM_STACKS && !popped; k++) begin
+        s = (pick + k) % NUM_STACKS;
+        if (sfb_q_valid[s] && exp_q[s].size() != 0 && !(stall_on && s == stall) &&
+            !(byp_pending && s == byp_stack_tb)) begin
+          pop_stack(s);
+          popped = 1;
+        end
+      end
+    end
+
+    // reads, one request at a time
+    if (rd_queue.size() != 0 && chance(rd_pct)) begin
+      txs_rd_valid = 1'b1;
+      txs_rd_entry = rd_queue[0][ENTRY_W-1:0];
+      if (sfb_rd_ready) begin
+        acc_entry.push_back(rd_queue[0]);
+        acc_cycle.push_back(cycle);
+        if (u_sfb.sfb_find_hit) land_reads++;
+        void'(rd_queue.pop_front());
+      end
+    end
+
+    // rply frees, one per cycle
+    for (int e = 0; e < SFB_DEPTH; e++) begin
+      if (!rply_free_valid && held[e] && free_sched[e] && free_due[e] <= cycle && rd_pending[e] == 0) begin
+        rply_free_valid = 1'b1;
+        rply_free_entry = e[ENTRY_W-1:0];
+        held[e] = 0;
+        free_sched[e] = 0;
+        occ_tb[held_stack[e]]--;
+        freed_total++;
+      end
+    end
+
+    // lrx decisions
+    if (dec_due.size() != 0 && dec_due[0] <= cycle) begin
+      lrx_commit_valid = 1'b1;
+      lrx_commit_keep  = dec_keep[0];
+      lrx_commit_stack = dec_stack[0][1:0];
+      if (dec_keep[0]) begin
+        s = dec_stack[0];
+        if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
+        exp_q[s].push_back(dec_data[0]);
+        kept_since[s]++;
+        kept_total++;
+        occ_tb[s]++;
+        done_times.push_back(cycle);
+      end
+      void'(dec_due.pop_front());
+      void'(dec_keep.pop_front());
+      void'(dec_stack.pop_front());
+      void'(dec_data.pop_front());
+    end
+
+    // link events
+    phases();
+
+    // upstream beats
+    send_beat();
+  endtask
+
+  task automatic pop_stack(input int s);
+    int e;
+    e = head_of(s);
+    txs_q_pop = 1'b1;
+    txs_q_stack = s[1:0];
+    if (held[e]) fail($sformatf("entry %0d popped while still held", e));
+    held[e] = 1;
+    held_stack[e] = s;
+    entry_data[e] = exp_q[s].pop_front();
+    free_sched[e] = 0;
+    rd_pending[e] = 1;
+    rd_queue.push_back(e);
+    if (chance(reread_pct)) begin
+      rd_pending[e]++;
+      rd_queue.push_back(e);
+    end
+    popped_total++;
+  endtask
+
+  task automatic send_beat();
+    longint due;
+    int lag;
+    if (lanes8 != 0 && cycle[0]) return;
+    if (!tx_busy) begin
+      if (pause || (payload_sent >= flits && replay_stack.size() == 0)) return;
+      if (chance(gap_pct)) return;
+      if (chance(skip_pct)) begin
+        rxeb_rd_valid = 1'b1;
+        rxeb_rd_tag   = {1'b1, 2'(rand_range(3))};
+        return;
+      end
+      start_flit();
+    end
+    if (tx_malformed && tx_beat == 2) tx_beat = 3;
+    rxeb_rd_valid = 1'b1;
+    rxeb_rd_tag   = {1'b0, 2'(tx_beat)};
+    rxeb_rd_data  = tx_data[tx_beat*BEAT_W+:BEAT_W];
+    if (tx_beat == 3) begin
+      tx_busy = 0;
+      lag = chance(late_pct) ? DECIDE_DELAY + SHADOW : DECIDE_DELAY;
+      due = cycle + longint'(lag);
+      if (dec_due.size() != 0 && due <= dec_due[$]) due = dec_due[$] + 1;
+      dec_due.push_back(due);
+      dec_keep.push_back(tx_keep);
+      dec_stack.push_back(tx_stack);
+      dec_data.push_back(tx_data);
+    end else begin
+      tx_beat++;
+    end
+  endtask
+
+  task automatic start_flit();
+    int pick;
+    int s;
+    tx_busy = 1;
+    tx_beat = 0;
+    tx_malformed = 0;
+    tx_keep = 0;
+    tx_stack = 0;
+    serial++;
+    tx_data = random_flit(serial);
+    if (replay_stack.size() != 0 && chance(50)) begin
+      // a payload flit sent again after it arrived bad, without a credit
+      tx_keep  = 1;
+      tx_stack = replay_stack.pop_front();
+      tx_data  = replay_data.pop_front();
+      if (chance(bad_pct)) begin
+        tx_keep = 0;
+        replay_stack.push_back(tx_stack);
+        replay_data.push_back(tx_data);
+      end
+    end else if (chance(payload_pct) && payload_sent < flits) begin
+      pick = rand_range(NUM_STACKS - 1);
+      for (int k = 0; k < NUM_STACKS && !tx_keep; k++) begin
+        s = (pick + k) % NUM_STACKS;
+        if (avail(s) > 0) begin
+          tx_keep  = 1;
+          tx_stack = s;
+        end
+      end
+      if (tx_keep) begin
+        used[tx_stack] = (used[tx_stack] + 1) & 255;
+        payload_sent++;
+        if (chance(bad_pct)) begin
+          tx_keep = 0;
+          replay_stack.push_back(tx_stack);
+          replay_data.push_back(tx_data);
+        end
+      end
+    end else if (chance(bad_pct)) begin
+      tx_malformed = 1;
+    end
+  endtask
+
+  // flush, clear, stall release and the end of the run
+  task automatic phases();
+    if (flush_at > 0 && !flush_done && kept_total >= flush_at) begin
+      pause = 1;
+      if (!flushing && decisions_idle() && !byp_pending) begin
+        flushing = 1;
+        pops_paused = 1;
+        sfb_flush = 1'b1;
+        drop_expect = 0;
+        dropped_count = 0;
+        for (int s = 0; s < NUM_STACKS; s++) drop_expect += exp_q[s].size();
+      end else if (flushing && dropped_count == drop_expect && !u_sfb.sfb_flush_active) begin
+        for (int s = 0; s < NUM_STACKS; s++) begin
+          occ_tb[s] -= exp_q[s].size();
+          exp_q[s].delete();
+        end
+        flushing = 0;
+        flush_done = 1;
+        pops_paused = 0;
+        pause = 0;
+        $display("flush at cycle %0d dropped %0d flits", cycle, drop_expect);
+      end
+      return;
+    end
+
+    if (clear_at > 0 && !clear_done && kept_total >= clear_at) begin
+      pause = 1;
+      if (decisions_idle()) begin
+        sfb_clear = 1'b1;
+        for (int s = 0; s < NUM_STACKS; s++) begin
+          granted[s] = 0;
+          kept_since[s] = 0;
+          cr_prev[s] = 0;
+          seen[s] = 0;
+          used[s] = 0;
+        end
+        cr_history.delete();
+        // a fresh link-up empties the sender's replay ring as well
+        replay_stack.delete();
+        replay_data.delete();
+        clear_done = 1;
+        pause = 0;
+        $display("clear at cycle %0d", cycle);
+      end
+      return;
+    end
+
+    if (payload_sent < flits || !traffic_idle()) begin
+      quiet_wait = 0;
+      return;
+    end
+    quiet_wait++;
+    if (quiet_wait < 2 * SFB_DEPTH + 16) return;
+    quiet_wait = 0;
+    check_saturated(stall_on ? "stalled stack held" : "idle");
+    if (stall_on) begin
+      $display("stack %0d released at cycle %0d with %0d flits queued", stall, cycle,
+               exp_q[stall].size());
+      stall_on = 0;
+      return;
+    end
+    finish();
+  endtask
+
+  task automatic finish();
+    int outstanding;
+    outstanding = 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (occ_tb[s] != 0) fail($sformatf("stack %0d still occupies %0d entries", s, occ_tb[s]));
+      outstanding += granted[s] - kept_since[s];
+    end
+    if (outstanding != RESERVE * NUM_STACKS + ((cap_sum < POOL) ? cap_sum : POOL)) begin
+      fail($sformatf("%0d credits outstanding when idle", outstanding));
+    end
+    if (!sfb_empty) fail("sfb_empty low when idle");
+    if (done_times.size() != 0) fail("kept flits without commit_done");
+    if (popped_total != freed_total) fail("popped and freed entries differ");
+    if (flush_at > 0 && !flush_done) fail("flush never ran");
+    if (clear_at > 0 && !clear_done) fail("clear never ran");
+    if (errors == 0) begin
+      $display(
+          "PASS tb_sfb: %0d flits sent, %0d kept, %0d popped, %0d bypass offers, %0d taken, %0d landing reads, NUM_STACKS %0d, SFB_DEPTH %0d, seed %0d",
+          payload_sent, kept_total, popped_total, byp_offers, byp_taken, land_reads, NUM_STACKS,
+          SFB_DEPTH, seed);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_sfb: %0d errors", errors);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,329 @@
+// Store-and-forward buffer of one direction. Received flits land in flop
+// slots, and the ones mrt_lrx keeps get an entry, are copied into the RAM and
+// queue up on their stack for mrt_txs. The single-port RAM writes a beat pair
+// in even cycles and reads one in odd cycles, so one flit goes in and one
+// comes out every four cycles. A read of an entry whose copy is not written
+// yet is served from its landing slot with the same timing.
+module mrt_sfb #(
+    parameter NUM_STACKS = 4,
+    parameter SFB_DEPTH  = 64
+) (
+    clk,
+    rst_n,
+    rxeb_rd_valid,
+    rxeb_rd_tag,
+    rxeb_rd_data,
+    lrx_commit_valid,
+    lrx_commit_keep,
+    lrx_commit_stack,
+    sfb_credit_ok,
+    sfb_commit_done,
+    sfb_q_valid,
+    sfb_q_head,
+    txs_q_pop,
+    txs_q_stack,
+    txs_rd_valid,
+    txs_rd_entry,
+    sfb_rd_ready,
+    sfb_rd_valid,
+    sfb_rd_idx,
+    sfb_rd_data,
+    sfb_byp_valid,
+    sfb_byp_stack,
+    sfb_byp_entry,
+    sfb_byp_flit,
+    sfb_cr_count,
+    rply_free_valid,
+    rply_free_entry,
+    cfg_pool_cap,
+    sfb_clear,
+    sfb_flush,
+    sfb_dropped,
+    sfb_empty
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
+  `include "mrt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ENTRY_W = $clog2(SFB_DEPTH);
+  localparam COUNT_W = $clog2(SFB_DEPTH + 1);
+  localparam CAP_W = 8;
+  localparam IDX_W = MRT_TAG_SKIP;
+  localparam WORD_W = 2 * MRT_BEAT_W;
+  localparam RAM_DEPTH = 2 * SFB_DEPTH;
+  localparam [31:0] DEPTH_VALUE = SFB_DEPTH;
+  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH_VALUE[COUNT_W-1:0];
+  localparam [IDX_W-1:0] IDX_ONE = 1;
+
+  // Back-to-back flits with the 11-cycle correction shadow hold a slot for
+  // at most 26 cycles (first beat, decision 14 cycles after the closing beat,
+  // copy written 4 cycles later, landing read protection 4 more), which is 7
+  // slots. We keep one spare.
+  localparam LAND_SLOTS = 8;
+  localparam SLOT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rxeb_rd_valid;
+  input wire [MRT_TAG_W-1:0] rxeb_rd_tag;
+  input wire [MRT_BEAT_W-1:0] rxeb_rd_data;
+  input wire lrx_commit_valid;
+  input wire lrx_commit_keep;
+  input wire [MRT_STACK_W-1:0] lrx_commit_stack;
+  output wire [NUM_STACKS-1:0] sfb_credit_ok;
+  output wire sfb_commit_done;
+  output wire [NUM_STACKS-1:0] sfb_q_valid;
+  output wire [NUM_STACKS*ENTRY_W-1:0] sfb_q_head;
+  input wire txs_q_pop;
+  input wire [MRT_STACK_W-1:0] txs_q_stack;
+  input wire txs_rd_valid;
+  input wire [ENTRY_W-1:0] txs_rd_entry;
+  output reg sfb_rd_ready;
+  output reg sfb_rd_valid;
+  output reg [IDX_W-1:0] sfb_rd_idx;
+  output reg [MRT_BEAT_W-1:0] sfb_rd_data;
+  output wire sfb_byp_valid;
+  output wire [MRT_STACK_W-1:0] sfb_byp_stack;
+  output wire [ENTRY_W-1:0] sfb_byp_entry;
+  output wire [MRT_FLIT_W-1:0] sfb_byp_flit;
+  output wire [NUM_STACKS*MRT_SEQ_W-1:0] sfb_cr_count;
+  input wire rply_free_valid;
+  input wire [ENTRY_W-1:0] rply_free_entry;
+  input wire [NUM_STACKS*CAP_W-1:0] cfg_pool_cap;
+  input wire sfb_clear;
+  input wire sfb_flush;
+  output wire sfb_dropped;
+  output wire sfb_empty;
+
+  // commit
+  wire               sfb_free_any;
+  wire               sfb_keep_s0;
+  wire [ENTRY_W-1:0] sfb_alloc_entry_s0;
+  reg                sfb_byp_allow_s0;
+  wire               sfb_flush_active;
+
+  // A keep without a free entry means mrt_lrx committed without credit. We
+  // drop it here so the entry accounting stays whole, and the checker flags it.
+  assign sfb_keep_s0 = lrx_commit_valid & lrx_commit_keep & sfb_free_any;
+
+  integer stack;
+
+  always @* begin
+    sfb_byp_allow_s0 = 1'b0;
+    for (stack = 0; stack < NUM_STACKS; stack = stack + 1) begin
+      if (lrx_commit_stack == stack[MRT_STACK_W-1:0]) begin
+        sfb_byp_allow_s0 = ~sfb_q_valid[stack] & ~sfb_flush_active;
+      end
+    end
+  end
+
+  // RAM phase: writes in even cycles, reads in odd cycles
+  reg sfb_phase_odd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_phase_odd <= 1'b0;
+    end else begin
+      sfb_phase_odd <= ~sfb_phase_odd;
+    end
+  end
+
+  // landing storage
+  wire                   sfb_rel_valid;
+  wire [MRT_STACK_W-1:0] sfb_rel_stack;
+  wire [    ENTRY_W-1:0] sfb_rel_entry;
+  wire                   sfb_ram_wr_en;
+  wire [      ENTRY_W:0] sfb_ram_wr_addr;
+  wire [     WORD_W-1:0] sfb_ram_wr_data;
+  wire                   sfb_find_hit;
+  wire [     SLOT_W-1:0] sfb_find_slot;
+  wire                   sfb_land_rd_busy;
+  wire [ MRT_BEAT_W-1:0] sfb_land_rd_beat;
+  wire                   sfb_land_kept;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire                   sfb_land_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                    sfb_rd_busy;
+  reg  [      IDX_W-1:0] sfb_rd_beat;
+  reg  [    ENTRY_W-1:0] sfb_rd_entry_s1;
+  reg                    sfb_rd_land_s1;
+  reg  [     SLOT_W-1:0] sfb_rd_slot_s1;
+
+  assign sfb_land_rd_busy = sfb_rd_busy & sfb_rd_land_s1;
+
+  mrt_sfb_land #(
+      .ENTRY_W   (ENTRY_W),
+      .LAND_SLOTS(LAND_SLOTS),
+      .SLOT_W    (SLOT_W)
+  ) u_land (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rxeb_rd_valid     (rxeb_rd_valid),
+      .rxeb_rd_tag       (rxeb_rd_tag),
+      .rxeb_rd_data      (rxeb_rd_data),
+      .lrx_commit_valid  (lrx_commit_valid),
+      .sfb_keep_s0       (sfb_keep_s0),
+      .sfb_alloc_entry_s0(sfb_alloc_entry_s0),
+      .sfb_alloc_stack_s0(lrx_commit_stack),
+      .sfb_byp_allow_s0  (sfb_byp_allow_s0),
+      .sfb_phase_odd     (sfb_phase_odd),
+      .sfb_ram_wr_en     (sfb_ram_wr_en),
+      .sfb_ram_wr_addr   (sfb_ram_wr_addr),
+      .sfb_ram_wr_data   (sfb_ram_wr_data),
+      .sfb_commit_done   (sfb_commit_done),
+      .sfb_find_entry    (txs_rd_entry),
+      .sfb_find_hit      (sfb_find_hit),
+      .sfb_find_slot     (sfb_find_slot),
+      .sfb_free_valid    (sfb_rel_valid),
+      .sfb_free_entry    (sfb_rel_entry),
+      .sfb_land_rd_busy  (sfb_land_rd_busy),
+      .sfb_land_rd_slot  (sfb_rd_slot_s1),
+      .sfb_land_rd_idx   (sfb_rd_beat),
+      .sfb_land_rd_beat  (sfb_land_rd_beat),
+      .sfb_byp_valid     (sfb_byp_valid),
+      .sfb_byp_stack     (sfb_byp_stack),
+      .sfb_byp_entry     (sfb_byp_entry),
+      .sfb_byp_flit      (sfb_byp_flit),
+      .sfb_land_kept     (sfb_land_kept),
+      .sfb_land_overflow (sfb_land_overflow)
+  );
+
+  // free list and stack queues
+  wire [COUNT_W-1:0] sfb_free_count;
+
+  mrt_sfb_queue #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH),
+      .ENTRY_W   (ENTRY_W),
+      .COUNT_W   (COUNT_W)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sfb_keep_s0       (sfb_keep_s0),
+      .sfb_alloc_stack_s0(lrx_commit_stack),
+      .sfb_alloc_entry_s0(sfb_alloc_entry_s0),
+      .sfb_free_any      (sfb_free_any),
+      .sfb_q_valid       (sfb_q_valid),
+      .sfb_q_head        (sfb_q_head),
+      .txs_q_pop         (txs_q_pop),
+      .txs_q_stack       (txs_q_stack),
+      .rply_free_valid   (rply_free_valid),
+      .rply_free_entry   (rply_free_entry),
+      .sfb_flush         (sfb_flush),
+      .sfb_flush_active  (sfb_flush_active),
+      .sfb_dropped       (sfb_dropped),
+      .sfb_rel_valid     (sfb_rel_valid),
+      .sfb_rel_stack     (sfb_rel_stack),
+      .sfb_rel_entry     (sfb_rel_entry),
+      .sfb_free_count    (sfb_free_count)
+  );
+
+  // credits
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [NUM_STACKS*COUNT_W-1:0] sfb_occupied;
+  wire [NUM_STACKS*COUNT_W-1:0] sfb_outstanding;
+  wire [        NUM_STACKS-1:0] sfb_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrt_sfb_credit #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH),
+      .COUNT_W   (COUNT_W)
+  ) u_credit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_pool_cap      (cfg_pool_cap),
+      .sfb_clear         (sfb_clear),
+      .sfb_keep_s0       (sfb_keep_s0),
+      .sfb_alloc_stack_s0(lrx_commit_stack),
+      .sfb_rel_valid     (sfb_rel_valid),
+      .sfb_rel_stack     (sfb_rel_stack),
+      .sfb_credit_ok     (sfb_credit_ok),
+      .sfb_cr_count      (sfb_cr_count),
+      .sfb_occupied      (sfb_occupied),
+      .sfb_outstanding   (sfb_outstanding),
+      .sfb_grant         (sfb_grant)
+  );
+
+  // Landing slots still waiting for a decision are not counted, because NOPs
+  // pass through them all the time. Entries cover every kept flit.
+  assign sfb_empty = (sfb_free_count == COUNT_FULL) & ~sfb_land_kept;
+
+  // read requests: word 0 in the accepting cycle, word 1 two cycles later
+  wire sfb_rd_accept;
+  wire sfb_rd_word0;
+  wire sfb_rd_word1;
+
+  assign sfb_rd_accept = txs_rd_valid & sfb_rd_ready;
+  assign sfb_rd_word0  = sfb_rd_accept & ~sfb_find_hit;
+  assign sfb_rd_word1  = sfb_rd_busy & (sfb_rd_beat == IDX_ONE) & ~sfb_rd_land_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_rd_ready <= 1'b0;
+      sfb_rd_busy <= 1'b0;
+      sfb_rd_beat <= {IDX_W{1'b0}};
+      sfb_rd_entry_s1 <= {ENTRY_W{1'b0}};
+      sfb_rd_land_s1 <= 1'b0;
+      sfb_rd_slot_s1 <= {SLOT_W{1'b0}};
+    end else begin
+      sfb_rd_ready <= ~sfb_phase_odd & ~(sfb_rd_busy & (sfb_rd_beat == {IDX_W{1'b0}}));
+      if (sfb_rd_accept) begin
+        sfb_rd_busy <= 1'b1;
+        sfb_rd_beat <= {IDX_W{1'b0}};
+        sfb_rd_entry_s1 <= txs_rd_entry;
+        sfb_rd_land_s1 <= sfb_find_hit;
+        sfb_rd_slot_s1 <= sfb_find_slot;
+      end else if (sfb_rd_busy) begin
+        sfb_rd_busy <= sfb_rd_beat != {IDX_W{1'b1}};
+        sfb_rd_beat <= sfb_rd_beat + IDX_ONE;
+      end
+    end
+  end
+
+  // RAM
+  wire              sfb_ram_en;
+  wire [ ENTRY_W:0] sfb_ram_addr;
+  wire [WORD_W-1:0] sfb_ram_rdata;
+
+  assign sfb_ram_en = sfb_ram_wr_en | sfb_rd_word0 | sfb_rd_word1;
+  assign sfb_ram_addr = sfb_ram_wr_en ? sfb_ram_wr_addr :
+      (sfb_rd_word1 ? {sfb_rd_entry_s1, 1'b1} : {txs_rd_entry, 1'b0});
+
+  mrt_ram_sp #(
+      .WIDTH(WORD_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .en   (sfb_ram_en),
+      .we   (sfb_ram_wr_en),
+      .addr (sfb_ram_addr),
+      .wdata(sfb_ram_wr_data),
+      .rdata(sfb_ram_rdata)
+  );
+
+  // read beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_rd_valid <= 1'b0;
+      sfb_rd_idx   <= {IDX_W{1'b0}};
+    end else begin
+      sfb_rd_valid <= sfb_rd_busy;
+      sfb_rd_idx   <= sfb_rd_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sfb_rd_busy) begin
+      if (sfb_rd_land_s1) begin
+        sfb_rd_data <= sfb_land_rd_beat;
+      end else begin
+        sfb_rd_data <= sfb_rd_beat[0] ? sfb_ram_rdata[WORD_W-1:MRT_BEAT_W] :
+            sfb_ram_rdata[MRT_BEAT_W-1:0];
+      end
+    end
+  end
+
+endmodule
