@@ -23,3 +23,5 @@ rtl/mrt_sfb_land.v
 rtl/mrt_sfb_queue.v
 rtl/mrt_sfb_credit.v
 rtl/mrt_sfb.v
+rtl/mrt_lrx_crc.v
+rtl/mrt_lrx.v

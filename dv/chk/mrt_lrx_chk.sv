@@ -1,0 +1,146 @@
+// Commit order, credit use, ACK and NAK rules of mrt_lrx.
+module mrt_lrx_chk #(
+    parameter int NUM_STACKS = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  lrx_clear,
+    input logic                  rxeb_rd_valid,
+    input logic [           2:0] rxeb_rd_tag,
+    input logic                  fdec_verdict_valid,
+    input logic                  lrx_commit_valid,
+    input logic                  lrx_commit_keep,
+    input logic [           1:0] lrx_commit_stack,
+    input logic [NUM_STACKS-1:0] sfb_credit_ok,
+    input logic                  sfb_commit_done,
+    input logic [           7:0] lrx_ack_seq,
+    input logic                  lrx_nak_req,
+    input logic                  lrx_nak_state,
+    input logic                  txs_nak_sent,
+    input logic [           7:0] lrx_expected,
+    input logic [           7:0] lrx_seq_s2
+);
+
+  localparam int TAG_SKIP = 2;
+  localparam logic [1:0] IDX_CLOSE = 2'd3;
+  localparam int PENDING_W = 9;
+
+  logic closing;
+  assign closing = rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && (rxeb_rd_tag[1:0] == IDX_CLOSE);
+
+  // commits kept and not yet written
+  logic [PENDING_W-1:0] pending;
+  logic                 done_counts;
+
+  assign done_counts = sfb_commit_done && (pending != 0 || lrx_commit_keep);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pending <= '0;
+    else if (lrx_clear) pending <= '0;
+    else pending <= pending + PENDING_W'(lrx_commit_keep) - PENDING_W'(done_counts);
+  end
+
+  // one decision per closing beat, in the verdict cycle
+  a_decision_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |-> ##2 lrx_commit_valid)
+  else $error("mrt_lrx: closing beat without a commit decision two cycles later");
+
+  a_decision_has_close :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_valid |-> $past(closing, 2))
+  else $error("mrt_lrx: commit decision without a closing beat");
+
+  a_verdict_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fdec_verdict_valid |-> lrx_commit_valid)
+  else $error("mrt_lrx: fdec verdict out of step with the closing beats");
+
+  // keep only with a credit, and only the expected sequence number
+  a_keep_is_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_keep |-> lrx_commit_valid);
+
+  a_keep_stack_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_keep |-> 32'(lrx_commit_stack) < NUM_STACKS)
+  else $error("mrt_lrx: commit of a stack beyond NUM_STACKS");
+
+  a_keep_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_keep && 32'(lrx_commit_stack) < NUM_STACKS |-> sfb_credit_ok[lrx_commit_stack])
+  else $error("mrt_lrx: commit without a credit");
+
+  a_keep_is_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_keep |-> lrx_seq_s2 == lrx_expected)
+  else $error("mrt_lrx: committed sequence number is not E");
+
+  a_expected_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_keep && !lrx_clear |=> lrx_expected == $past(
+      lrx_expected
+  ) + 8'd1)
+  else $error("mrt_lrx: E did not advance by one on a commit");
+
+  a_expected_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lrx_commit_keep && !lrx_clear |=> lrx_expected == $past(
+      lrx_expected
+  ))
+  else $error("mrt_lrx: E moved without a commit");
+
+  // ACK follows sfb_commit_done, one flit per done, never past the last written
+  a_ack_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PENDING_W'(8'(lrx_expected - lrx_ack_seq - 8'd1)) == pending)
+  else $error("mrt_lrx: ACK disagrees with the commits written");
+
+  a_ack_moves_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_counts && !lrx_clear |=> $stable(
+      lrx_ack_seq
+  ))
+  else $error("mrt_lrx: ACK moved without sfb_commit_done");
+
+  a_ack_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_counts && !lrx_clear |=> lrx_ack_seq == $past(
+      lrx_ack_seq
+  ) + 8'd1)
+  else $error("mrt_lrx: sfb_commit_done not reflected in the ACK the next cycle");
+
+  a_done_has_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_commit_done |-> pending != 0 || lrx_commit_keep)
+  else $error("mrt_lrx: sfb_commit_done with no commit outstanding");
+
+  // NAK
+  a_nak_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_nak_req && !txs_nak_sent && !lrx_clear |=> lrx_nak_req)
+  else $error("mrt_lrx: NAK request dropped before it was sent");
+
+  a_nak_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lrx_nak_req
+  ) |-> $past(
+      !lrx_nak_state
+  ) && lrx_nak_state)
+  else $error("mrt_lrx: second NAK while in NAK state");
+
+endmodule
+
+bind mrt_lrx mrt_lrx_chk #(
+    .NUM_STACKS(NUM_STACKS)
+) u_mrt_lrx_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lrx_clear         (lrx_clear),
+    .rxeb_rd_valid     (rxeb_rd_valid),
+    .rxeb_rd_tag       (rxeb_rd_tag),
+    .fdec_verdict_valid(fdec_verdict_valid),
+    .lrx_commit_valid  (lrx_commit_valid),
+    .lrx_commit_keep   (lrx_commit_keep),
+    .lrx_commit_stack  (lrx_commit_stack),
+    .sfb_credit_ok     (sfb_credit_ok),
+    .sfb_commit_done   (sfb_commit_done),
+    .lrx_ack_seq       (lrx_ack_seq),
+    .lrx_nak_req       (lrx_nak_req),
+    .lrx_nak_state     (lrx_nak_state),
+    .txs_nak_sent      (txs_nak_sent),
+    .lrx_expected      (lrx_expected),
+    .lrx_seq_s2        (lrx_seq_s2)
+);

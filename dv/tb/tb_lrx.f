@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/mrt_lrx_crc.v
+rtl/mrt_lrx.v
+dv/chk/mrt_lrx_chk.sv
+dv/tb/tb_lrx.sv

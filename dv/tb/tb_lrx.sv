@@ -1,0 +1,1010 @@
+// Self-checking testbench for mrt_lrx against a cycle reference of the receive rules.
+module tb_lrx;
+
+  parameter int NUM_STACKS = 4;
+
+  localparam int FLIT_W = 2048;
+  localparam int BEAT_W = 512;
+  localparam int BEATS = 4;
+  localparam int VECTORS = 64;
+  localparam int CRC_BYTES = 244;
+  localparam int CRC_BYTE = 244;
+  localparam int MAX_REPORTS = 20;
+  localparam int MAX_STACKS = 4;
+  localparam int CREDIT_CAP = 8;
+  localparam int WINDOW = 100;
+  localparam logic [31:0] SKIP_WORD = 32'h8E3B_55C1;
+  localparam logic [1:0] TYPE_NOP = 2'd0;
+  localparam logic [1:0] TYPE_PAYLOAD = 2'd1;
+
+  // malformation kinds
+  localparam int MAL_DROP_BEAT = 0;
+  localparam int MAL_SKIP_INSIDE = 1;
+  localparam int MAL_DROP_CLOSE = 2;
+  localparam int MAL_LONE_CLOSE = 3;
+  localparam int MAL_SWAP = 4;
+  localparam int MAL_KINDS = 5;
+
+  // event bits, in the order of ev_names
+  localparam int EV_GOOD = 0;
+  localparam int EV_PROGRESS = 1;
+  localparam int EV_CRC = 2;
+  localparam int EV_UNCORR = 3;
+  localparam int EV_GAP = 4;
+  localparam int EV_NO_CREDIT = 5;
+  localparam int EV_TYPE = 6;
+  localparam int EV_STACK = 7;
+  localparam int EV_CREDIT = 8;
+  localparam int EV_NOP_SEQ = 9;
+  localparam int EV_DUP = 10;
+  localparam int EVENTS = 11;
+  localparam int EV_ERROR_MASK = 11'b111_1111_1100;
+
+  string ev_names[EVENTS] = '{
+      "good",
+      "progress",
+      "crc",
+      "uncorrectable",
+      "gap",
+      "no_credit",
+      "type",
+      "stack",
+      "credit",
+      "nop_seq",
+      "duplicate"
+  };
+
+  // run options
+  string test = "random";
+  int unsigned seed = 1;
+  int flits = 2000;
+  int gap_pct = 20;
+  int skip_pct = 10;
+  int crc_pct = 0;
+  int unclean_pct = 0;
+  int malformed_pct = 0;
+  int lose_pct = 0;
+  int dup_pct = 0;
+  int nop_pct = 20;
+  int type_pct = 0;
+  int stack_pct = 0;
+  int credit_err_pct = 0;
+  int nop_seq_pct = 0;
+  int credit_rate = 300;  // per mille per cycle and stack
+  int outage_rate = 0;  // per ten thousand per cycle
+  int clear_pct = 0;
+  int timeout_cfg = 40;
+  int busy_pct = 50;
+  int progress_rate = 20;  // per mille per cycle
+  int vectors = 0;
+  string vector_dir = "dv/tests/cases";
+
+  // dut
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */  // the bound checker samples rst_n in disable iff
+  logic rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+  logic lrx_enable = 1'b0;
+  logic lrx_clear = 1'b0;
+  logic rxeb_rd_valid = 1'b0;
+  logic [2:0] rxeb_rd_tag = '0;
+  logic [BEAT_W-1:0] rxeb_rd_data = '0;
+  logic fdec_verdict_valid = 1'b0;
+  logic fdec_clean = 1'b0;
+  logic [NUM_STACKS-1:0] sfb_credit_ok = '0;
+  logic sfb_commit_done = 1'b0;
+  logic txs_nak_sent = 1'b0;
+  logic [15:0] cfg_replay_timeout = 16'd40;
+  logic rply_outstanding = 1'b0;
+  logic rply_progress = 1'b0;
+
+  logic lrx_commit_valid;
+  logic lrx_commit_keep;
+  logic [1:0] lrx_commit_stack;
+  logic [7:0] lrx_ack_seq;
+  logic lrx_nak_req;
+  logic lrx_nak_state;
+  logic lrx_cr_valid;
+  logic [1:0] lrx_cr_stack;
+  logic [7:0] lrx_cr_count;
+  logic lrx_rxack_valid;
+  logic [7:0] lrx_rxack_seq;
+  logic lrx_rxack_nak;
+  logic lrx_timeout;
+  logic lrx_good_flit;
+  logic lrx_progress;
+  logic lrx_nak_sent;
+  logic lrx_err_crc;
+  logic lrx_err_uncorrectable;
+  logic lrx_err_gap;
+  logic lrx_err_no_credit;
+  logic lrx_err_type;
+  logic lrx_err_stack;
+  logic lrx_err_credit;
+  logic lrx_err_nop_seq;
+  logic lrx_duplicate;
+  logic [31:0] lrx_err_hdr;
+
+  mrt_lrx #(
+      .NUM_STACKS(NUM_STACKS)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lrx_enable           (lrx_enable),
+      .lrx_clear            (lrx_clear),
+      .rxeb_rd_valid        (rxeb_rd_valid),
+      .rxeb_rd_tag          (rxeb_rd_tag),
+      .rxeb_rd_data         (rxeb_rd_data),
+      .fdec_verdict_valid   (fdec_verdict_valid),
+      .fdec_clean           (fdec_clean),
+      .fdec_fixable         (1'b0),
+      .lrx_commit_valid     (lrx_commit_valid),
+      .lrx_commit_keep      (lrx_commit_keep),
+      .lrx_commit_stack     (lrx_commit_stack),
+      .sfb_credit_ok        (sfb_credit_ok),
+      .sfb_commit_done      (sfb_commit_done),
+      .lrx_ack_seq          (lrx_ack_seq),
+      .lrx_nak_req          (lrx_nak_req),
+      .lrx_nak_state        (lrx_nak_state),
+      .txs_nak_sent         (txs_nak_sent),
+      .lrx_cr_valid         (lrx_cr_valid),
+      .lrx_cr_stack         (lrx_cr_stack),
+      .lrx_cr_count         (lrx_cr_count),
+      .lrx_rxack_valid      (lrx_rxack_valid),
+      .lrx_rxack_seq        (lrx_rxack_seq),
+      .lrx_rxack_nak        (lrx_rxack_nak),
+      .cfg_replay_timeout   (cfg_replay_timeout),
+      .rply_outstanding     (rply_outstanding),
+      .rply_progress        (rply_progress),
+      .lrx_timeout          (lrx_timeout),
+      .lrx_good_flit        (lrx_good_flit),
+      .lrx_progress         (lrx_progress),
+      .lrx_nak_sent         (lrx_nak_sent),
+      .lrx_err_crc          (lrx_err_crc),
+      .lrx_err_uncorrectable(lrx_err_uncorrectable),
+      .lrx_err_gap          (lrx_err_gap),
+      .lrx_err_no_credit    (lrx_err_no_credit),
+      .lrx_err_type         (lrx_err_type),
+      .lrx_err_stack        (lrx_err_stack),
+      .lrx_err_credit       (lrx_err_credit),
+      .lrx_err_nop_seq      (lrx_err_nop_seq),
+      .lrx_duplicate        (lrx_duplicate),
+      .lrx_err_hdr          (lrx_err_hdr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("FAIL %s at cycle %0d", what, cycle);
+  endtask
+
+  // random numbers, xorshift so runs repeat on every simulator
+  int unsigned rng_state;
+
+  function automatic int unsigned next_rand();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(input int unsigned limit);
+    return int'(next_rand() % limit);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return below(100) < pct;
+  endfunction
+
+  function automatic bit permille(input int rate);
+    return below(1000) < rate;
+  endfunction
+
+  // CRC-32 as zlib computes it, one bit at a time
+  function automatic logic [31:0] ref_crc(input logic [FLIT_W-1:0] flit);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int byte_index = 0; byte_index < CRC_BYTES; byte_index++) begin
+      crc ^= {24'd0, flit[8*byte_index+:8]};
+      for (int step = 0; step < 8; step++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] seal(input logic [FLIT_W-1:0] flit);
+    logic [FLIT_W-1:0] sealed = flit;
+    sealed[8*CRC_BYTE+:32] = ref_crc(flit);
+    return sealed;
+  endfunction
+
+  function automatic logic [31:0] make_hdr(
+      input logic [1:0] kind, input logic [1:0] stack, input logic [7:0] seq, input logic [7:0] ack,
+      input logic nak, input logic [1:0] cr_stack, input logic [7:0] cr_count);
+    return {1'b0, cr_count, cr_stack, nak, ack, seq, stack, kind};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // sender: builds flits, follows NAKs like a go-back-N neighbor
+  // ---------------------------------------------------------------------
+  typedef struct {
+    logic [2:0] tag;
+    logic [BEAT_W-1:0] data;
+    bit unclean;
+  } beat_t;
+
+  beat_t beat_queue[$];
+  int flits_made = 0;
+  logic [7:0] snd_next = 0;
+  logic [7:0] snd_replay = 0;
+  logic [1:0] snd_stack_of[256] = '{default: 2'd0};
+  logic [7:0] snd_credit[MAX_STACKS];
+  int rewind_at = -1;
+  logic [7:0] rewind_ack;
+  int stalled_flits = 0;
+  logic [7:0] last_ack_seen = 8'hFF;
+
+  // directed items: a header and what to do to the flit
+  typedef struct {
+    bit wait_only;
+    int wait_cycles;
+    logic [31:0] hdr;
+    bit lose;
+    bit bad_crc;
+    bit unclean;
+  } item_t;
+
+  item_t script[$];
+  bit scripted = 0;
+  int wait_until = 0;
+
+  function automatic logic [FLIT_W-1:0] body(input logic [31:0] hdr);
+    logic [FLIT_W-1:0] flit;
+    for (int word = 0; word < FLIT_W / 32; word++) flit[32*word+:32] = next_rand();
+    if (hdr[1:0] == TYPE_NOP) flit[8*CRC_BYTE-1:0] = '0;
+    flit[31:0] = hdr;
+    return seal(flit);
+  endfunction
+
+  function automatic void push_skip();
+    beat_t beat;
+    beat.tag = {1'b1, 2'(below(4))};
+    beat.data = {(BEAT_W / 32) {SKIP_WORD}};
+    beat.unclean = 0;
+    beat_queue.push_back(beat);
+  endfunction
+
+  function automatic void push_flit(input logic [FLIT_W-1:0] flit, input bit unclean,
+                                    input int malformed);
+    beat_t beats[$];
+    for (int index = 0; index < BEATS; index++) begin
+      beat_t beat;
+      beat.tag = {1'b0, 2'(index)};
+      beat.data = flit[BEAT_W*index+:BEAT_W];
+      beat.unclean = (index == BEATS - 1) ? unclean : 1'b0;
+      beats.push_back(beat);
+    end
+    case (malformed)
+      MAL_DROP_BEAT: beats.delete(below(3));
+      MAL_SKIP_INSIDE: begin
+        beat_t skip;
+        skip.tag = {1'b1, 2'(below(4))};
+        skip.data = {(BEAT_W / 32) {SKIP_WORD}};
+        skip.unclean = 0;
+        beats.insert(1 + below(3), skip);
+      end
+      MAL_DROP_CLOSE: beats.delete(3);
+      MAL_LONE_CLOSE: beats.push_front(beats[3]);
+      MAL_SWAP: begin
+        beat_t held = beats[1];
+        beats[1] = beats[2];
+        beats[2] = held;
+      end
+      default: ;
+    endcase
+    foreach (beats[index]) beat_queue.push_back(beats[index]);
+  endfunction
+
+  function automatic logic [31:0] random_fields(input logic [31:0] hdr);
+    logic [31:0] out = hdr;
+    int cr_stack = below(NUM_STACKS);
+    logic [7:0] count;
+    if (chance(credit_err_pct)) begin
+      if (NUM_STACKS < MAX_STACKS && chance(50)) begin
+        cr_stack = NUM_STACKS + below(MAX_STACKS - NUM_STACKS);
+        count = 8'(next_rand());
+      end else begin
+        count = snd_credit[cr_stack] - 8'(1 + below(100));
+      end
+    end else begin
+      snd_credit[cr_stack] += 8'(below(4));
+      count = snd_credit[cr_stack];
+    end
+    out[12+:8] = 8'(next_rand());
+    out[20] = chance(20);
+    out[21+:2] = 2'(cr_stack);
+    out[23+:8] = count;
+    return out;
+  endfunction
+
+  // next flit of the random sender
+  task automatic make_flit();
+    logic [31:0] hdr;
+    logic [1:0] stack;
+    logic [7:0] seq;
+    bit replaying = (snd_replay != snd_next);
+    int outstanding = int'(8'(snd_next - (lrx_ack_seq + 8'd1)));
+    int malformed = -1;
+
+    // go back on a NAK after the round trip, or after a long silence
+    if (rewind_at >= 0 && cycle >= rewind_at) begin
+      if (int'(8'(snd_next - (rewind_ack + 8'd1))) <= WINDOW) snd_replay = rewind_ack + 8'd1;
+      rewind_at = -1;
+    end
+    if (lrx_ack_seq != last_ack_seen) begin
+      last_ack_seen = lrx_ack_seq;
+      stalled_flits = 0;
+    end else if (outstanding > 0) begin
+      stalled_flits++;
+      if (stalled_flits > 40) begin
+        snd_replay = lrx_ack_seq + 8'd1;
+        stalled_flits = 0;
+      end
+    end
+    if (chance(dup_pct) && outstanding < WINDOW - 10) begin
+      snd_replay = snd_next - 8'(1 + below(outstanding + 8));
+    end
+    replaying = (snd_replay != snd_next);
+
+    if (replaying) begin
+      seq   = snd_replay;
+      stack = snd_stack_of[seq];
+      snd_replay += 8'd1;
+      hdr = make_hdr(TYPE_PAYLOAD, stack, seq, 0, 0, 0, 0);
+    end else if (chance(nop_pct) || outstanding >= WINDOW) begin
+      seq = snd_next;
+      if (chance(nop_seq_pct)) seq = lrx_ack_seq - 8'(below(50));
+      hdr = make_hdr(TYPE_NOP, 0, seq, 0, 0, 0, 0);
+      if (chance(stack_pct)) hdr[3:2] = 2'(below(MAX_STACKS));
+    end else begin
+      seq   = snd_next;
+      stack = 2'(below(NUM_STACKS));
+      if (NUM_STACKS < MAX_STACKS && chance(stack_pct))
+        stack = 2'(NUM_STACKS + below(MAX_STACKS - NUM_STACKS));
+      snd_stack_of[seq] = stack;
+      snd_next += 8'd1;
+      snd_replay = snd_next;
+      hdr = make_hdr(TYPE_PAYLOAD, stack, seq, 0, 0, 0, 0);
+    end
+    if (chance(type_pct)) hdr[1:0] = 2'd2 + 2'(below(2));
+    hdr = random_fields(hdr);
+    flits_made++;
+
+    if (chance(lose_pct)) return;
+    if (chance(skip_pct)) push_skip();
+    if (chance(malformed_pct)) malformed = below(MAL_KINDS);
+    begin
+      logic [FLIT_W-1:0] flit = body(hdr);
+      if (chance(crc_pct)) flit[below(8*(CRC_BYTE+4))] ^= 1'b1;
+      push_flit(flit, chance(unclean_pct), malformed);
+    end
+  endtask
+
+  task automatic make_scripted();
+    item_t item;
+    if (script.size() == 0 || cycle < wait_until) return;
+    item = script.pop_front();
+    if (item.wait_only) begin
+      wait_until = cycle + item.wait_cycles;
+      return;
+    end
+    flits_made++;
+    if (item.lose) return;
+    begin
+      logic [FLIT_W-1:0] flit = body(item.hdr);
+      if (item.bad_crc) flit[8*CRC_BYTE+3] ^= 1'b1;
+      push_flit(flit, item.unclean, -1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // reference of the receive rules
+  // ---------------------------------------------------------------------
+  typedef struct {
+    int due;
+    bit formed;
+    bit crc_good;
+    bit clean;
+    logic [31:0] hdr;
+  } record_t;
+
+  typedef struct {
+    bit flit;
+    logic [1:0] index;
+    logic [BEAT_W-1:0] data;
+  } history_t;
+
+  record_t records[$];
+  history_t history[$];
+  logic [7:0] ref_expected = 0;
+  logic [7:0] ref_ack = 8'hFF;
+  bit ref_nak_state = 0;
+  bit ref_nak_req = 0;
+  logic [7:0] ref_credit[MAX_STACKS];
+  logic [EVENTS-1:0] exp_events = '0;
+  logic [31:0] exp_hdr = '0;
+  bit exp_nak_sent = 0;
+  bit exp_timeout = 0;
+  int timer_run = 0;
+  int event_count[EVENTS];
+  int nak_count = 0;
+  int timeout_count = 0;
+  int keep_count = 0;
+  int wraps = 0;
+
+  // sfb and txs stubs
+  int credits[MAX_STACKS];
+  logic [7:0] written[$];
+  int done_due[$];
+  int nak_send_at = -1;
+
+  // what a closing beat leaves for the decision two cycles on
+  function automatic void note_beat(input beat_t beat, input bit valid, input bit enable,
+                                    input int when);
+    history_t entry;
+    if (valid && !beat.tag[2] && beat.tag[1:0] == 2'd3) begin
+      record_t record;
+      logic [FLIT_W-1:0] flit;
+      record.due = when + 2;
+      record.formed = (history.size() == 3);
+      for (int index = 0; index < 3 && record.formed; index++) begin
+        if (!history[index].flit || history[index].index != 2'(index)) record.formed = 0;
+      end
+      record.clean = !beat.unclean;
+      record.crc_good = 0;
+      record.hdr = 'x;
+      if (record.formed) begin
+        for (int index = 0; index < 3; index++) flit[BEAT_W*index+:BEAT_W] = history[index].data;
+        flit[BEAT_W*3+:BEAT_W] = beat.data;
+        record.crc_good = (ref_crc(flit) == flit[8*CRC_BYTE+:32]);
+        record.hdr = flit[31:0];
+      end
+      records.push_back(record);
+    end
+    if (!enable) begin
+      history.delete();
+    end else if (valid) begin
+      entry.flit  = !beat.tag[2];
+      entry.index = beat.tag[1:0];
+      entry.data  = beat.data;
+      history.push_back(entry);
+      if (history.size() > 3) void'(history.pop_front());
+    end
+  endfunction
+
+  // the decision of one flit, written from the rules as specified
+  task automatic decide(input record_t record, output bit raise);
+    bit nak = 0;
+    bit clears = 0;
+    bit keep = 0;
+    bit fields = 0;
+    bit cr_news = 0;
+    logic [EVENTS-1:0] events = '0;
+    logic [1:0] kind = record.hdr[1:0];
+    logic [1:0] stack = record.hdr[3:2];
+    logic [7:0] seq = record.hdr[11:4];
+    logic [1:0] cr_stack = record.hdr[22:21];
+    logic [7:0] cr_count = record.hdr[30:23];
+    int distance;
+
+    if (!lrx_commit_valid) fail("no commit decision for a closing beat");
+    if (lrx_enable) begin
+      if (!record.formed) nak = 1;
+      else if (!(fdec_verdict_valid && record.clean)) begin
+        nak = 1;
+        events[EV_UNCORR] = 1;
+      end else if (!record.crc_good) begin
+        nak = 1;
+        events[EV_CRC] = 1;
+      end else if (kind != TYPE_NOP && kind != TYPE_PAYLOAD) begin
+        nak = 1;
+        events[EV_TYPE] = 1;
+      end else begin
+        fields = 1;
+        events[EV_GOOD] = 1;
+        if (int'(cr_stack) >= NUM_STACKS) events[EV_CREDIT] = 1;
+        else begin
+          int step = int'(8'(cr_count - ref_credit[cr_stack]));
+          if (step >= 128) events[EV_CREDIT] = 1;
+          else if (step > 0) cr_news = 1;
+        end
+        distance = int'(8'(seq - ref_expected));
+        if (kind == TYPE_PAYLOAD && int'(stack) >= NUM_STACKS) begin
+          nak = 1;
+          events[EV_STACK] = 1;
+        end else if (distance >= 128) begin
+          if (kind == TYPE_PAYLOAD) events[EV_DUP] = 1;
+          else events[EV_NOP_SEQ] = 1;
+        end else if (distance > 0) begin
+          nak = 1;
+          events[EV_GAP] = 1;
+        end else if (kind == TYPE_NOP) begin
+          clears = 1;
+        end else if (sfb_credit_ok[stack]) begin
+          keep = 1;
+          clears = 1;
+          events[EV_PROGRESS] = 1;
+        end else begin
+          nak = 1;
+          events[EV_NO_CREDIT] = 1;
+        end
+      end
+    end
+
+    if (lrx_commit_keep !== keep)
+      fail($sformatf("keep %0b, expected %0b (hdr %08h)", lrx_commit_keep, keep, record.hdr));
+    if (keep && lrx_commit_stack !== stack) fail("commit stack");
+    if (lrx_rxack_valid !== fields)
+      fail($sformatf("rxack_valid %0b, expected %0b", lrx_rxack_valid, fields));
+    if (fields && (lrx_rxack_seq !== record.hdr[19:12] || lrx_rxack_nak !== record.hdr[20]))
+      fail("rxack fields");
+    if (lrx_cr_valid !== cr_news)
+      fail($sformatf("cr_valid %0b, expected %0b", lrx_cr_valid, cr_news));
+    if (cr_news && (lrx_cr_stack !== cr_stack || lrx_cr_count !== cr_count)) fail("credit fields");
+
+    exp_events = events;
+    exp_hdr = record.hdr;
+    if (cr_news) ref_credit[cr_stack] = cr_count;
+    if (keep) begin
+      written.push_back(ref_expected);
+      done_due.push_back(((done_due.size() > 0) ? done_due[$] : cycle) + 1 + below(5));
+      credits[stack]--;
+      ref_expected += 8'd1;
+      keep_count++;
+      if (ref_expected == 0) wraps++;
+    end
+    raise = nak && !ref_nak_state;
+    if (clears) ref_nak_state = 0;
+    else if (nak) ref_nak_state = 1;
+  endtask
+
+  task automatic check_cycle();
+    logic [EVENTS-1:0] seen;
+    bit req_now = ref_nak_req;
+    bit raise = 0;
+    bit running;
+
+    // registered events of the previous decision
+    seen = {
+      lrx_duplicate,
+      lrx_err_nop_seq,
+      lrx_err_credit,
+      lrx_err_stack,
+      lrx_err_type,
+      lrx_err_no_credit,
+      lrx_err_gap,
+      lrx_err_uncorrectable,
+      lrx_err_crc,
+      lrx_progress,
+      lrx_good_flit
+    };
+    if (seen !== exp_events) fail($sformatf("events %b, expected %b", seen, exp_events));
+    if ((exp_events & EV_ERROR_MASK) != 0 && lrx_err_hdr !== exp_hdr) fail("error header");
+    for (int index = 0; index < EVENTS; index++) event_count[index] += int'(seen[index]);
+    exp_events = '0;
+    if (lrx_nak_sent !== exp_nak_sent) fail("nak_sent event");
+    exp_nak_sent = txs_nak_sent;
+
+    // levels
+    if (lrx_nak_req !== ref_nak_req)
+      fail($sformatf("nak_req %0b, expected %0b", lrx_nak_req, ref_nak_req));
+    if (lrx_nak_state !== ref_nak_state)
+      fail($sformatf("nak_state %0b, expected %0b", lrx_nak_state, ref_nak_state));
+    if (lrx_ack_seq !== ref_ack) fail($sformatf("ack %0d, expected %0d", lrx_ack_seq, ref_ack));
+    if (lrx_timeout !== exp_timeout)
+      fail($sformatf("timeout %0b, expected %0b", lrx_timeout, exp_timeout));
+    timeout_count += int'(lrx_timeout);
+
+    // decision of this cycle
+    if (records.size() > 0 && records[0].due == cycle) begin
+      decide(records.pop_front(), raise);
+    end else if (lrx_commit_valid || lrx_rxack_valid || lrx_cr_valid) begin
+      fail("decision without a closing beat");
+    end
+    if (fdec_verdict_valid !== lrx_commit_valid) fail("stub verdict out of step");
+
+    // NAK request: raised above, dropped by the send
+    if (txs_nak_sent) begin
+      if (!req_now) fail("stub sent a NAK nobody asked for");
+      nak_count++;
+    end
+    ref_nak_req = raise || (req_now && !txs_nak_sent);
+    if (lrx_clear) begin
+      ref_nak_req   = 0;
+      ref_nak_state = 0;
+    end
+
+    // ACK follows the stub writes
+    if (sfb_commit_done) ref_ack = written.pop_front();
+    if (lrx_clear) begin
+      ref_expected = 0;
+      ref_ack = 8'hFF;
+      foreach (ref_credit[index]) ref_credit[index] = 0;
+    end
+
+    // replay timer: expires after REPLAY_TIMEOUT running cycles in a row
+    running = lrx_enable && rply_outstanding && !rply_progress && !lrx_clear;
+    exp_timeout = 0;
+    if (running) begin
+      timer_run++;
+      if (timer_run >= ((cfg_replay_timeout == 0) ? 1 : int'(cfg_replay_timeout))) begin
+        exp_timeout = 1;
+        timer_run   = 0;
+      end
+    end else begin
+      timer_run = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // stimulus, one call per cycle
+  // ---------------------------------------------------------------------
+  int outage_end = -1;
+  bit clear_done = 0;
+  bit hold_timer = 0;
+
+  task automatic drive_next();
+    beat_t beat;
+    bit valid = 0;
+    bit enable_next;
+    bit clearing = 0;
+    int next = cycle + 1;
+
+    // enable and clear
+    lrx_clear <= 1'b0;
+    if (outage_end < 0 && outage_rate > 0 && below(10000) < outage_rate) begin
+      outage_end = next + 5 + below(40);
+      clear_done = 0;
+    end
+    enable_next = (outage_end < 0);
+    if (outage_end >= 0) begin
+      if (!clear_done && chance(clear_pct) && written.size() == 0 && next + 4 < outage_end) begin
+        lrx_clear <= 1'b1;
+        clearing = 1;
+        clear_done = 1;
+        nak_send_at = -1;
+        snd_next = 0;
+        snd_replay = 0;
+        rewind_at = -1;
+        foreach (snd_credit[index]) snd_credit[index] = 0;
+      end
+      if (next >= outage_end) outage_end = -1;
+    end
+    lrx_enable <= enable_next;
+
+    // beats
+    if (beat_queue.size() == 0 && (scripted || flits_made < flits)) begin
+      if (scripted) make_scripted();
+      else make_flit();
+    end
+    if (beat_queue.size() > 0 && !chance(gap_pct)) begin
+      beat  = beat_queue.pop_front();
+      valid = 1;
+    end else begin
+      beat.tag = 3'(next_rand());
+      for (int word = 0; word < BEAT_W / 32; word++) beat.data[32*word+:32] = next_rand();
+      beat.unclean = 0;
+    end
+    rxeb_rd_valid <= valid;
+    rxeb_rd_tag   <= beat.tag;
+    rxeb_rd_data  <= beat.data;
+    note_beat(beat, valid, enable_next, next);
+
+    // verdict stub
+    fdec_verdict_valid <= 1'b0;
+    fdec_clean <= 1'b0;
+    foreach (records[index]) begin
+      if (records[index].due == next) begin
+        fdec_verdict_valid <= 1'b1;
+        fdec_clean <= records[index].clean;
+      end
+    end
+
+    // sfb stub
+    for (int stack = 0; stack < NUM_STACKS; stack++) begin
+      if (credits[stack] < CREDIT_CAP && permille(credit_rate)) credits[stack]++;
+      sfb_credit_ok[stack] <= (credits[stack] > 0);
+    end
+    sfb_commit_done <= 1'b0;
+    if (done_due.size() > 0 && done_due[0] == next) begin
+      void'(done_due.pop_front());
+      sfb_commit_done <= 1'b1;
+    end
+
+    // txs stub: the NAK leaves a few cycles after the request
+    txs_nak_sent <= 1'b0;
+    if (lrx_nak_req && !txs_nak_sent && !lrx_clear && !clearing && nak_send_at < 0)
+      nak_send_at = next + below(6);
+    if (nak_send_at >= 0 && next >= nak_send_at) begin
+      txs_nak_sent <= 1'b1;
+      nak_send_at = -1;
+      rewind_at   = next + 20 + below(30);
+      rewind_ack  = lrx_ack_seq;
+    end
+
+    // rply stub
+    if (!hold_timer) begin
+      if (permille(20)) rply_outstanding <= chance(busy_pct);
+      rply_progress <= permille(progress_rate);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // directed cases
+  // ---------------------------------------------------------------------
+  function automatic void add_flit(input logic [1:0] kind, input logic [7:0] seq,
+                                   input bit lose = 0, input bit bad_crc = 0);
+    item_t item;
+    item.wait_only = 0;
+    item.hdr = make_hdr(kind, 0, seq, 8'(next_rand()), 0, 0, 0);
+    item.lose = lose;
+    item.bad_crc = bad_crc;
+    item.unclean = 0;
+    script.push_back(item);
+  endfunction
+
+  function automatic void add_wait(input int cycles);
+    item_t item;
+    item.wait_only   = 1;
+    item.wait_cycles = cycles;
+    script.push_back(item);
+  endfunction
+
+  // A bad NOP on an idle hop: one NAK, cleared by the next good NOP with
+  // seq == E, and a fresh NAK for a payload flit lost afterwards.
+  function automatic void build_idle_nak();
+    for (int seq = 0; seq < 3; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
+    add_flit(TYPE_NOP, 3);
+    add_flit(TYPE_NOP, 3, 0, 1);
+    add_wait(30);
+    add_flit(TYPE_NOP, 3);
+    add_flit(TYPE_NOP, 3);
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 3, 1);
+    add_flit(TYPE_NOP, 4);
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // a held NAK state swallows further losses until the expected flit commits
+  function automatic void build_nak_state();
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1, 1);
+    add_flit(TYPE_PAYLOAD, 2);
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4, 0, 1);
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 1);
+    add_flit(TYPE_PAYLOAD, 2);
+    add_flit(TYPE_PAYLOAD, 3, 1);
+    add_flit(TYPE_NOP, 4);
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // the edges of the window: 127 ahead is a gap, 128 away is behind
+  function automatic void build_bounds();
+    for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
+    add_flit(TYPE_NOP, 8'(4 + 127));
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 8'(4 + 128));
+    add_flit(TYPE_PAYLOAD, 8'(4 + 129));
+    add_flit(TYPE_NOP, 8'(4 + 128));
+    add_flit(TYPE_PAYLOAD, 8'(4 + 127));
+    add_flit(TYPE_NOP, 4);
+    add_flit(TYPE_PAYLOAD, 4);
+    add_flit(TYPE_NOP, 5);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // replay timer, driven on its own with the beat stream idle
+  // ---------------------------------------------------------------------
+  task automatic timer_phase(input int timeout, input int busy, input int progress_every,
+                             input int expected);
+    int start_count;
+    @(posedge clk);
+    rply_outstanding <= 1'b0;
+    rply_progress <= 1'b0;
+    cfg_replay_timeout <= 16'(timeout);
+    repeat (4) @(posedge clk);
+    start_count = timeout_count;
+    rply_outstanding <= 1'b1;
+    for (int step = 0; step < busy; step++) begin
+      rply_progress <= (progress_every > 0 && step % progress_every == progress_every - 1);
+      @(posedge clk);
+    end
+    rply_outstanding <= 1'b0;
+    rply_progress <= 1'b0;
+    repeat (4) @(posedge clk);
+    if (timeout_count - start_count != expected) begin
+      fail($sformatf(
+           "timeout %0d over %0d cycles: %0d expiries, expected %0d",
+           timeout,
+           busy,
+           timeout_count - start_count,
+           expected
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // main
+  // ---------------------------------------------------------------------
+  bit running = 0;
+
+  always @(posedge clk) begin
+    if (running) begin
+      cycle++;
+      check_cycle();
+      drive_next();
+    end
+  end
+
+  task automatic check_vectors();
+    logic [FLIT_W-1:0] table_flits[VECTORS];
+    $readmemh({vector_dir, "/flit_vectors.hex"}, table_flits);
+    for (int index = 0; index < VECTORS; index++) begin
+      if ($isunknown(table_flits[index])) begin
+        fail($sformatf("vector %0d missing", index));
+        break;
+      end
+      if (ref_crc(table_flits[index]) != table_flits[index][8*CRC_BYTE+:32]) begin
+        fail($sformatf("testbench CRC disagrees with vector %0d", index));
+      end
+      if (vectors != 0) push_flit(table_flits[index], 0, -1);
+    end
+  endtask
+
+  int max_cycles;
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("flits=%d", flits));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("skip_pct=%d", skip_pct));
+    void'($value$plusargs("crc_pct=%d", crc_pct));
+    void'($value$plusargs("unclean_pct=%d", unclean_pct));
+    void'($value$plusargs("malformed_pct=%d", malformed_pct));
+    void'($value$plusargs("lose_pct=%d", lose_pct));
+    void'($value$plusargs("dup_pct=%d", dup_pct));
+    void'($value$plusargs("nop_pct=%d", nop_pct));
+    void'($value$plusargs("type_pct=%d", type_pct));
+    void'($value$plusargs("stack_pct=%d", stack_pct));
+    void'($value$plusargs("credit_err_pct=%d", credit_err_pct));
+    void'($value$plusargs("nop_seq_pct=%d", nop_seq_pct));
+    void'($value$plusargs("credit_rate=%d", credit_rate));
+    void'($value$plusargs("outage_rate=%d", outage_rate));
+    void'($value$plusargs("clear_pct=%d", clear_pct));
+    void'($value$plusargs("timeout=%d", timeout_cfg));
+    void'($value$plusargs("busy_pct=%d", busy_pct));
+    void'($value$plusargs("progress_rate=%d", progress_rate));
+    void'($value$plusargs("vectors=%d", vectors));
+    void'($value$plusargs("vector_dir=%s", vector_dir));
+    rng_state  = seed * 32'h9E37_79B9 + 1;
+    max_cycles = flits * 60 + 20000;
+    foreach (credits[index]) credits[index] = 4;
+    foreach (ref_credit[index]) ref_credit[index] = 0;
+    foreach (snd_credit[index]) snd_credit[index] = 0;
+    foreach (event_count[index]) event_count[index] = 0;
+    cfg_replay_timeout = 16'(timeout_cfg);
+
+    case (test)
+      "idle_nak": begin
+        scripted = 1;
+        build_idle_nak();
+      end
+      "nak_state": begin
+        scripted = 1;
+        build_nak_state();
+      end
+      "bounds": begin
+        scripted = 1;
+        build_bounds();
+      end
+      "timer", "random": ;
+      default: begin
+        $display("FAIL unknown test %s", test);
+        $fatal(1);
+      end
+    endcase
+
+    // every asynchronous reset sees an edge
+    #1 rst_n = 1'b0;
+    #10 rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    check_vectors();
+    running = (test != "timer");
+
+    if (test == "timer") begin
+      hold_timer = 1;
+      lrx_enable <= 1'b1;
+      running = 1;
+      timer_phase(10, 100, 0, 10);
+      timer_phase(0, 20, 0, 20);
+      timer_phase(1, 20, 0, 20);
+      timer_phase(2, 21, 0, 10);
+      timer_phase(7, 60, 5, 0);
+      timer_phase(7, 60, 9, 6);
+      timer_phase(1000, 999, 0, 0);
+      timer_phase(1000, 1001, 0, 1);
+      flits = 0;
+    end
+
+    fork
+      begin
+        wait ((scripted ? (script.size() == 0 && cycle >= wait_until) : flits_made >= flits) &&
+              beat_queue.size() == 0);
+        repeat (60) @(posedge clk);
+      end
+      begin
+        repeat (max_cycles) @(posedge clk);
+        fail("watchdog: stimulus did not finish");
+      end
+    join_any
+    disable fork;
+    running = 0;
+
+    if (records.size() != 0) fail("closing beats left without a decision");
+    report();
+  end
+
+  task automatic report();
+    string counts = "";
+    for (int index = 0; index < EVENTS; index++)
+      counts = {counts, $sformatf(" %s=%0d", ev_names[index], event_count[index])};
+    $display("flits %0d, commits %0d, wraps %0d, NAKs %0d, timeouts %0d,%s", flits_made,
+             keep_count, wraps, nak_count, timeout_count, counts);
+
+    // each case must have reached what it is about
+    if (test == "idle_nak") begin
+      if (nak_count != 2) fail($sformatf("idle hop: %0d NAKs, expected 2", nak_count));
+      if (keep_count != 4 || ref_nak_state) fail("idle hop: did not recover");
+    end
+    if (test == "nak_state") begin
+      if (nak_count != 2) fail($sformatf("NAK state: %0d NAKs, expected 2", nak_count));
+      if (keep_count != 4) fail("NAK state: did not recover");
+    end
+    if (test == "bounds") begin
+      if (nak_count != 1 || keep_count != 5)
+        fail($sformatf("bounds: %0d NAKs and %0d commits, expected 1 and 5", nak_count, keep_count
+             ));
+      if (event_count[EV_GAP] != 2 || event_count[EV_DUP] != 2 || event_count[EV_NOP_SEQ] != 1)
+        fail("bounds: wrong classes");
+    end
+    if ($test$plusargs("need_wrap") && wraps == 0) fail("sequence numbers never wrapped");
+    if ($test$plusargs("need_timeout") && timeout_count == 0) fail("no replay timeout");
+    for (int index = 0; index < EVENTS; index++) begin
+      if ($test$plusargs({"need_", ev_names[index]}) && event_count[index] == 0) begin
+        fail($sformatf("no %s event seen", ev_names[index]));
+      end
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_lrx %s seed %0d", test, seed);
+      $finish;
+    end else begin
+      $display("FAIL tb_lrx %s seed %0d: %0d errors", test, seed, errors);
+      $fatal(1);
+    end
+  endtask
+
+endmodule
