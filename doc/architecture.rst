@@ -203,6 +203,22 @@ sfb_commit_done     1     in  pulse: the oldest committed flit is written and ma
                               be acknowledged
 =================== ===== === =====================================================
 
+lrx_commit_valid comes in the verdict cycle, two cycles after the closing
+beat, for every closing beat, even while the hop is not active (keep is then
+0), so the landing storage stays in step. It is combinational from lrx flops,
+the verdict and sfb_credit_ok, so sfb_credit_ok must not depend on
+lrx_commit_* in the same cycle. lrx_ack_seq shows a sfb_commit_done of cycle t
+in cycle t+1.
+
+Landing storage has 8 slots, released in arrival order. With back-to-back
+flits and a decision at most 14 cycles after the closing beat (3 cycles plus
+the 11-cycle correction shadow), at most 7 slots are in use. A kept flit is
+copied into the RAM in decision order, one beat pair per even cycle, and
+sfb_commit_done pulses in the cycle after the second write, 4 or 5 cycles
+after the decision when no copy is waiting. An entry may be freed before its
+RAM copy is written, and the stale copy is then still written ahead of any
+new one.
+
 mrt_lrx and its port's mrt_txs and mrt_rply
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -223,6 +239,14 @@ lrx_timeout         1     out pulse: replay timer expired
 rply_outstanding    1     in  flits are unacknowledged (timer runs)
 rply_progress       1     in  pulse: an ACK freed at least one flit (timer restarts)
 =================== ===== === =====================================================
+
+lrx_rxack_* and lrx_cr_* come out in the verdict cycle. lrx_cr_valid pulses
+only when the count is 1 to 127 ahead of the count mrt_lrx holds. The replay
+timer counts cycles in which the hop is active, rply_outstanding is high and
+rply_progress is low, and lrx_timeout pulses in the cycle after the
+REPLAY_TIMEOUT-th such cycle in a row. mrt_lrx also has event pulses for the
+counters and the error log, a level lrx_nak_state for the low-power check,
+and lrx_err_hdr, the received header of the flit behind the latest error pulse.
 
 mrt_sfb and mrt_txs (the port it feeds)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,6 +285,21 @@ sfb_byp_entry       EW     out its entry
 sfb_byp_flit        2048   out the flit from landing storage, held for at least
                                four cycles after sfb_byp_valid
 =================== ====== === ====================================================
+
+Only one bypass flit is on offer at a time. A commit that finds its queue
+empty gets sfb_byp_valid only if the previous sfb_byp_valid was at least 5
+cycles earlier, and otherwise mrt_txs reads the flit like any other.
+sfb_rd_ready is high in every odd cycle except the one in which the second
+beat pair of an accepted read is fetched, so back-to-back reads are accepted
+every four cycles.
+
+sfb_clear (pulse, fresh link-up of the upstream hop) sets every credit count
+and outstanding credit to 0. Occupied entries stay. sfb_flush (pulse, link
+down of the downstream hop) starts a drain that pops one queued entry per
+cycle in cycles without txs_q_pop and rply_free_valid, frees it and pulses
+sfb_dropped. sfb_empty is high when every entry is free. Landing slots
+awaiting a decision are not counted, because NOPs pass through them all the
+time.
 
 mrt_txs takes a bypass flit by popping it from its queue in the cycle of
 sfb_byp_valid or in one of the next three cycles, and then sends its beats from

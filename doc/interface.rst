@@ -431,7 +431,8 @@ A bad flit, a gap, or a new payload flit that cannot be committed makes the
 receiver send one NAK: the next flit it sends carries nak = 1 and ack = E-1,
 and the receiver enters NAK state. It sends no further NAK until NAK state
 clears, which happens when the expected flit is committed or when a good NOP
-arrives whose seq equals E. Later flits carry nak = 0 with the same ack.
+arrives whose seq equals E. Later flits carry nak = 0 with the same ack. Once requested, a NAK is sent
+even if the NAK state clears before it goes out.
 
 Replay
 ~~~~~~
@@ -516,6 +517,15 @@ sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted  
 NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
 ================================ ================================================ =========
+
+A flit whose closing beat does not follow beats 0, 1 and 2 without a skip
+beat in between is dropped with a NAK and counted nowhere, because the
+elastic buffer error that caused it is counted already. A flit is checked in
+this order, and only the first failing check counts: RS, CRC, type, stack,
+sequence number, credit. The credit field of a good flit is checked and
+counted on its own. The ACK, NAK and credit fields are read from every good
+NOP or payload flit, including gaps, duplicates and flits dropped for credit
+or stack, but never from a flit of a reserved type.
 
 The first error of a kind listed with a log code is written to the error log
 when the log is empty, and the matching interrupt status bit is set. None of
