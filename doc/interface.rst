@@ -258,7 +258,8 @@ of 8 at 8 lanes) match exactly, and looks for a skip set only where a flit
 may start. Skip sets are sent only between flits. A transmitter may send any
 number of skip sets between two flits. It sends one whenever its skip interval
 counter (register SKIP_INTERVAL, counted in beats) has expired, at the next
-flit boundary, and may send additional ones, for example while the first flit
+flit boundary, so at most SKIP_INTERVAL + 4 flit beats pass between two skip
+sets, and may send additional ones, for example while the first flit
 of a replay is being read.
 
 Link states and training
@@ -271,8 +272,9 @@ port's STATUS register.
 ========= ==== =================================================================
 State     Code Meaning
 ========= ==== =================================================================
-DOWN      0    port disabled or waiting to retry; transmitter idle
-DETECT    1    waiting for at least 8 detected lanes and the neighbor's DETECT
+DOWN      0    port disabled or waiting to retry, every lane idle
+DETECT    1    waiting for at least 8 detected lanes and the neighbor's
+               DETECT, every lane idle
 LANE_TEST 2    training sets on all 18 lanes, per-lane error counting
 CONFIG    3    lane map agreed, training sets on the chosen lanes, deskew
 ALIGN     4    deskewed, waiting for the neighbor's ALIGNED and the SDS
@@ -668,7 +670,7 @@ Address      Name             Access Reset      Fields
 0x040        A_STATUS         RO     0          [3:0] link state, [4] width 8, [5] kept,
                                                 [12:8] elastic buffer fill
 0x044        A_RX_LANES       RO     0          [17:0] good receive lanes of the last
-                                                lane test
+                                                lane test, bit P for physical lane P
 0x048        A_TX_LANES       RO     0          [17:0] transmit lanes in use
 0x050        B_STATUS         RO     0          as A_STATUS
 0x054        B_RX_LANES       RO     0          as A_RX_LANES

@@ -14,13 +14,22 @@ module mrt_cdc_bus_chk #(
     input logic             dst_valid
 );
 
+  // A reset that is already low at time zero gives no edge, so the flops behind it
+  // keep their random start values until the first clock. Checks start once
+  // each side has seen its reset at a clock edge.
+  bit src_reset_seen = 1'b0;
+  bit dst_reset_seen = 1'b0;
+
+  always @(posedge src_clk) if (!src_rst_n) src_reset_seen <= 1'b1;
+  always @(posedge dst_clk) if (!dst_rst_n) dst_reset_seen <= 1'b1;
+
   // source protocol
   a_src_valid_not_busy :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) !(src_valid && src_busy))
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) !(src_valid && src_busy))
   else $error("mrt_cdc_bus: src_valid while src_busy, value dropped");
 
   a_src_busy_after_load :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) $rose(
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) $rose(
       src_busy
   ) |-> $past(
       cdc_src_load
@@ -28,7 +37,7 @@ module mrt_cdc_bus_chk #(
 
   // source register stable while in flight
   a_src_data_held :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) (src_busy && $past(
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) (src_busy && $past(
       src_busy
   )) |-> $stable(
       cdc_src_data_q
@@ -36,10 +45,10 @@ module mrt_cdc_bus_chk #(
 
   // destination pulse and hold
   a_dst_valid_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid);
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) dst_valid |=> !dst_valid);
 
   a_dst_data_held :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !dst_valid |-> $stable(dst_data));
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) !dst_valid |-> $stable(dst_data));
 
 endmodule
 

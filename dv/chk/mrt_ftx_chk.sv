@@ -17,11 +17,6 @@ module mrt_ftx_chk (
   localparam int PHYS = 18;
   localparam int WORD = 32;
 
-  // beat source
-  a_kind_while_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) ftx_beat_ready |-> txs_beat_kind != 2'd0)
-  else $error("mrt_ftx: no beat offered while ftx_beat_ready in data mode");
-
   a_ready_in_data :
   assert property (@(posedge clk) disable iff (!rst_n) ftx_beat_ready |-> ftx_data_state);
 
@@ -46,6 +41,12 @@ module mrt_ftx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_beat_kind == 2'd1 |-> txs_beat_idx == chk_next_idx)
   else $error("mrt_ftx: beat %0d offered, %0d expected", txs_beat_idx, chk_next_idx);
+
+  // with nothing offered a skip set goes out, so that too only between flits
+  a_gap_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftx_beat_ready && txs_beat_kind == 2'd0 |-> chk_next_idx == 2'd0)
+  else $error("mrt_ftx: no beat offered inside a flit");
 
   a_skip_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
