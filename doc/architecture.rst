@@ -159,8 +159,9 @@ Signal              Width Dir Meaning
 ftx_beat_ready      1     out mrt_ftx takes the beat presented in this cycle. High
                               every cycle in data mode at 16 lanes, every other
                               cycle at 8 lanes, low otherwise
-txs_beat_kind       2     in  1 flit beat, 2 skip set, 0 nothing (never while
-                              ftx_beat_ready is high in data mode)
+txs_beat_kind       2     in  1 flit beat, 2 skip set, 0 nothing. mrt_ftx sends
+                              a skip set for nothing, so it may come only
+                              between flits
 txs_beat_idx        2     in  beat index of a flit beat
 txs_beat_data       B     in  beat with header and CRC final. Parity bytes are
                               ignored and filled by the RS encoder
