@@ -24,37 +24,273 @@ txs of its own port, and each rply frees entries in the sfb that feeds it.
 Port A's transmitter returns the credits of sfb_ab, which A's neighbor fills,
 and carries lrx_a's acknowledgments.
 
-Clocks and resets
------------------
+Top level and ports
+-------------------
 
-``mrt_top`` synchronizes the three resets with ``mrt_rst_sync``: ``rst_n``
-onto ``clk`` and each ``x_rx_rst_n`` onto its ``x_rx_clk``. Units receive the
-synchronized resets. The receive front end (``mrt_rxln`` and the write side of
-``mrt_rxeb``) runs on the port's receive clock. Everything else runs on
-``clk``. Static configuration from the training logic reaches ``mrt_rxln``
-through ``mrt_cdc_bus`` inside ``mrt_rxln``, and status comes back the same
-way. It changes only while the port is not active.
+``mrt_top`` holds two instances of ``mrt_port`` (``u_port_a`` and
+``u_port_b``), the two store-and-forward buffers (``u_sfb_ab`` and
+``u_sfb_ba``), the register block ``mrt_csr`` and the three reset
+synchronizers. ``mrt_port`` contains everything that belongs to one hop:
+``mrt_rxln``, ``mrt_rxeb``, ``mrt_fdec``, ``mrt_lrx``, ``mrt_rply``,
+``mrt_txs``, ``mrt_ftx``, ``mrt_trn`` and ``mrt_sb``.
+
+We keep the buffers in ``mrt_top`` because each one joins the receive side of
+one port to the transmit side of the other. A port therefore has two buffer
+interfaces. The ``rxbuf_*`` side (with ``port_rx_*`` and ``lrx_commit_*``)
+goes to the buffer it fills and carries the beats, the commit decisions and
+that buffer's credit counts. The ``txbuf_*`` side (with ``txs_*`` and
+``rply_free_*``) goes to the buffer it drains. With the buffers outside, both
+ports are the same module and all cross wiring between the hops is in one
+file. The only other link between the ports is the FWD message path of the
+two ``mrt_sb`` instances.
+
+``mrt_port`` also merges the event pulses of its units into the per-hop
+counter vector, the seven interrupt events and one error log candidate per
+cycle. When several errors arrive in one cycle the port offers the first of:
+fatal, CRC, uncorrectable, gap, no credit, unknown type, bad stack, ACK
+window, credit window, NOP sequence, elastic buffer overflow, underflow,
+sideband CRC.
+
+Not yet built at the top level: low power (``cfg_lp_en``, ``cfg_lp_timeout``
+and ``cfg_wake`` are unused, LP_STATUS reads 0, ``sfb_empty`` and
+``port_idle`` are left open) and the correction path, so the CORRECTED
+counter and the corrected-symbol part of the lane counters are tied to 0.
 
 Units
 -----
 
-========= ========= ===== =======================================================
-Unit      Instances Clock Job
-========= ========= ===== =======================================================
-mrt_rxln  per port  rx    bit alignment, deskew, lane pattern checks, remap,
-                          descrambling, skip and SDS detection, beat tagging
+========= ========= ====== ======================================================
+Unit      Instances Clock  Job
+========= ========= ====== ======================================================
+mrt_rxln  per port  rx/clk bit alignment, deskew, lane pattern checks, remap,
+                           descrambling, skip and SDS detection, beat tagging
 mrt_rxeb  per port  rx/clk elastic buffer of tagged beats, skip delete and insert
-mrt_fdec  per port  clk   RS syndromes per beat, verdict per flit, correction path
-mrt_lrx   per port  clk   framing check, CRC, sequence check, ACK/NAK, replay timer
-mrt_sfb   per dir   clk   landing storage, SRAM, stack queues, free list, credits
-mrt_rply  per port  clk   replay descriptor ring, go-back-N, entry freeing
-mrt_txs   per port  clk   slot scheduling, DRR, NOPs, skip sets, header rewrite,
-                          CRC delta
-mrt_ftx   per port  clk   RS encoder, scrambler, training sets, SDS, lane steering
-mrt_trn   per port  clk   link state machine, training handshakes, retrain triggers
-mrt_sb    per port  clk   sideband physical layer and message transport
-mrt_csr   one       clk   APB4, sideband register access, registers, counters, irq
-========= ========= ===== =======================================================
+mrt_fdec  per port  clk    RS syndromes per beat, verdict per flit
+mrt_lrx   per port  clk    framing check, CRC, sequence check, ACK/NAK, replay
+                           timer
+mrt_sfb   per dir   clk    landing storage, SRAM, stack queues, free list,
+                           credits
+mrt_rply  per port  clk    replay descriptor ring, go-back-N, entry freeing
+mrt_txs   per port  clk    slot scheduling, DRR, NOPs, skip sets, header
+                           rewrite, CRC delta
+mrt_ftx   per port  clk    RS encoder, scrambler, training sets, SDS, lane
+                           steering
+mrt_trn   per port  clk    link state machine, training handshakes, retrain
+                           triggers
+mrt_sb    per port  clk    sideband physical layer and message transport
+mrt_csr   one       clk    APB4, sideband register access, registers, counters,
+                           irq
+========= ========= ====== ======================================================
+
+mrt_rxln
+~~~~~~~~
+
+Each of the 18 physical lanes has its own ``mrt_rxln_align``, which hunts for
+the training set marker with a single comparator, one bit offset per set, and
+locks when the marker shows up again at the same offset eight words later.
+Once locked it tracks the word index inside the set, reads the lane number
+from word 1 and counts words in error while the lane test window is open. In
+data mode the mapped lanes are remapped and deskewed in one select stage, the
+logical lanes are checked for SDS and skip sets (12 of 16, or 6 of 8 lanes
+matching), descrambled and packed into tagged beats.
+
+The pipeline is the input register followed by four stages: aligned word,
+remap and deskew, descramble, and the beat write into ``mrt_rxeb``. All state
+is in flops. Configuration from ``mrt_trn`` and status back to it cross in
+``mrt_rxln_cross`` (see Clock crossings).
+
+mrt_rxeb
+~~~~~~~~
+
+The elastic buffer is a flop array of EB_DEPTH beats of 515 bits (tag and
+data), 8 beats at the default. The write side (rx_clk) publishes a gray write
+pointer. The read side (clk) takes every skip decision from its synchronized
+copy of that pointer. After reset, or after an underflow, it waits until the
+fill estimate reaches the nominal fill and then reads one beat per slot: every
+cycle at 16 lanes, every other cycle at 8 lanes (``rxeb_rd_half``, sampled
+only between runs). A skip beat at the head is stepped over when the fill is
+above the high watermark and delivered twice when it is below the low one.
+
+=========== ========= ============ ===========
+EB_DEPTH    Nominal   Low mark     High mark
+=========== ========= ============ ===========
+4           2         2            2
+8, 16       3         3            3 (5 at 16)
+=========== ========= ============ ===========
+
+Freed slots go back to the write side as the sum of two gray counters, so a
+deletion that frees two beats in one cycle still moves each code by one bit.
+A beat that must be read in the next cycle is released one cycle early, which
+is safe because the crossing takes two rx_clk edges. While ``rxeb_rd_enable``
+(``trn_active``) is low the read side drains whatever arrives, up to two beats
+a cycle, and delivers nothing. The output is registered. This unit may still
+change.
+
+mrt_fdec
+~~~~~~~~
+
+Stage 1 reduces each flit beat to its contribution to the eight syndromes
+(four per codeword) with constant XOR trees. Stage 2 folds that into the
+running syndromes and, on the closing beat, registers the verdict and the
+final syndromes, so the verdict comes two cycles after the closing beat. The
+state is the 64-bit running syndrome and the registered outputs.
+
+The correction path ``mrt_fdec_fix`` (Peterson solve in the log domain, result
+8 cycles after its start) is written and linted on its own but is not
+instantiated. ``mrt_fdec`` ties ``fdec_fixable`` and all ``fdec_fix_*``
+outputs to 0, so every flit with a nonzero syndrome is dropped as
+uncorrectable.
+
+mrt_lrx
+~~~~~~~
+
+``mrt_lrx`` checks the framing of every closing beat, runs the CRC in
+``mrt_lrx_crc`` beside ``mrt_fdec`` (same two stages) and decides the flit in
+the verdict cycle against E, the next expected sequence number. The checks
+are applied in the order RS, CRC, type, stack, sequence number, credit, and
+only the first failure is reported. The ACK, NAK and credit fields of every
+good flit of a known type go to the port's ``mrt_rply`` and ``mrt_txs``.
+
+E advances in the decision cycle of a kept flit, so the next flit, four cycles
+later, is already judged against the new value. The ACK we send
+(``lrx_ack_seq``) moves one step per ``sfb_commit_done`` and never past E-1,
+so it names only flits that are written. It is 255 after reset and after
+``lrx_clear``.
+
+A NAK event sets the NAK state and, if the state was clear, raises
+``lrx_nak_req``. The request stays up until ``txs_nak_sent``, even if the
+state clears first, because ``mrt_txs`` may already have built the header.
+The state clears on a kept flit or a good NOP whose seq equals E. The state is
+a few flops: E, the ACK, the credit count held for each stack, the NAK state,
+the replay timer and its registered limit (a new REPLAY_TIMEOUT applies one
+cycle late). Event pulses for counters and the log come one cycle after the
+decision.
+
+mrt_sfb
+~~~~~~~
+
+Every received beat lands in the next slot of a ring of 8 flop slots (2,048
+bits each, 16 kbit per direction), kept or not, so the landing storage needs
+no flit identifier from ``mrt_lrx``. Kept flits get an entry from the free
+list, are copied into the RAM as two beat pairs in even cycles, in decision
+order, and are appended to their stack queue. Slots are released in ring
+order once the copy is written and neither a landing read nor the bypass still
+uses them. Eight slots cover the worst case with one spare, which was sized
+for a decision 14 cycles after the closing beat with the correction path in
+place.
+
+The RAM is ``mrt_ram_sp`` of 2 x SFB_DEPTH words of 1,024 bits, two words per
+flit (128 x 1,024 at the default). With ``MRT_ASAP7_MACROS`` it is a grid of
+fakeram7_64x256 macros, 4 columns by 2 rows at the default, padded up to whole
+macros in both directions. It returns the word read in an enabled read cycle
+from the next cycle on and holds it until the next read. Writes take even
+cycles and reads odd cycles, so one flit goes in and one comes out every four
+cycles without arbitration.
+
+``mrt_sfb_queue`` keeps the free list, one linked-list queue per stack and the
+owner stack of every entry, all in flops (SFB_DEPTH links and owners).
+``mrt_sfb_credit`` counts occupied entries and outstanding credits per stack
+and grants at most one credit per cycle, round robin over the stacks that are
+below their reserve of four, or below their pool cap while the shared pool has
+room. A keep that finds no free entry means ``mrt_lrx`` committed without
+credit. It is dropped so that the accounting stays whole, and the bound
+checker flags it.
+
+mrt_rply
+~~~~~~~~
+
+The replay ring holds RPLY_DEPTH descriptors {entry, stack, seq} in flops, 16
+bits each at the default (1,024 flops), and no flit data. A replay reads the
+same sfb RAM. It has four pointers: write, acknowledge, send and free.
+``mrt_txs`` pushes a descriptor when it chooses a new flit, which is before
+the flit is on the wire. An accepted ACK moves the acknowledge pointer and the
+free pointer then follows it one descriptor per cycle, pulsing
+``rply_free_valid`` toward the sfb that feeds the port. A NAK, a timeout or
+``txs_rewind`` moves the send pointer back to the oldest unacknowledged
+descriptor, and ``mrt_txs`` pops the replay head until it reaches the newest.
+An ACK that passes the send pointer pulls it up, so no freed entry is read for
+a replay. The replay head is read one cycle ahead from the next send position.
+
+``rply_full`` is set when the ring is full, when 127 flits are unacknowledged
+or during a flush. On ``rply_flush`` (link down) the descriptors that were
+already acknowledged are freed as usual and the rest are freed with
+``rply_dropped``. ``rply_clear`` empties the ring at once. This unit may still
+change.
+
+mrt_txs
+~~~~~~~
+
+``mrt_txs`` has two flit buffers of four beats (4 kbit of flops). A flit is
+chosen as soon as one buffer is free: the replay head first, otherwise a new
+flit chosen by ``mrt_txs_drr`` among the stacks whose queue head it can take
+now and that hold a downstream credit. A new flit is read from the sfb RAM or,
+if it is the bypass flit on offer, copied from ``sfb_byp_flit`` in one cycle.
+RAM reads are spaced four cycles apart.
+
+The beat register in front of ``mrt_ftx`` decides what starts at a flit
+boundary only when it loads the first beat: a skip set when one is due, else
+the head buffer if its first beat is there, else a NOP. A flit that lands late
+can therefore still claim a slot that would have carried a NOP. While a flit
+is chosen but not ready, or a replay is pending, no NOP is started and a skip
+set goes instead, so a NOP never announces a sequence number out of order.
+The header (seq, ack, NAK flag, credit field) is built as beat 0 is loaded,
+the CRC delta of the old and new header is computed while beat 0 waits, and it
+is XORed into the CRC field when beat 3 is loaded.
+
+The credit field names the next stack whose count changed since it was last
+sent, or the next stack in turn. The skip counter counts flit beats taken and
+makes a skip set due at SKIP_INTERVAL. The DRR keeps the turn on one stack for
+up to its quantum of flits while it stays a candidate. Downstream credit
+limits and first-transmission counts per stack are kept in ``mrt_txs_drr``.
+
+NAK take-back: a NAK or timeout seen while a first beat is on offer holds it
+back and a skip set goes instead. ``rply_replay_start`` then clears the flit
+buffers, except a flit whose beats are already going out, and the replay
+refills them. A new flit that was taken back was already pushed to the ring,
+so it goes out again within the replay. When the hop stops, the buffers are
+cleared the same way and ``txs_rewind`` makes the ring replay from the oldest
+unacknowledged flit after the retrain. This unit may still change.
+
+mrt_ftx
+~~~~~~~
+
+Every cycle a slot is chosen (idle, a training set word, an SDS, a skip set or
+a flit beat) and carried through three registers: the input register, the
+parity and scrambler stage, and the steered output register. ``mrt_ftx_rs``
+does one Horner step of the two RS encoders per beat, so beat 3 leaves with
+its parity bytes filled without holding back the flit. At 8 lanes each beat
+takes two word times.
+
+mrt_trn
+~~~~~~~
+
+The link state machine walks the hop through DETECT, LANE_TEST, CONFIG and
+ALIGN into ACTIVE with TRN messages, and retrains or takes the hop down on the
+triggers it watches while active. Every step has a 65,536-cycle timeout and a
+failed attempt waits 4,096 cycles in DOWN. ``mrt_trn_lanes`` reduces the lane
+test to the good-lane mask and builds the transmit and receive maps in three
+registered steps. LOW_POWER is not entered yet, and LP messages that
+``mrt_sb`` delivers to ``mrt_trn`` are not acted on.
+
+mrt_sb
+~~~~~~
+
+``mrt_sb`` takes client messages round robin into a four-entry window,
+numbers them modulo 16 and retries go-back-N on SB_NAK or after 2,048 cycles.
+Received messages are accepted in sequence, delivered to the client that owns
+the opcode and answered with SB_ACK or SB_NAK. Acknowledgments alternate with
+data messages when both wait. ``mrt_sb_txphy`` shifts the 56-bit payload out
+at clk/4 and appends the CRC-8. ``mrt_sb_rxphy`` oversamples both wires
+through ``mrt_sync``.
+
+mrt_csr
+~~~~~~~
+
+APB and the register requests of the two sidebands share one register access
+per cycle, APB first, then port A, then port B. Each sideband port has a
+``mrt_csr_sbq`` with a four-entry request queue that also carries ERR_RPT and
+IRQ. Counters are ``mrt_csr_cnt`` instances (saturating, clear on read, an
+increment in the clearing cycle counted after the clear).
 
 Signals between units
 ---------------------
@@ -80,6 +316,14 @@ rxeb_wr_data         B     descrambled beat
 rxeb_rd_valid        1     a beat is delivered (clk domain)
 rxeb_rd_tag          3     {skip, beat index}
 rxeb_rd_data         B     beat
+rxeb_wr_overflow     1     pulse (rx domain): a beat was dropped, buffer full
+rxeb_rd_enable       1     read side runs (trn_active), else it drains
+rxeb_rd_half         1     read every other cycle (8 lanes)
+rxeb_overflow        1     pulse: overflow seen in the clk domain
+rxeb_underflow       1     pulse: buffer empty in a read slot
+rxeb_skip_deleted    1     pulse: a skip beat was stepped over
+rxeb_skip_inserted   1     pulse: a skip beat was delivered twice
+rxeb_fill            5     fill estimate for the STATUS register
 ==================== ===== ===================================================
 
 A flit beat with index 3 closes a flit. A skip beat never closes a flit,
@@ -113,6 +357,33 @@ rxln_active         1     out data mode: SDS seen, beats flowing
 rxln_align_lost     1     out data mode: no skip set seen for 16,384 beats, or
                               the front end was reset
 =================== ===== === =====================================================
+
+mrt_trn and the rest of the port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================== ===== === =====================================================
+Signal                 Width Dir Meaning
+====================== ===== === =====================================================
+csr_trn_enable         1     in  CTRL.x_EN
+csr_trn_retrain        1     in  pulse: CTRL.x_RETRAIN
+csr_trn_err_limit      8     in  ERR_LIMIT
+csr_trn_retrain_limit  4     in  RETRAIN_LIMIT
+csr_trn_idle_limit     16    in  IDLE_LIMIT in flit slots
+rx_detect              18    in  PHY detect, synchronized inside mrt_trn
+trn_err_event          3     in  {lrx_timeout, rply_nak_rcvd, lrx_nak_sent}
+trn_progress           1     in  rply_progress or lrx_progress
+trn_good_flit          1     in  lrx_good_flit, restarts the idle count
+trn_state              4     out link state for STATUS
+trn_active             1     out hop is ACTIVE: enables mrt_rxeb reads, mrt_lrx and
+                                 mrt_txs
+trn_width8             1     out 8-lane hop
+trn_kept               1     out hop state is kept
+trn_rx_lanes           18    out good receive lanes of the last lane test
+trn_hop_clear          1     out pulse: clear the hop's link-layer state
+trn_retrain_start      1     out pulse: a retrain starts
+trn_link_down          1     out pulse: link down, flushes rply and the sfb it drains
+trn_fatal              1     out pulse: link down after retrains without progress
+====================== ===== === =====================================================
 
 mrt_ftx and mrt_trn
 ~~~~~~~~~~~~~~~~~~~
@@ -177,8 +448,8 @@ fdec_verdict_valid  1     pulse, one per closing beat, two cycles after it
 fdec_clean          1     both codewords have zero syndromes
 fdec_syndromes      64    syndromes of the last verdict, S_i of codeword c in bits
                           8(4c+i)+7 to 8(4c+i), held until the next verdict
-fdec_fixable        1     nonzero syndromes. The flit waits for its correction
-                          result. Tied to 0 until the correction path is
+fdec_fixable        1     nonzero syndromes, the flit waits for its correction
+                          result. Tied to 0 while the correction path is not
                           connected, so such a flit is uncorrectable
 fdec_fix_valid      1     pulse, exactly 8 cycles after the verdict of every flit
                           with fdec_fixable, in verdict order
@@ -188,6 +459,8 @@ fdec_fix_values     32    their error values, XORed into the landing copy
 fdec_fix_count      3     number of corrected bytes (1 to 4). 0 means the flit is
                           uncorrectable
 =================== ===== =========================================================
+
+The fdec_fix_* outputs are tied to 0 and the sfb has no fix input yet.
 
 mrt_lrx and mrt_sfb (the direction it feeds)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,15 +512,26 @@ lrx_rxack_nak       1     out the field was a NAK
 lrx_timeout         1     out pulse: replay timer expired
 rply_outstanding    1     in  flits are unacknowledged (timer runs)
 rply_progress       1     in  pulse: an ACK freed at least one flit (timer restarts)
+lrx_enable          1     in  trn_active: closing beats are decided only while set
+lrx_clear           1     in  trn_hop_clear: E, ACK, credit counts, NAK state to 0
+cfg_replay_timeout  16    in  acting REPLAY_TIMEOUT
+lrx_nak_state       1     out level: NAK state (for the low-power check)
+lrx_good_flit       1     out pulse: good flit of a known type (idle trigger)
+lrx_progress        1     out pulse: a payload flit was kept
+lrx_nak_sent        1     out txs_nak_sent delayed by one cycle
+lrx_err_*           1     out crc, uncorrectable, gap, no_credit, type, stack,
+                              credit, nop_seq: one pulse per error
+lrx_duplicate       1     out pulse: duplicate payload flit dropped
+lrx_err_hdr         32    out received header of the flit behind the latest error
+                              or duplicate pulse
 =================== ===== === =====================================================
 
 lrx_rxack_* and lrx_cr_* come out in the verdict cycle. lrx_cr_valid pulses
 only when the count is 1 to 127 ahead of the count mrt_lrx holds. The replay
 timer counts cycles in which the hop is active, rply_outstanding is high and
 rply_progress is low, and lrx_timeout pulses in the cycle after the
-REPLAY_TIMEOUT-th such cycle in a row. mrt_lrx also has event pulses for the
-counters and the error log, a level lrx_nak_state for the low-power check,
-and lrx_err_hdr, the received header of the flit behind the latest error pulse.
+REPLAY_TIMEOUT-th such cycle in a row. The event pulses come one cycle after
+the decision.
 
 mrt_sfb and mrt_txs (the port it feeds)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -306,13 +590,20 @@ mrt_txs takes a bypass flit by popping it from its queue in the cycle of
 sfb_byp_valid or in one of the next three cycles, and then sends its beats from
 sfb_byp_flit. A later replay of the flit reads the RAM like any other.
 
-mrt_sfb credits to the opposite port's mrt_txs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+mrt_sfb credits to the mrt_txs of the port that fills it
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =================== ====== === ====================================================
 Signal              Width  Dir Meaning
 =================== ====== === ====================================================
-sfb_cr_count        NS*8   out cumulative credit count of each stack
+sfb_cr_count        NS*8   out cumulative credit count of each stack, taken by
+                               mrt_txs as txs_cr_count (rxbuf_cr_count in
+                               mrt_port)
+cfg_pool_cap        NS*8   in  acting POOL_CAP
+sfb_clear           1      in  pulse: fresh link-up of the hop that fills it
+sfb_flush           1      in  pulse: link down of the hop it feeds
+sfb_dropped         1      out pulse: an entry was discarded by the flush
+sfb_empty           1      out every entry is free (not connected yet)
 =================== ====== === ====================================================
 
 mrt_rply, mrt_txs and mrt_sfb
@@ -328,20 +619,41 @@ rply_next_seq       SW    out sequence number the next push takes
 rply_full           1     out no push allowed (ring full or 127 unacknowledged)
 rply_replay_valid   1     out a replay is in progress, head below
 rply_replay_entry   EW    out
+rply_replay_stack   2     out
 rply_replay_seq     SW    out
 txs_replay_pop      1     in  pulse: the replay head has been scheduled
+txs_rewind          1     in  pulse: the hop stopped, replay from the oldest
 rply_replay_start   1     out pulse: a NAK or timeout restarted the replay. mrt_txs
                               takes back chosen slots not yet on the wire
 rply_free_valid     1     out pulse: free entry rply_free_entry in the sfb feeding
 rply_free_entry     EW    out this port
+rply_clear          1     in  trn_hop_clear: ring empty, sequence numbers to 0
+rply_flush          1     in  trn_link_down: free acknowledged, drop the rest
+rply_dropped        1     out pulse: an entry was freed by the flush unacknowledged
+rply_nak_rcvd       1     out pulse: a NAK in the window was accepted
+rply_proto_err      1     out pulse: ACK or NAK outside [oldest-1, next-1]
+rply_empty          1     out no descriptor held
+rply_oldest_entry   EW    out entry and sequence number of the oldest
+rply_oldest_seq     SW    out unacknowledged flit, for the fatal error log
 =================== ===== === =====================================================
+
+mrt_txs has a few more ports: txs_enable (trn_active), txs_clear
+(trn_hop_clear), cfg_skip_interval (13 bits), cfg_drr_quantum (NS*8), and
+the pulses txs_ev_flit, txs_ev_nop and txs_ev_replay one cycle after a header
+is taken. Only txs_ev_flit is counted (FLITS_TX).
 
 mrt_csr
 ~~~~~~~
 
 mrt_csr drives the acting values on its cfg_* outputs: 0 becomes 1 for
 REPLAY_TIMEOUT and for each DRR_QUANTUM byte, and each POOL_CAP byte is
-limited to the pool size.
+limited to the pool size. The per-port outputs are cfg_a_en, cfg_b_en,
+cfg_a_retrain and cfg_b_retrain (pulses). The shared ones are
+cfg_skip_interval, cfg_replay_timeout, cfg_err_limit (8), cfg_retrain_limit
+(4), cfg_idle_limit (16), cfg_drr_quantum, cfg_pool_cap, and the unused
+cfg_lp_en, cfg_lp_timeout and cfg_wake. Status comes in as sts_x_* and events
+as evt_x, evt_x_lane_add with evt_x_lane_errors (198), irq_evt (14, port A at
+even bits) and err_x_valid, err_x_code, err_x_detail.
 
 mrt_sb clients
 ~~~~~~~~~~~~~~
@@ -349,7 +661,9 @@ mrt_sb clients
 mrt_sb has one transmit and one receive message port per client. A message
 port carries the 52 bits of opcode and body. mrt_sb adds the sequence number
 and CRC. Clients are mrt_trn (TRN and LP), mrt_csr (REG_RD, REG_WR, REG_CPL,
-ERR_RPT, IRQ) and the other port's mrt_sb (FWD).
+ERR_RPT, IRQ) and the other port's mrt_sb (FWD). The FWD receive side has a
+ready input (fwd_sb_rx_ready) from the other port's transmit side, and mrt_sb
+pulses sb_err for a message with a bad CRC.
 
 =================== ===== === =====================================================
 Signal              Width Dir Meaning (per client c)
@@ -361,11 +675,111 @@ sb_c_rx_valid       1     out pulse: message received, delivered once in order
 sb_c_rx_msg         52    out {body, opcode}
 =================== ===== === =====================================================
 
+Clock crossings
+---------------
+
+Only the receive front end of a port and the write side of its elastic buffer
+run on the port's rx_clk. Everything else, including the sideband and APB,
+runs on ``clk``.
+
+===================== =========== ====================================================
+Signals               Direction   Crossing
+===================== =========== ====================================================
+receive beats, tags   rx to clk   mrt_rxeb flop array, written on rx_clk and read on
+                                  clk behind the pointers
+write pointer         rx to clk   gray code through a 2-stage mrt_sync
+released slots        clk to rx   two gray counters through 2-stage mrt_sync, summed
+                                  on the write side
+overflow              rx to clk   toggle through mrt_sync, pulse on rxeb_overflow
+trn_rx_mode, width8,  clk to rx   one mrt_cdc_bus in mrt_rxln_cross, resent back to
+map, test start                   back. The test start pulse travels as a toggle
+rxln_* status         rx to clk   a second mrt_cdc_bus in mrt_rxln_cross, resent back
+                                  to back. The test done pulse travels as a toggle
+x_rx_detect           async       2-stage mrt_sync in mrt_trn
+x_sb_rx_clk, data     async       mrt_sync in mrt_sb_rxphy, oversampled
+===================== =========== ====================================================
+
+The configuration is only changed by ``mrt_trn`` while the receive side is
+not delivering beats, so the status lag of about ten cycles does not matter.
+
+Ordering and flow control
+-------------------------
+
+Order is kept per stack and direction. ``mrt_lrx`` commits payload flits only
+in sequence, the landing ring and the RAM copy keep decision order, each stack
+queue is a FIFO, and the replay ring keeps sending order. Stacks only pass
+each other at the DRR in ``mrt_txs``.
+
+Credits. ``mrt_sfb_credit`` of sfb_ab grants credits to A's neighbor. The
+counts go to ``mrt_txs`` of port A, which places them in the credit field of
+its headers. When a payload flit arrives, ``mrt_lrx`` keeps it only if
+``sfb_credit_ok`` is set for its stack, so the sfb always has an entry for it.
+On the other side, ``mrt_txs_drr`` of port B accepts B's neighbor's credit
+counts from ``lrx_cr_*`` and sends a first transmission of a stack only while
+it has sent fewer than the count allows. A replayed flit takes no credit.
+
+Acknowledgment and freeing. A kept flit is written to the RAM, then
+``sfb_commit_done`` moves ``lrx_ack_seq``, and every header the port sends
+carries it. On the transmit side, an ACK from the neighbor moves the
+acknowledge pointer of ``mrt_rply``, the ring frees the entries into the sfb
+free list, and ``mrt_sfb_credit`` can then grant the entry again upstream. An
+entry is never freed before the downstream neighbor has acknowledged it.
+
+Replay and NAK take-back. A NAK names the last good flit. ``mrt_rply`` frees up
+to it and moves the send pointer back, and ``mrt_txs`` withdraws a first beat
+still on offer, clears its flit buffers and refills them from the replay head
+with RAM reads. A flit whose beats are already on the wire finishes. The
+replay timer in ``mrt_lrx`` starts the same rewind when no ACK frees anything
+for REPLAY_TIMEOUT cycles.
+
+Errors
+------
+
+A flit that fails any check is dropped in the decision cycle (keep is 0) and
+raises a NAK, except a duplicate, which is dropped and acknowledged. A
+malformed flit (a closing beat not preceded by beats 0, 1 and 2 without a skip
+beat) gets a NAK and no counter. ``mrt_lrx`` and ``mrt_rply`` report each
+error as a one-cycle pulse. ``mrt_port`` maps them to the per-hop counters,
+the interrupt events and one error log candidate per cycle, and ``mrt_csr``
+keeps the first error while the log is empty. Lane loss and failed training
+go to ``mrt_trn``, which retrains, or after RETRAIN_LIMIT retrains without
+progress takes the hop down with a fatal error naming the oldest
+unacknowledged entry. Link down flushes the replay ring and the stack queues
+of the sfb that feeds the port, and the dropped entries are counted in
+DROPPED.
+
+Resets
+------
+
+``mrt_top`` synchronizes the three resets with ``mrt_rst_sync`` (asynchronous
+assertion, release after two flops): ``rst_n`` onto ``clk`` and each
+``x_rx_rst_n`` onto its ``x_rx_clk``. Crossing units add their own
+synchronizers so that each side is also held by the other side's reset.
+
+=================== ===================================================================
+Reset               Effect
+=================== ===================================================================
+rst_n               Every unit is cleared. Both sides of mrt_rxeb and of
+                    mrt_rxln_cross are held, because each side also sees the core
+                    reset through its own synchronizer.
+x_rx_rst_n          The front end of port x and the write side of its mrt_rxeb are
+                    cleared. The read side sees the reset through mrt_rst_sync and
+                    holds the buffer empty. mrt_rxln_cross resets both crossings
+                    from rst_n and rx_rst_n together, as mrt_cdc_bus requires, and
+                    rxln_align_lost stays set until trn_rx_mode leaves data mode, so
+                    mrt_trn retrains the hop. Link-layer state is kept.
+trn_hop_clear       Not a reset. It clears E, the ACK, the NAK state and the credit
+                    counts held in mrt_lrx, the replay ring, the credits in mrt_txs
+                    and, through sfb_clear, the credit counts of the sfb the port
+                    fills.
+=================== ===================================================================
+
 Pipeline and latency budget
 ---------------------------
 
 Counted from the receive word in which a flit's first beat is complete on every
-lane, at 16 lanes with empty queues.
+lane, at 16 lanes with empty queues. This is the budget the stages were
+designed to, not a measurement.
 
 =========================================================== ======
 Segment                                                      Cycles
@@ -374,28 +788,11 @@ receive input register, deskew, remap, descramble, tag       4
 elastic buffer at nominal fill, crossing included            5
 beats 1 to 3 of the flit                                     3
 syndrome and CRC final, verdict                              2
-commit and slot decision                                     1
+commit and slot decision (bypass)                            1
 header rewrite, scramble and steer, output register          3
 best case                                                    18
 transmit slot alignment                                      up to 3
 =========================================================== ======
-
-Store-and-forward buffer
-------------------------
-
-Each sfb holds SFB_DEPTH flits in single-port SRAM of 1,024 bits by
-2 x SFB_DEPTH words, two words per flit, built from fakeram7_64x256 macros
-behind ``mrt_ram_sp``. Writes take even cycles and reads odd cycles, each
-moving a beat pair, so one flit goes in and one comes out every four cycles
-without arbitration. Landing storage in front of it is made of flops.
-
-``mrt_ram_sp`` returns the word addressed in an enabled read cycle on rdata in
-the next cycle and holds it until the next read. With MRT_ASAP7_MACROS it is
-built from fakeram7_64x256 macros, 4 columns by 2 rows for the default
-1,024 x 128 buffer.
-
-The replay ring stores entry numbers, not data, and a replay reads the same
-RAM. An entry is freed only when the downstream neighbor acknowledges it.
 
 Wrappers
 --------
@@ -403,6 +800,9 @@ Wrappers
 ``mrt_cdc_bus`` loads src_data on a src_valid pulse and raises src_busy until
 the destination has acknowledged. A src_valid while src_busy is high is
 dropped, and the bound checker flags it. dst_valid is a one-cycle pulse and
-dst_data holds between pulses. ``mrt_sync`` synchronizes each bit on its own,
-so a multi-bit value through it must be gray coded or held stable.
-``mrt_rst_sync`` asserts asynchronously and releases after two flops.
+dst_data holds between pulses. Both resets must be asserted together.
+``mrt_sync`` synchronizes each bit on its own, so a multi-bit value through it
+must be gray coded or held stable. ``mrt_rst_sync`` asserts asynchronously and
+releases on the second rising edge. ``mrt_ram_sp`` is described under mrt_sfb,
+and ``mrt_clkgate`` is a latch-based clock gate that stands in for the library
+cell in simulation.

@@ -421,9 +421,9 @@ d         Payload flit      NOP
           dropped, counted
 ========= ================= ========================================================
 
-A new payload flit is committed when its stack has a granted credit. Only then
-is it written into the store-and-forward buffer, and only once it is written
-does E advance. Every flit the receiver's port sends carries ack = E-1, so
+A new payload flit is committed when its stack has a granted credit. E
+advances at the commit, and the flit is then written into the store-and-forward
+buffer. The ACK names it only once it is written. Every flit the receiver's port sends carries ack = E-1, so
 acknowledgments coalesce without extra traffic.
 
 NAK
@@ -493,8 +493,10 @@ Each transmit flit slot carries, in priority order: the next flit of a replay;
 a new payload flit chosen by deficit round robin over stacks that have a
 queued flit, downstream credit, and room under the unacknowledged limit and in
 the replay ring, with DRR_QUANTUM flits per stack per round; otherwise a NOP.
-A retimer never withholds a NOP slot, so acknowledgments and credits flow in
-both directions whatever the traffic.
+While a chosen flit or the first flit of a replay is still being read, the
+slot boundary carries a skip set instead of a NOP. Otherwise a slot without
+payload always carries a NOP, so acknowledgments and credits flow in both
+directions whatever the traffic.
 
 Errors
 ~~~~~~
