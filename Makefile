@@ -51,7 +51,7 @@ formal:
 	@ls dv/formal/*.sby >/dev/null || { echo "FAIL no proofs found"; exit 1; }
 	@set -e; for sby_file in dv/formal/*.sby; do \
 	  echo "formal $$sby_file"; \
-	  mkdir -p $(BUILD)/formal; sby -f --prefix $(BUILD)/formal/$$(basename $$sby_file .sby) $$sby_file; \
+	  mkdir -p $(BUILD)/formal; (cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$sby_file .sby) $$(basename $$sby_file)); \
 	done
 
 mutants:

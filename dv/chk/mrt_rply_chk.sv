@@ -1,0 +1,132 @@
+// Ring invariants of mrt_rply: window limits, order of frees and replay heads against a shadow copy.
+module mrt_rply_chk #(
+    parameter int RPLY_DEPTH = 64,
+    parameter int EW = 6,
+    parameter int PTR_W = 6
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             txs_push_valid,
+    input logic [   EW-1:0] txs_push_entry,
+    input logic [      7:0] rply_next_seq,
+    input logic [      7:0] rply_oldest_q,
+    input logic [      7:0] rply_send_seq_q,
+    input logic [  PTR_W:0] rply_held_q,
+    input logic [PTR_W-1:0] rply_ack_ptr,
+    input logic [PTR_W-1:0] rply_free_ptr,
+    input logic             rply_full,
+    input logic             rply_replay_valid,
+    input logic [   EW-1:0] rply_replay_entry,
+    input logic [      7:0] rply_replay_seq,
+    input logic             txs_replay_pop,
+    input logic             rply_replay_start,
+    input logic             rply_free_valid,
+    input logic [   EW-1:0] rply_free_entry,
+    input logic             rply_clear,
+    input logic             rply_flush
+);
+
+  logic [7:0] chk_unacked;
+  int chk_waiting;
+
+  assign chk_unacked = rply_next_seq - rply_oldest_q;
+  assign chk_waiting = (int'(rply_ack_ptr) - int'(rply_free_ptr) + RPLY_DEPTH) % RPLY_DEPTH;
+
+  // window and occupancy
+  a_unacked_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_unacked <= 127 && int'(chk_unacked) <= RPLY_DEPTH)
+  else $error("mrt_rply: %0d flits unacknowledged", chk_unacked);
+
+  a_held_covers_unacked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(rply_held_q) <= RPLY_DEPTH && int'(rply_held_q) >= int'(chk_unacked));
+
+  // only acknowledged descriptors wait between the free and ack pointers
+  a_free_only_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(rply_held_q) == RPLY_DEPTH || chk_waiting == int'(rply_held_q) - int'(chk_unacked))
+  else $error("mrt_rply: free pointer passes the acknowledged part");
+
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_push_valid |-> !rply_full)
+  else $error("mrt_rply: push while full");
+
+  a_push_not_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_push_valid |-> !rply_replay_valid)
+  else $error("mrt_rply: new flit pushed while a replay is pending");
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_replay_pop |-> rply_replay_valid);
+
+  a_send_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      8'(rply_send_seq_q - rply_oldest_q) <= chk_unacked);
+
+  a_replay_start_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rply_replay_start |-> rply_replay_valid && rply_replay_seq == rply_oldest_q)
+  else $error("mrt_rply: replay does not start at the oldest unacknowledged flit");
+
+  // shadow of every push, in push order
+  logic [EW-1:0] chk_shadow[256];
+  logic [7:0] chk_pushed;
+  logic [7:0] chk_freed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pushed <= '0;
+      chk_freed  <= '0;
+    end else begin
+      if (txs_push_valid) begin
+        chk_shadow[chk_pushed] <= txs_push_entry;
+        chk_pushed <= chk_pushed + 8'd1;
+      end
+      if (rply_free_valid) chk_freed <= chk_freed + 8'd1;
+    end
+  end
+
+  a_free_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rply_free_valid |-> rply_free_entry == chk_shadow[chk_freed])
+  else $error("mrt_rply: entry %0d freed out of order", rply_free_entry);
+
+  a_replay_head :
+  assert property (@(posedge clk) disable iff (!rst_n || rply_clear || rply_flush)
+      rply_replay_valid |-> rply_replay_seq == rply_send_seq_q &&
+          rply_replay_entry == chk_shadow[8'(chk_pushed - (rply_next_seq - rply_replay_seq))])
+  else
+    $error(
+        "mrt_rply: replay head %0d is not the descriptor of seq %0d",
+        rply_replay_entry,
+        rply_replay_seq
+    );
+
+endmodule
+
+bind mrt_rply mrt_rply_chk #(
+    .RPLY_DEPTH(RPLY_DEPTH),
+    .EW        (EW),
+    .PTR_W     (PTR_W)
+) u_mrt_rply_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .txs_push_valid   (txs_push_valid),
+    .txs_push_entry   (txs_push_entry),
+    .rply_next_seq    (rply_next_seq),
+    .rply_oldest_q    (rply_oldest_q),
+    .rply_send_seq_q  (rply_send_seq_q),
+    .rply_held_q      (rply_held_q),
+    .rply_ack_ptr     (rply_ack_ptr),
+    .rply_free_ptr    (rply_free_ptr),
+    .rply_full        (rply_full),
+    .rply_replay_valid(rply_replay_valid),
+    .rply_replay_entry(rply_replay_entry),
+    .rply_replay_seq  (rply_replay_seq),
+    .txs_replay_pop   (txs_replay_pop),
+    .rply_replay_start(rply_replay_start),
+    .rply_free_valid  (rply_free_valid),
+    .rply_free_entry  (rply_free_entry),
+    .rply_clear       (rply_clear),
+    .rply_flush       (rply_flush)
+);

@@ -1,0 +1,245 @@
+// NAK, credit, replay order and bound, DRR and beat source checks for mrt_txs.
+module mrt_txs_chk #(
+    parameter int NUM_STACKS = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    txs_enable,
+    input logic                    txs_clear,
+    input logic [NUM_STACKS*8-1:0] cfg_drr_quantum,
+    input logic                    lrx_nak_req,
+    input logic                    lrx_rxack_valid,
+    input logic                    lrx_rxack_nak,
+    input logic                    lrx_timeout,
+    input logic                    lrx_cr_valid,
+    input logic [             1:0] lrx_cr_stack,
+    input logic [             7:0] lrx_cr_count,
+    input logic                    txs_q_pop,
+    input logic [             1:0] txs_q_stack,
+    input logic [  NUM_STACKS-1:0] txs_stack_ready,
+    input logic                    ftx_beat_ready,
+    input logic [             1:0] txs_beat_kind,
+    input logic [             1:0] txs_beat_idx,
+    input logic [             1:0] txs_beat_type,
+    input logic [             7:0] txs_beat_seq,
+    input logic                    txs_beat_nak,
+    input logic                    rply_replay_start,
+    input logic                    rply_replay_valid,
+    input logic [             7:0] rply_replay_seq,
+    input logic [             7:0] rply_next_seq,
+    input logic [             1:0] txs_buf_valid_q,
+    input logic                    txs_load_next,
+    input logic                    txs_src_nop,
+    input logic                    txs_src_landing,
+    input logic                    txs_src_have
+);
+
+  localparam int NS = NUM_STACKS;
+  localparam int REPLAY_BOUND = 8;  // from the replay start, one cycle after the NAK
+
+  logic chk_hdr_taken;
+  logic chk_payload_taken;
+
+  assign chk_hdr_taken = ftx_beat_ready && txs_beat_kind == 2'd1 && txs_beat_idx == 2'd0;
+  assign chk_payload_taken = chk_hdr_taken && txs_beat_type == 2'd1;
+
+  // one NAK header per request
+  logic chk_nak_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_nak_done <= 1'b0;
+    end else if (!lrx_nak_req) begin
+      chk_nak_done <= 1'b0;
+    end else if (chk_hdr_taken && txs_beat_nak) begin
+      chk_nak_done <= 1'b1;
+    end
+  end
+
+  a_nak_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_hdr_taken && txs_beat_nak |-> lrx_nak_req && !chk_nak_done)
+  else $error("mrt_txs: second NAK header for one request");
+
+  // downstream credit, own count of limits and first transmissions
+  logic [7:0] chk_limit[NS];
+  logic [7:0] chk_used [NS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NS; s++) begin
+        chk_limit[s] <= '0;
+        chk_used[s]  <= '0;
+      end
+    end else if (txs_clear) begin
+      for (int s = 0; s < NS; s++) begin
+        chk_limit[s] <= '0;
+        chk_used[s]  <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NS; s++) begin
+        logic [7:0] step;
+        step = lrx_cr_count - chk_limit[s];
+        if (lrx_cr_valid && int'(lrx_cr_stack) == s && step != 0 && step < 8'd128) begin
+          chk_limit[s] <= lrx_cr_count;
+        end
+        if (txs_q_pop && int'(txs_q_stack) == s) chk_used[s] <= chk_used[s] + 8'd1;
+      end
+    end
+  end
+
+  function automatic bit credit_sane();
+    for (int s = 0; s < NS; s++) begin
+      if (8'(chk_limit[s] - chk_used[s]) >= 8'd128) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_credit_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_sane())
+  else $error("mrt_txs: credit count went negative");
+
+  a_send_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_q_pop |-> int'(txs_q_stack) < NS && chk_limit[txs_q_stack] != chk_used[txs_q_stack])
+  else $error("mrt_txs: flit of stack %0d sent without credit", txs_q_stack);
+
+  // deficit round robin: a pick is a candidate, and a turn ends only at its quantum
+  logic [1:0] chk_turn;
+  logic [7:0] chk_run;
+  logic [7:0] chk_quantum;
+  logic chk_other;
+
+  always_comb begin
+    chk_quantum = cfg_drr_quantum[8*chk_turn+:8];
+    if (chk_quantum == 8'd0) chk_quantum = 8'd1;
+    chk_other = 1'b0;
+    for (int s = 0; s < NS; s++) begin
+      if (s != int'(chk_turn) && txs_stack_ready[s] && chk_limit[s] != chk_used[s])
+        chk_other = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_turn <= '0;
+      chk_run  <= '0;
+    end else if (txs_clear) begin
+      chk_turn <= '0;
+      chk_run  <= '0;
+    end else if (txs_q_pop) begin
+      if (txs_q_stack == chk_turn && chk_run < chk_quantum) begin
+        chk_run <= chk_run + 8'd1;
+      end else begin
+        chk_turn <= txs_q_stack;
+        chk_run  <= 8'd1;
+      end
+    end
+  end
+
+  a_drr_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_q_pop |-> txs_stack_ready[txs_q_stack]);
+
+  a_drr_quantum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_q_pop && txs_q_stack == chk_turn && chk_run >= chk_quantum |-> !chk_other)
+  else $error("mrt_txs: stack %0d kept the turn past its quantum", chk_turn);
+
+  a_drr_turn_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_q_pop && txs_q_stack != chk_turn |->
+          !(txs_stack_ready[chk_turn] && chk_limit[chk_turn] != chk_used[chk_turn] &&
+            chk_run < chk_quantum))
+  else $error("mrt_txs: turn left stack %0d before its quantum", chk_turn);
+
+  // payload sequence numbers on the way to mrt_ftx: in order within a pass,
+  // and a replay pass starts at the replay head
+  logic [7:0] chk_last_seq;
+  logic chk_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_last_seq <= 8'hFF;
+      chk_enable_q <= 1'b0;
+    end else begin
+      chk_enable_q <= txs_enable;
+      if (rply_replay_start || (txs_enable && !chk_enable_q)) begin
+        chk_last_seq <= (rply_replay_valid ? rply_replay_seq : rply_next_seq) - 8'd1;
+      end else if (chk_payload_taken) begin
+        chk_last_seq <= txs_beat_seq;
+      end
+    end
+  end
+
+  a_replay_order :
+  assert property (@(posedge clk) disable iff (!rst_n || txs_clear)
+      chk_payload_taken && !rply_replay_start |->
+          8'(txs_beat_seq - chk_last_seq) != 8'd0 && 8'(txs_beat_seq - chk_last_seq) < 8'd128)
+  else $error("mrt_txs: flit %0d sent after %0d in one pass", txs_beat_seq, chk_last_seq);
+
+  // replay bound: the replayed first beat goes to mrt_ftx within 8 cycles of
+  // the replay start, so it is on the wire within 12 of the NAK
+  int chk_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wait <= 0;
+    end else if (rply_replay_start || (chk_wait != 0 && ((lrx_rxack_valid && lrx_rxack_nak) || lrx_timeout))) begin
+      chk_wait <= 1;
+    end else if (!txs_enable || chk_payload_taken || (!rply_replay_valid && txs_buf_valid_q == 2'b00)) begin
+      chk_wait <= 0;
+    end else if (chk_wait != 0) begin
+      chk_wait <= chk_wait + 1;
+    end
+  end
+
+  a_replay_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_wait <= REPLAY_BOUND)
+  else $error("mrt_txs: replayed flit not offered within the bound");
+
+  // every flit beat comes from a present buffer beat or the beat landing now
+  a_beat_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_load_next && !txs_src_nop |-> txs_src_landing || txs_src_have)
+  else $error("mrt_txs: flit beat loaded before it arrived");
+
+  a_kind_while_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
+
+endmodule
+
+bind mrt_txs mrt_txs_chk #(
+    .NUM_STACKS(NUM_STACKS)
+) u_mrt_txs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .txs_enable       (txs_enable),
+    .txs_clear        (txs_clear),
+    .cfg_drr_quantum  (cfg_drr_quantum),
+    .lrx_nak_req      (lrx_nak_req),
+    .lrx_rxack_valid  (lrx_rxack_valid),
+    .lrx_rxack_nak    (lrx_rxack_nak),
+    .lrx_timeout      (lrx_timeout),
+    .lrx_cr_valid     (lrx_cr_valid),
+    .lrx_cr_stack     (lrx_cr_stack),
+    .lrx_cr_count     (lrx_cr_count),
+    .txs_q_pop        (txs_q_pop),
+    .txs_q_stack      (txs_q_stack),
+    .txs_stack_ready  (txs_stack_ready),
+    .ftx_beat_ready   (ftx_beat_ready),
+    .txs_beat_kind    (txs_beat_kind),
+    .txs_beat_idx     (txs_beat_idx),
+    .txs_beat_type    (txs_beat_data[1:0]),
+    .txs_beat_seq     (txs_beat_data[11:4]),
+    .txs_beat_nak     (txs_beat_data[20]),
+    .rply_replay_start(rply_replay_start),
+    .rply_replay_valid(rply_replay_valid),
+    .rply_replay_seq  (rply_replay_seq),
+    .rply_next_seq    (rply_next_seq),
+    .txs_buf_valid_q  (txs_buf_valid_q),
+    .txs_load_next    (txs_load_next),
+    .txs_src_nop      (txs_src_nop),
+    .txs_src_landing  (txs_src_landing),
+    .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}])
+);

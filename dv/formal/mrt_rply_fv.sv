@@ -1,0 +1,196 @@
+// Formal harness for mrt_rply at a small RPLY_DEPTH that is not a power of two.
+//
+// The pushed entry is the push count modulo 2^EW, more than the depth, so the
+// descriptors in the ring are distinct and a lost, doubled or reordered descriptor shows up
+// as a wrong entry. The harness keeps its own model of the window and of the
+// send position, written from the protocol rules, and checks the ring against
+// it every cycle.
+module mrt_rply_fv #(
+    parameter RPLY_DEPTH = 5,
+    parameter SFB_DEPTH  = 8
+) (
+    input wire       clk,
+    input wire       push_req,
+    input wire       pop_req,
+    input wire       ack_valid,
+    input wire [7:0] ack_seq,
+    input wire       ack_nak,
+    input wire       timeout,
+    input wire       rewind,
+    input wire       clear,
+    input wire       flush
+);
+
+  localparam EW = $clog2(SFB_DEPTH);
+  localparam [7:0] DEPTH8 = RPLY_DEPTH;
+  localparam [EW-1:0] DEPTH_EW = RPLY_DEPTH;
+
+  /* verilator lint_off PROCASSINIT */  // the harness starts from its initial values
+  // reset for the first two steps
+  /* verilator lint_off SYNCASYNCNET */  // the reset is decoded from a step counter
+  reg [1:0] fv_reset_count = 2'd0;
+  /* verilator lint_on SYNCASYNCNET */
+  wire rst_n = fv_reset_count == 2'd3;
+
+  always @(posedge clk) begin
+    if (!rst_n) fv_reset_count <= fv_reset_count + 2'd1;
+  end
+
+  // the scheduler's side: push only when allowed, pop only a valid head
+  wire rply_full;
+  wire rply_replay_valid;
+  wire [7:0] rply_next_seq;
+  wire [EW-1:0] rply_replay_entry;
+  wire [1:0] rply_replay_stack;
+  wire [7:0] rply_replay_seq;
+  wire rply_replay_start;
+  wire rply_free_valid;
+  wire [EW-1:0] rply_free_entry;
+  wire rply_outstanding;
+  wire rply_progress;
+  wire rply_dropped;
+  wire rply_nak_rcvd;
+  wire rply_proto_err;
+  wire rply_empty;
+  wire [EW-1:0] rply_oldest_entry;
+  wire [7:0] rply_oldest_seq;
+
+  reg [EW-1:0] fv_pushed = {EW{1'b0}};
+  reg [EW-1:0] fv_freed = {EW{1'b0}};
+  wire push = push_req & ~rply_full & ~rply_replay_valid & rst_n;
+  wire pop = pop_req & rply_replay_valid & ~push_req & rst_n;
+
+  mrt_rply #(
+      .RPLY_DEPTH(RPLY_DEPTH),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .txs_push_valid   (push),
+      .txs_push_entry   (fv_pushed),
+      .txs_push_stack   (fv_pushed[1:0]),
+      .rply_next_seq    (rply_next_seq),
+      .rply_full        (rply_full),
+      .rply_replay_valid(rply_replay_valid),
+      .rply_replay_entry(rply_replay_entry),
+      .rply_replay_stack(rply_replay_stack),
+      .rply_replay_seq  (rply_replay_seq),
+      .txs_replay_pop   (pop),
+      .txs_rewind       (rewind & rst_n),
+      .rply_replay_start(rply_replay_start),
+      .rply_free_valid  (rply_free_valid),
+      .rply_free_entry  (rply_free_entry),
+      .lrx_rxack_valid  (ack_valid & rst_n),
+      .lrx_rxack_seq    (ack_seq),
+      .lrx_rxack_nak    (ack_nak),
+      .lrx_timeout      (timeout & rst_n),
+      .rply_outstanding (rply_outstanding),
+      .rply_progress    (rply_progress),
+      .rply_clear       (clear & rst_n),
+      .rply_flush       (flush & rst_n),
+      .rply_dropped     (rply_dropped),
+      .rply_nak_rcvd    (rply_nak_rcvd),
+      .rply_proto_err   (rply_proto_err),
+      .rply_empty       (rply_empty),
+      .rply_oldest_entry(rply_oldest_entry),
+      .rply_oldest_seq  (rply_oldest_seq)
+  );
+
+  // reference model: sequence numbers and push indices of the window
+  reg [7:0] fv_next = 8'd0;
+  reg [7:0] fv_oldest = 8'd0;
+  reg [7:0] fv_send = 8'd0;
+  reg [EW-1:0] fv_acked_index = {EW{1'b0}};
+  reg fv_started = 1'b0;
+  reg [7:0] fv_start_seq = 8'd0;
+  reg fv_progress = 1'b0;
+  reg fv_nak_seen = 1'b0;
+  reg fv_proto_err = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  wire wipe = (clear | flush) & rst_n;
+  wire [7:0] fv_unacked = fv_next - fv_oldest;
+  wire [7:0] fv_count = ack_seq + 8'd1 - fv_oldest;
+  wire fv_in_window = fv_count <= fv_unacked;
+  wire fv_ack = ack_valid & rst_n & ~wipe & fv_in_window;
+  wire fv_nak = fv_ack & ack_nak;
+  wire [7:0] fv_oldest_after = fv_ack ? ack_seq + 8'd1 : fv_oldest;
+  wire [7:0] fv_next_after = push ? fv_next + 8'd1 : fv_next;
+  wire [7:0] fv_sent_after_pop = fv_send + {7'd0, pop} - fv_oldest;
+  wire fv_restart = fv_nak | ((timeout | rewind) & rst_n & ~wipe);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (push) fv_pushed <= fv_pushed + 1'b1;
+      if (rply_free_valid) fv_freed <= fv_freed + 1'b1;
+      fv_started   <= (fv_nak | (timeout & ~wipe)) & (fv_oldest_after != fv_next_after);
+      fv_start_seq <= fv_oldest_after;
+      fv_progress  <= fv_ack & (fv_count != 8'd0);
+      fv_nak_seen  <= fv_nak;
+      fv_proto_err <= ack_valid & ~wipe & ~fv_in_window;
+      if (wipe) begin
+        fv_next <= 8'd0;
+        fv_oldest <= 8'd0;
+        fv_send <= 8'd0;
+        fv_acked_index <= fv_pushed + {{(EW - 1) {1'b0}}, push};
+      end else begin
+        fv_next   <= fv_next_after;
+        fv_oldest <= fv_oldest_after;
+        if (fv_ack) fv_acked_index <= fv_acked_index + fv_count[EW-1:0];
+        if (fv_restart || (fv_ack && fv_count > fv_sent_after_pop)) begin
+          fv_send <= fv_oldest_after;
+        end else if (pop) begin
+          fv_send <= fv_send + 8'd1;
+        end else if (push && fv_send == fv_next) begin
+          fv_send <= fv_next_after;
+        end
+      end
+    end
+  end
+
+  wire [EW-1:0] fv_pushed_held = fv_pushed - fv_freed;
+  wire [EW-1:0] fv_acked_held = fv_acked_index - fv_freed;
+
+  // the entry pushed with sequence number s
+  wire [EW-1:0] fv_back = fv_next[EW-1:0] - rply_replay_seq[EW-1:0];
+  wire [EW-1:0] fv_head_index = fv_pushed - fv_back;
+
+  always @(*) begin
+    if (rst_n) begin
+      // window
+      assert (rply_next_seq == fv_next);
+      assert (rply_oldest_seq == fv_oldest);
+      assert (fv_unacked <= DEPTH8);
+      assert (rply_outstanding == (fv_unacked != 8'd0));
+      // replay head: exactly the descriptors after the last restart point, in order
+      assert (rply_replay_valid == (fv_send != fv_next));
+      if (rply_replay_valid) begin
+        assert (rply_replay_seq == fv_send);
+        assert (rply_replay_entry == fv_head_index);
+        assert (rply_replay_stack == fv_head_index[1:0]);
+      end
+      if (fv_started) begin
+        assert (rply_replay_start && rply_replay_seq == fv_start_seq);
+      end else begin
+        assert (!rply_replay_start);
+      end
+      // events
+      assert (rply_progress == fv_progress);
+      assert (rply_nak_rcvd == fv_nak_seen);
+      assert (rply_proto_err == fv_proto_err);
+      assert (!rply_dropped || rply_free_valid);
+      assert (rply_empty == (fv_pushed_held == {{(EW - 1) {1'b0}}, rply_free_valid}));
+      if (fv_unacked != 8'd0) begin
+        assert (rply_oldest_entry == fv_acked_index);
+      end
+      // frees: in push order, and only for acknowledged descriptors
+      if (rply_free_valid) begin
+        assert (rply_free_entry == fv_freed);
+        assert (fv_acked_index != fv_freed);
+      end
+      assert (fv_pushed_held <= DEPTH_EW);
+      assert (fv_acked_held <= fv_pushed_held);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1148 @@
+// Testbench for mrt_txs and mrt_rply of one transmit port, with stubs for the sfb, the receiver and mrt_ftx.
+module tb_txs;
+
+  parameter int NUM_STACKS = 4;
+  parameter int SFB_DEPTH = 64;
+  parameter int RPLY_DEPTH = 64;
+
+  localparam int NS = NUM_STACKS;
+  localparam int EW = $clog2(SFB_DEPTH);
+  localparam int BEAT_W = 512;
+  localparam int FLIT_W = 2048;
+  localparam int CRC_BIT = 1952;
+  localparam int MAX_REPORTS = 20;
+  localparam int REPLAY_LIMIT = 9;  // beat offered + 3 on the wire, within 12 of the NAK
+  localparam int HIST = 4;
+
+  // run options
+  int unsigned seed = 1;
+  int cycles = 20000;
+  int lanes = 16;
+  int load_pct = 60;
+  int loss_pct = 2;
+  int nak_every = 0;
+  int timeout_every = 0;
+  int oow_every = 0;
+  int retrain_every = 0;
+  int flush_at = 0;
+  int chan_delay = 10;
+  int drain_pct = 50;
+  int rx_cap = 8;
+  logic [12:0] skip_interval = 13'd256;
+  int quantum = 32'h01010101;
+  bit latency_mode = 0;
+  bit drr_check = 0;
+  int min_throughput = 0;
+  int nakreq_pct = 2;
+  int byp_pct = 100;
+
+  // clock and reset
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */  // the bound checkers sample rst_n in disable iff
+  logic rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT signals
+  logic txs_enable = 1'b0;
+  logic txs_clear = 1'b0;
+  logic [12:0] cfg_skip_interval;
+  logic [NS*8-1:0] cfg_drr_quantum;
+  logic [7:0] lrx_ack_seq = 8'hFF;
+  logic lrx_nak_req = 1'b0;
+  logic txs_nak_sent;
+  logic lrx_cr_valid = 1'b0;
+  logic [1:0] lrx_cr_stack = '0;
+  logic [7:0] lrx_cr_count = '0;
+  logic lrx_rxack_valid = 1'b0;
+  logic [7:0] lrx_rxack_seq = '0;
+  logic lrx_rxack_nak = 1'b0;
+  logic lrx_timeout = 1'b0;
+  logic [NS*8-1:0] txs_cr_count = '0;
+  logic [NS-1:0] sfb_q_valid = '0;
+  logic [NS*EW-1:0] sfb_q_head = '0;
+  logic txs_q_pop;
+  logic [1:0] txs_q_stack;
+  logic txs_rd_valid;
+  logic [EW-1:0] txs_rd_entry;
+  logic sfb_rd_ready = 1'b0;
+  logic sfb_rd_valid = 1'b0;
+  logic [1:0] sfb_rd_idx = '0;
+  logic [BEAT_W-1:0] sfb_rd_data = '0;
+  logic sfb_byp_valid = 1'b0;
+  logic [1:0] sfb_byp_stack = '0;
+  logic [EW-1:0] sfb_byp_entry = '0;
+  logic [FLIT_W-1:0] sfb_byp_flit = '0;
+  logic txs_push_valid;
+  logic [EW-1:0] txs_push_entry;
+  logic [1:0] txs_push_stack;
+  logic [7:0] rply_next_seq;
+  logic rply_full;
+  logic rply_replay_valid;
+  logic [EW-1:0] rply_replay_entry;
+  logic [1:0] rply_replay_stack;
+  logic [7:0] rply_replay_seq;
+  logic txs_replay_pop;
+  logic rply_replay_start;
+  logic txs_rewind;
+  logic ftx_beat_ready = 1'b0;
+  logic [1:0] txs_beat_kind;
+  logic [1:0] txs_beat_idx;
+  logic [BEAT_W-1:0] txs_beat_data;
+  logic txs_ev_flit;
+  logic txs_ev_nop;
+  logic txs_ev_replay;
+  logic rply_free_valid;
+  logic [EW-1:0] rply_free_entry;
+  logic rply_outstanding;
+  logic rply_progress;
+  logic rply_clear = 1'b0;
+  logic rply_flush = 1'b0;
+  logic rply_dropped;
+  logic rply_nak_rcvd;
+  logic rply_proto_err;
+  logic rply_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the error log, not checked here
+  logic [EW-1:0] rply_oldest_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0] rply_oldest_seq;
+
+  mrt_txs #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_txs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .txs_enable       (txs_enable),
+      .txs_clear        (txs_clear),
+      .cfg_skip_interval(cfg_skip_interval),
+      .cfg_drr_quantum  (cfg_drr_quantum),
+      .lrx_ack_seq      (lrx_ack_seq),
+      .lrx_nak_req      (lrx_nak_req),
+      .txs_nak_sent     (txs_nak_sent),
+      .lrx_cr_valid     (lrx_cr_valid),
+      .lrx_cr_stack     (lrx_cr_stack),
+      .lrx_cr_count     (lrx_cr_count),
+      .lrx_rxack_valid  (lrx_rxack_valid),
+      .lrx_rxack_nak    (lrx_rxack_nak),
+      .lrx_timeout      (lrx_timeout),
+      .txs_cr_count     (txs_cr_count),
+      .sfb_q_valid      (sfb_q_valid),
+      .sfb_q_head       (sfb_q_head),
+      .txs_q_pop        (txs_q_pop),
+      .txs_q_stack      (txs_q_stack),
+      .txs_rd_valid     (txs_rd_valid),
+      .txs_rd_entry     (txs_rd_entry),
+      .sfb_rd_ready     (sfb_rd_ready),
+      .sfb_rd_valid     (sfb_rd_valid),
+      .sfb_rd_idx       (sfb_rd_idx),
+      .sfb_rd_data      (sfb_rd_data),
+      .sfb_byp_valid    (sfb_byp_valid),
+      .sfb_byp_stack    (sfb_byp_stack),
+      .sfb_byp_entry    (sfb_byp_entry),
+      .sfb_byp_flit     (sfb_byp_flit),
+      .txs_push_valid   (txs_push_valid),
+      .txs_push_entry   (txs_push_entry),
+      .txs_push_stack   (txs_push_stack),
+      .rply_next_seq    (rply_next_seq),
+      .rply_full        (rply_full),
+      .rply_replay_valid(rply_replay_valid),
+      .rply_replay_entry(rply_replay_entry),
+      .rply_replay_stack(rply_replay_stack),
+      .rply_replay_seq  (rply_replay_seq),
+      .txs_replay_pop   (txs_replay_pop),
+      .rply_replay_start(rply_replay_start),
+      .txs_rewind       (txs_rewind),
+      .ftx_beat_ready   (ftx_beat_ready),
+      .txs_beat_kind    (txs_beat_kind),
+      .txs_beat_idx     (txs_beat_idx),
+      .txs_beat_data    (txs_beat_data),
+      .txs_ev_flit      (txs_ev_flit),
+      .txs_ev_nop       (txs_ev_nop),
+      .txs_ev_replay    (txs_ev_replay)
+  );
+
+  mrt_rply #(
+      .RPLY_DEPTH(RPLY_DEPTH),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_rply (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .txs_push_valid   (txs_push_valid),
+      .txs_push_entry   (txs_push_entry),
+      .txs_push_stack   (txs_push_stack),
+      .rply_next_seq    (rply_next_seq),
+      .rply_full        (rply_full),
+      .rply_replay_valid(rply_replay_valid),
+      .rply_replay_entry(rply_replay_entry),
+      .rply_replay_stack(rply_replay_stack),
+      .rply_replay_seq  (rply_replay_seq),
+      .txs_replay_pop   (txs_replay_pop),
+      .txs_rewind       (txs_rewind),
+      .rply_replay_start(rply_replay_start),
+      .rply_free_valid  (rply_free_valid),
+      .rply_free_entry  (rply_free_entry),
+      .lrx_rxack_valid  (lrx_rxack_valid),
+      .lrx_rxack_seq    (lrx_rxack_seq),
+      .lrx_rxack_nak    (lrx_rxack_nak),
+      .lrx_timeout      (lrx_timeout),
+      .rply_outstanding (rply_outstanding),
+      .rply_progress    (rply_progress),
+      .rply_clear       (rply_clear),
+      .rply_flush       (rply_flush),
+      .rply_dropped     (rply_dropped),
+      .rply_nak_rcvd    (rply_nak_rcvd),
+      .rply_proto_err   (rply_proto_err),
+      .rply_empty       (rply_empty),
+      .rply_oldest_entry(rply_oldest_entry),
+      .rply_oldest_seq  (rply_oldest_seq)
+  );
+
+  // reporting
+  int errors = 0;
+  int cyc;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("FAIL %s at cycle %0d", what, cyc);
+  endtask
+
+  // xorshift, so runs repeat on every simulator
+  int unsigned rng_state;
+
+  function automatic int unsigned next_rand();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(input int limit);
+    if (limit <= 1) return 0;
+    return int'(next_rand() % limit);
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return below(100) < pct;
+  endfunction
+
+  // CRC-32 as zlib computes it, bit by bit over bytes 0 to 243
+  function automatic logic [31:0] crc32_flit(input logic [FLIT_W-1:0] flit);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < 244; b++) begin
+      crc ^= {24'h0, flit[8*b+:8]};
+      for (int k = 0; k < 8; k++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [7:0] seq_diff(input logic [7:0] a, input logic [7:0] b);
+    return a - b;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // sfb stub: entries, stack queues, RAM reads and the bypass
+  // ---------------------------------------------------------------------
+  localparam int ST_FREE = 0;
+  localparam int ST_QUEUED = 1;
+  localparam int ST_RING = 2;
+
+  logic [FLIT_W-1:0] flit_mem[SFB_DEPTH];
+  int entry_state[SFB_DEPTH];
+  int free_list[$];
+  int stack_q[NS][$];
+  int ring_order[$];
+  int produced[NS];
+  int delivered[NS];
+  int next_id[NS];
+  bit produce_stop = 0;
+  int last_accept = -100;
+  int byp_left = 0;
+  logic [BEAT_W-1:0] rd_beat[8];
+  int rd_idx[8];
+  int rd_at[8];
+
+  function automatic logic [FLIT_W-1:0] make_flit(input logic [7:0] stack, input logic [23:0] id);
+    logic [FLIT_W-1:0] flit;
+    logic [31:0] hdr;
+    for (int w = 0; w < FLIT_W / 32; w++) flit[32*w+:32] = next_rand();
+    hdr = next_rand();
+    hdr[1:0] = 2'd1;
+    hdr[3:2] = stack[1:0];
+    flit[31:0] = hdr;
+    // stack and sequence order id in the first payload word
+    flit[63:32] = {stack, id};
+    flit[CRC_BIT+:32] = crc32_flit(flit);
+    return flit;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // sender model: what the tb knows was pushed and acknowledged
+  // ---------------------------------------------------------------------
+  logic [7:0] tb_next = 0;
+  logic [7:0] tb_oldest = 0;
+  logic [FLIT_W-1:0] seq_flit[256];
+  int seq_stack[256];
+  int cr_limit[NS];
+  int cr_limit_next[NS];
+  int cr_limit_stage[NS];
+  int cr_used[NS];
+  int pushes = 0;
+  int picks[NS];
+
+  // ---------------------------------------------------------------------
+  // wire side: ftx stub and flit assembly
+  // ---------------------------------------------------------------------
+  int data_mode = 0;
+  int half = 0;
+  int exp_idx = 0;
+  logic [FLIT_W-1:0] asm_flit;
+  logic [7:0] wire_next = 0;
+  int slots_payload = 0;
+  int slots_nop = 0;
+  int skips = 0;
+  int slot_replays = 0;
+
+  typedef struct {
+    int arrive;
+    logic [FLIT_W-1:0] flit;
+  } wire_item_t;
+  wire_item_t wire_q[$];
+
+  // header history, indexed by cycle modulo HIST
+  logic [7:0] hist_ack[HIST];
+  logic hist_nak[HIST];
+  logic [NS*8-1:0] hist_cr[HIST];
+  int cr_prev = NS - 1;
+  logic [7:0] cr_sent[NS];
+
+  // NAK requests of this port's receiver
+  int nak_headers = 0;
+  int nakreq_count = 0;
+  bit tb_nak_armed = 1;
+  bit nak_taken_now = 0;
+  int nakreq_age = 0;
+
+  // ---------------------------------------------------------------------
+  // downstream receiver and return path
+  // ---------------------------------------------------------------------
+  logic [7:0] rx_expected = 0;
+  bit rx_nak_state = 0;
+  bit rx_nak_owed = 0;
+  int rx_occupancy[NS];
+  int rx_granted[NS];
+  int rx_last_id[NS];
+  int rx_cr_turn = 0;
+  int ret_next = 0;
+
+  typedef struct {
+    int arrive;
+    logic [7:0] ack;
+    logic nak;
+    logic [1:0] cr_stack;
+    logic [7:0] cr_count;
+    bit oow;
+    bit timeout;
+  } ret_item_t;
+  ret_item_t ret_q[$];
+
+  // replay bound
+  bit replay_wait = 0;
+  int replay_from = 0;
+  logic [7:0] replay_expect = 0;
+  bit replay_check_seq = 0;
+  int replay_worst = 0;
+  int replay_count = 0;
+
+  // bypass latency
+  bit byp_waiting = 0;
+  int byp_seen_cycle = 0;
+  int lat_best = 1000;
+  int lat_worst = 0;
+  int lat_count = 0;
+  int last_payload = 0;
+  int replay_timer = 0;
+
+  // link episodes
+  int down = 0;
+  int down_until = 0;
+  int flush_expect = 0;
+  int dropped_count = 0;
+  int expect_proto_err = 0;
+  int link_start = 0;
+  int proto_err_seen;
+
+  // ---------------------------------------------------------------------
+  // one clock step of every stub
+  // ---------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  task automatic step_sfb();
+    // pops and pushes
+    if (txs_q_pop) begin
+      int entry;
+      if (!txs_push_valid) fail("pop without push");
+      if (stack_q[txs_q_stack].size() == 0) begin
+        fail($sformatf("pop of empty stack %0d", txs_q_stack));
+      end else begin
+        entry = stack_q[txs_q_stack].pop_front();
+        if (entry != int'(txs_push_entry)) fail("push entry is not the queue head");
+        if (txs_push_stack != txs_q_stack) fail("push stack differs from pop stack");
+        if (!txs_rd_valid) begin
+          if (byp_left == 0 || entry != int'(sfb_byp_entry)) fail("bypass pop outside the window");
+        end
+        entry_state[entry] = ST_RING;
+        ring_order.push_back(entry);
+        if (rply_next_seq != tb_next) fail("push sequence number");
+        seq_flit[tb_next]  = flit_mem[entry];
+        seq_stack[tb_next] = int'(txs_q_stack);
+        if (cr_used[txs_q_stack] >= cr_limit[txs_q_stack]) begin
+          fail($sformatf("send of stack %0d without credit", txs_q_stack));
+        end
+        cr_used[txs_q_stack]++;
+        picks[txs_q_stack]++;
+        tb_next = tb_next + 1;
+        pushes++;
+        if (seq_diff(
+                tb_next, tb_oldest
+            ) > 8'd127 || int'(seq_diff(
+                tb_next, tb_oldest
+            )) > RPLY_DEPTH) begin
+          fail("more flits unacknowledged than allowed");
+        end
+      end
+    end else if (txs_push_valid) begin
+      fail("push without pop");
+    end
+
+    // frees, in push order
+    if (rply_free_valid) begin
+      int entry;
+      entry = int'(rply_free_entry);
+      if (ring_order.size() == 0 || ring_order[0] != entry) begin
+        fail($sformatf("free of entry %0d out of order", entry));
+      end else begin
+        void'(ring_order.pop_front());
+      end
+      if (entry_state[entry] != ST_RING) fail("free of an entry not in the ring");
+      entry_state[entry] = ST_FREE;
+      free_list.push_back(entry);
+      if (rply_dropped) dropped_count++;
+    end else if (rply_dropped) begin
+      fail("drop without free");
+    end
+
+    // RAM reads: accept, then four beats two cycles later
+    if (txs_rd_valid) begin
+      if (!sfb_rd_ready) fail("read request while not ready");
+      if (entry_state[txs_rd_entry] == ST_FREE) fail("read of a free entry");
+      last_accept = cyc;
+      for (int k = 0; k < 4; k++) begin
+        rd_at[(cyc+2+k)%8]   = cyc + 2 + k;
+        rd_idx[(cyc+2+k)%8]  = k;
+        rd_beat[(cyc+2+k)%8] = flit_mem[txs_rd_entry][BEAT_W*k+:BEAT_W];
+      end
+    end
+    if (rd_at[(cyc+1)%8] == cyc + 1) begin
+      sfb_rd_valid <= 1'b1;
+      sfb_rd_idx   <= 2'(rd_idx[(cyc+1)%8]);
+      sfb_rd_data  <= rd_beat[(cyc+1)%8];
+    end else begin
+      sfb_rd_valid <= 1'b0;
+    end
+    sfb_rd_ready  <= ((cyc + 1) % 2 == 0) && (cyc + 1 - last_accept >= 4);
+
+    // bypass window
+    sfb_byp_valid <= 1'b0;
+    if (byp_left > 0) byp_left--;
+    if (txs_q_pop && !txs_rd_valid) byp_left = 0;
+
+    // commits from upstream
+    if (!produce_stop && !flushed_hold() && chance(load_pct) && free_list.size() > 0) begin
+      logic [1:0] stack;
+      int entry;
+      stack = 2'(below(NS));
+      if (stack_q[stack].size() < SFB_DEPTH / NS - 2 &&
+          (!latency_mode || (stack_q[stack].size() == 0 && idle_for_latency()))) begin
+        entry = free_list.pop_front();
+        flit_mem[entry] = make_flit(8'(stack), 24'(next_id[stack]));
+        next_id[stack]++;
+        produced[stack]++;
+        entry_state[entry] = ST_QUEUED;
+        if (stack_q[stack].size() == 0 && byp_left == 0 && chance(byp_pct)) begin
+          sfb_byp_valid <= 1'b1;
+          sfb_byp_stack <= 2'(stack);
+          sfb_byp_entry <= EW'(entry);
+          sfb_byp_flit  <= flit_mem[entry];
+          byp_left = 4;
+          if (latency_mode) begin
+            byp_waiting = 1;
+            byp_seen_cycle = cyc + 1;
+          end
+        end
+        stack_q[stack].push_back(entry);
+      end
+    end
+
+    for (int s = 0; s < NS; s++) begin
+      sfb_q_valid[s] <= stack_q[s].size() > 0;
+      sfb_q_head[EW*s+:EW] <= (stack_q[s].size() > 0) ? EW'(stack_q[s][0]) : '0;
+    end
+  endtask
+
+  function automatic bit flushed_hold();
+    return down != 0;
+  endfunction
+
+  function automatic bit idle_for_latency();
+    for (int s = 0; s < NS; s++) begin
+      if (stack_q[s].size() != 0) return 1'b0;
+    end
+    return (byp_waiting == 0) && (wire_next == tb_next) && (cyc - last_payload > 12) && (cyc > 200) &&
+        (below(
+        8
+    ) == 0);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // ftx stub and checks of every beat and header
+  // ---------------------------------------------------------------------
+  task automatic check_header(input logic [31:0] hdr, input bit is_nop);
+    logic [1:0] slot1;
+    logic [1:0] slot2;
+    int pick;
+    bit found;
+    logic [7:0] counts_then[NS];
+    slot1 = 2'((cyc + HIST - 1) % HIST);
+    slot2 = 2'((cyc + HIST - 2) % HIST);
+    if (hdr[1:0] != (is_nop ? 2'd0 : 2'd1)) fail("header type");
+    if (hdr[31]) fail("reserved header bit set");
+    if (hdr[19:12] != hist_ack[slot1]) fail("ack field is not the ack of the load cycle");
+    if (hdr[20] != hist_nak[slot1]) fail("nak flag does not follow the request");
+    if (hdr[20]) begin
+      nak_headers++;
+      nak_taken_now = 1;
+    end
+    // credit field: the next stack whose count changed, else the next in turn
+    for (int s = 0; s < NS; s++) counts_then[s] = hist_cr[slot2][8*s+:8];
+    found = 0;
+    pick  = (cr_prev + 1) % NS;
+    for (int o = 1; o <= NS; o++) begin
+      int s;
+      s = (cr_prev + o) % NS;
+      if (!found && counts_then[s] != cr_sent[s]) begin
+        pick  = s;
+        found = 1'b1;
+      end
+    end
+    if (int'(hdr[22:21]) != pick) begin
+      fail($sformatf("credit field names stack %0d, expected %0d", hdr[22:21], pick));
+    end else if (hdr[30:23] != counts_then[pick]) begin
+      fail("credit count is not the count of the load cycle");
+    end
+    cr_prev = int'(hdr[22:21]);
+    if (int'(hdr[22:21]) < NS) cr_sent[hdr[22:21]] = hdr[30:23];
+    if (is_nop) begin
+      if (hdr[3:2] != 0) fail("NOP with a stack");
+      if (hdr[11:4] != wire_next)
+        fail($sformatf("NOP seq %0d, next new is %0d", hdr[11:4], wire_next));
+    end
+  endtask
+
+  task automatic step_ftx();
+    if (ftx_beat_ready) begin
+      if (txs_beat_kind == 2'd0) begin
+        fail("no beat offered while ready");
+      end else if (txs_beat_kind == 2'd2) begin
+        skips++;
+        if (exp_idx != 0) fail("skip set inside a flit");
+      end else if (txs_beat_kind == 2'd1) begin
+        if (int'(txs_beat_idx) != exp_idx) fail("beat index out of order");
+        asm_flit[BEAT_W*txs_beat_idx+:BEAT_W] = txs_beat_data;
+        exp_idx = (exp_idx + 1) % 4;
+        if (txs_beat_idx == 0) begin
+          logic [31:0] hdr;
+          hdr = txs_beat_data[31:0];
+          if (hdr[1:0] == 2'd0) begin
+            slots_nop++;
+            check_header(hdr, 1'b1);
+          end else if (hdr[1:0] == 2'd1) begin
+            logic [7:0] d;
+            slots_payload++;
+            check_header(hdr, 1'b0);
+            d = seq_diff(hdr[11:4], wire_next);
+            if (d == 0) begin
+              wire_next = wire_next + 1;
+            end else if (d < 128) begin
+              fail($sformatf("flit %0d skips %0d on the wire", hdr[11:4], wire_next));
+            end else begin
+              slot_replays++;
+            end
+            note_payload_start(hdr[11:4]);
+            last_payload = cyc;
+          end else begin
+            fail("unknown type sent");
+          end
+          if (byp_waiting) begin
+            int lat;
+            lat = cyc - byp_seen_cycle;
+            byp_waiting = 0;
+            if (hdr[1:0] == 2'd1) begin
+              lat_count++;
+              if (lat < lat_best) lat_best = lat;
+              if (lat > lat_worst) lat_worst = lat;
+            end
+          end
+        end
+        if (txs_beat_idx == 3) begin
+          check_flit(asm_flit);
+        end
+      end
+    end
+    // ready pattern for the next cycle
+    if (data_mode != 0) begin
+      half <= (lanes == 8) ? ~half : 0;
+      ftx_beat_ready <= (lanes == 16) ? 1'b1 : (half != 0);
+    end else begin
+      half <= 0;
+      ftx_beat_ready <= 1'b0;
+    end
+  endtask
+
+  task automatic note_payload_start(input logic [7:0] seq);
+    if (replay_wait) begin
+      int waited;
+      waited = cyc - replay_from;
+      replay_wait = 0;
+      replay_count++;
+      if (waited > replay_worst) replay_worst = waited;
+      if (waited > REPLAY_LIMIT) begin
+        fail($sformatf("replayed flit offered %0d cycles after the NAK", waited));
+      end
+      if (replay_check_seq && seq != replay_expect) begin
+        fail($sformatf("replay starts at %0d, expected %0d", seq, replay_expect));
+      end
+    end
+  endtask
+
+  task automatic check_flit(input logic [FLIT_W-1:0] flit);
+    wire_item_t item;
+    if (flit[CRC_BIT+:32] != crc32_flit(flit)) fail("outgoing CRC wrong");
+    if (flit[1:0] == 2'd0) begin
+      if (flit[CRC_BIT-1:32] != '0) fail("NOP payload not zero");
+    end else begin
+      logic [7:0] seq;
+      seq = flit[11:4];
+      if (flit[3:2] != 2'(seq_stack[seq])) fail("stack field changed");
+      if (flit[CRC_BIT-1:32] != seq_flit[seq][CRC_BIT-1:32]) begin
+        fail("payload changed");
+        for (int k = 0; k < 4; k++) begin
+          if (flit[BEAT_W*k+:BEAT_W] != seq_flit[seq][BEAT_W*k+:BEAT_W])
+            $display("  seq %0d beat %0d differs", seq, k);
+          $display("  beat %0d got %h exp %h", k, flit[BEAT_W*k+32+:32],
+                   seq_flit[seq][BEAT_W*k+32+:32]);
+        end
+      end
+    end
+    item.arrive = cyc + 3 + chan_delay;
+    item.flit   = flit;
+    wire_q.push_back(item);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // downstream receiver: commit, NAK, credits, and the return path
+  // ---------------------------------------------------------------------
+  task automatic step_receiver();
+    while (wire_q.size() > 0 && wire_q[0].arrive <= cyc) begin
+      wire_item_t item;
+      logic [7:0] d;
+      item = wire_q.pop_front();
+      d = seq_diff(item.flit[11:4], rx_expected);
+      if (down != 0) begin
+        // lost on the hop
+      end else if (chance(loss_pct)) begin
+        if (!rx_nak_state) begin
+          rx_nak_state = 1;
+          rx_nak_owed  = 1;
+        end
+      end else if (item.flit[1:0] == 2'd0) begin
+        if (d == 0) begin
+          rx_nak_state = 0;
+        end else if (d < 128) begin
+          if (!rx_nak_state) begin
+            rx_nak_state = 1;
+            rx_nak_owed  = 1;
+          end
+        end else begin
+          fail("NOP announces a number already committed");
+        end
+      end else if (d == 0) begin
+        int s;
+        int id;
+        s  = int'(item.flit[3:2]);
+        id = int'(item.flit[55:32]);
+        if (id != rx_last_id[s] + 1)
+          fail($sformatf("stack %0d order: %0d after %0d", s, id, rx_last_id[s]));
+        rx_last_id[s] = id;
+        rx_occupancy[s]++;
+        if (rx_occupancy[s] > rx_cap) fail($sformatf("stack %0d received without credit", s));
+        delivered[s]++;
+        rx_expected  = rx_expected + 1;
+        rx_nak_state = 0;
+      end else if (d < 128) begin
+        if (!rx_nak_state) begin
+          rx_nak_state = 1;
+          rx_nak_owed  = 1;
+        end
+      end
+    end
+
+    // the neighbor's buffer drains and its credits return
+    for (int s = 0; s < NS; s++) begin
+      if (rx_occupancy[s] > 0 && chance(drain_pct)) begin
+        rx_occupancy[s]--;
+        rx_granted[s]++;
+      end
+    end
+
+    // a return flit every 4 to 9 cycles carries ack, nak and one credit count
+    if (cyc >= ret_next && down == 0) begin
+      ret_item_t item;
+      item.arrive = cyc + chan_delay + below(3);
+      item.ack = rx_expected - 1;
+      item.nak = rx_nak_owed != 0;
+      rx_nak_owed = 0;
+      rx_cr_turn = (rx_cr_turn + 1) % NS;
+      item.cr_stack = 2'(rx_cr_turn);
+      item.cr_count = 8'(rx_granted[rx_cr_turn]);
+      // now and then an old count, which must be ignored
+      if (chance(5)) item.cr_count = item.cr_count - 8'(1 + below(100));
+      item.oow = 0;
+      item.timeout = 0;
+      ret_q.push_back(item);
+      ret_next = cyc + 4 + below(6);
+    end
+    if (nak_every > 0 && down == 0 && below(nak_every) == 0) begin
+      ret_item_t item;
+      item.arrive = cyc;
+      item.ack = tb_oldest - 1;
+      item.nak = 1'b1;
+      item.cr_stack = 0;
+      item.cr_count = 8'(rx_granted[0]);
+      item.oow = 0;
+      item.timeout = 0;
+      ret_q.push_front(item);
+    end
+    if (oow_every > 0 && down == 0 && !produce_stop && below(
+            oow_every
+        ) == 0 && seq_diff(
+            tb_next, tb_oldest
+        ) < 100) begin
+      ret_item_t item;
+      item.arrive = cyc;
+      item.ack = tb_next + 8'(5 + below(20));
+      item.nak = chance(50);
+      item.cr_stack = 0;
+      item.cr_count = 8'(rx_granted[0]);
+      item.oow = 1;
+      item.timeout = 0;
+      ret_q.push_front(item);
+    end
+  endtask
+
+  // drive one returned header (or a timeout) into the port for the next cycle
+  task automatic step_return();
+    lrx_rxack_valid <= 1'b0;
+    lrx_rxack_nak <= 1'b0;
+    lrx_cr_valid <= 1'b0;
+    lrx_timeout <= 1'b0;
+    // replay timer of this port's receiver, longer than the round trip
+    if (!rply_outstanding || rply_progress || down != 0) begin
+      replay_timer = 0;
+    end else begin
+      replay_timer++;
+    end
+    if (down == 0 && rply_outstanding && (replay_timer >= 4 * chan_delay + 80 ||
+        (timeout_every > 0 && below(
+            timeout_every
+        ) == 0))) begin
+      replay_timer = 0;
+      lrx_timeout <= 1'b1;
+      sender_timeout();
+    end else if (ret_q.size() > 0 && ret_q[0].arrive <= cyc && down == 0) begin
+      ret_item_t item;
+      item = ret_q.pop_front();
+      lrx_rxack_valid <= 1'b1;
+      lrx_rxack_seq <= item.ack;
+      lrx_rxack_nak <= item.nak;
+      lrx_cr_valid <= 1'b1;
+      lrx_cr_stack <= item.cr_stack;
+      lrx_cr_count <= item.cr_count;
+      sender_ack(item.ack, item.nak, item.oow);
+      sender_credit(int'(item.cr_stack), item.cr_count);
+    end
+  endtask
+
+  // the sender model follows the same rules as the ring, one cycle ahead
+  task automatic sender_ack(input logic [7:0] ack, input logic nak, input bit oow);
+    logic [7:0] count;
+    logic [7:0] unacked;
+    count   = ack + 1 - tb_oldest;
+    unacked = tb_next - tb_oldest;
+    if (count > unacked) begin
+      if (!oow) fail("receiver model sent an ACK outside the window");
+      expect_proto_err++;
+      // a NAK flag holds back the first beat on offer even when the field is ignored
+      if (nak && replay_wait) replay_from = cyc + 1;
+      return;
+    end
+    if (oow) fail("out-of-window ACK was inside the window");
+    if (nak) nak_expected++;
+    tb_oldest = ack + 1;
+    if (nak && tb_oldest != tb_next) begin
+      replay_wait = 1;
+      replay_from = cyc + 1;
+      replay_expect = tb_oldest;
+      replay_check_seq = 1;
+    end else if (replay_wait) begin
+      // an ACK during the wait may free the flit being read
+      replay_check_seq = 0;
+      if (tb_oldest == tb_next) replay_wait = 0;
+    end
+  endtask
+
+  task automatic sender_timeout();
+    if (tb_oldest != tb_next) begin
+      replay_wait = 1;
+      replay_from = cyc + 1;
+      replay_expect = tb_oldest;
+      replay_check_seq = 1;
+    end
+  endtask
+
+  // a count applies from the cycle after it is seen
+  task automatic sender_credit(input int stack, input logic [7:0] count);
+    logic [7:0] step;
+    if (stack >= NS) return;
+    step = count - 8'(cr_limit_stage[stack]);
+    if (step != 0 && step < 128) cr_limit_stage[stack] = cr_limit_stage[stack] + int'(step);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // this port's receiver: ack value, NAK requests and sfb credit counts
+  // ---------------------------------------------------------------------
+  task automatic step_local();
+    logic [1:0] slot;
+    slot = 2'(cyc % HIST);
+    hist_ack[slot] = lrx_ack_seq;
+    hist_nak[slot] = lrx_nak_req && tb_nak_armed;
+    tb_nak_armed = !lrx_nak_req || (tb_nak_armed && !nak_taken_now);
+    nak_taken_now = 0;
+    hist_cr[slot] = txs_cr_count;
+    if (chance(10)) lrx_ack_seq <= lrx_ack_seq + 1;
+    for (int s = 0; s < NS; s++) begin
+      if (chance(3)) txs_cr_count[8*s+:8] <= txs_cr_count[8*s+:8] + 8'(1 + below(3));
+    end
+    // lrx drops the request the cycle after txs_nak_sent
+    if (txs_nak_sent) begin
+      if (!lrx_nak_req) fail("NAK sent without a request");
+      lrx_nak_req <= 1'b0;
+      if (nak_headers != 1) fail($sformatf("%0d NAK headers for one request", nak_headers));
+    end else if (!lrx_nak_req && txs_enable && data_mode != 0 && chance(nakreq_pct)) begin
+      lrx_nak_req <= 1'b1;
+      nak_headers = 0;
+      nakreq_count++;
+      nakreq_age = 0;
+    end else if (lrx_nak_req && data_mode != 0) begin
+      nakreq_age++;
+      if (nakreq_age == 200) fail("NAK request not served");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // link episodes: retrain (enable low) and link down (flush, clear)
+  // ---------------------------------------------------------------------
+  task automatic step_link();
+    if (link_start == 1) begin
+      link_start = 2;
+      txs_enable <= 1'b1;
+    end
+    txs_clear  <= 1'b0;
+    rply_clear <= 1'b0;
+    rply_flush <= 1'b0;
+    if (down == 0 && cyc > 100 && retrain_every > 0 && below(
+            retrain_every
+        ) == 0 && !produce_stop) begin
+      down = 1;
+      down_until = cyc + 40 + below(60);
+      txs_enable <= 1'b0;
+      ftx_beat_ready <= 1'b0;
+      data_mode = 0;
+      exp_idx   = 0;
+      wire_q.delete();
+      ret_q.delete();
+      replay_wait = 0;
+    end else if (down == 0 && flush_at > 0 && cyc == flush_at) begin
+      down = 2;
+      down_until = cyc + 300;
+      txs_enable <= 1'b0;
+      ftx_beat_ready <= 1'b0;
+      data_mode = 0;
+      exp_idx   = 0;
+      wire_q.delete();
+      ret_q.delete();
+      replay_wait = 0;
+    end else if (down == 2 && cyc == flush_at + 5) begin
+      rply_flush <= 1'b1;
+      flush_expect  = int'(seq_diff(tb_next, tb_oldest));
+      dropped_count = 0;
+      // the sfb drops the queued flits toward this hop
+      for (int s = 0; s < NS; s++) begin
+        while (stack_q[s].size() > 0) begin
+          int entry;
+          entry = stack_q[s].pop_front();
+          entry_state[entry] = ST_FREE;
+          free_list.push_back(entry);
+        end
+      end
+    end else if (down == 2 && cyc == flush_at + 250) begin
+      if (dropped_count != flush_expect) begin
+        fail($sformatf(
+             "%0d flits dropped at link down, %0d were unacknowledged", dropped_count, flush_expect
+             ));
+      end
+      if (!rply_empty || ring_order.size() != 0) fail("ring not empty after link down");
+      if (rply_next_seq != 0) fail("next sequence number not 0 after link down");
+      rply_clear <= 1'b1;
+      txs_clear  <= 1'b1;
+      fresh_link();
+    end else if (down != 0 && cyc >= down_until) begin
+      down = 0;
+      txs_enable <= 1'b1;
+    end else if (down == 0 && txs_enable && data_mode == 0) begin
+      data_mode = 1;
+    end
+  endtask
+
+  task automatic fresh_link();
+    tb_next = 0;
+    tb_oldest = 0;
+    wire_next = 0;
+    rx_expected = 0;
+    rx_nak_state = 0;
+    rx_nak_owed = 0;
+    cr_prev = NS - 1;
+    for (int s = 0; s < NS; s++) begin
+      cr_limit[s] = 0;
+      cr_limit_next[s] = 0;
+      cr_limit_stage[s] = 0;
+      cr_used[s] = 0;
+      rx_occupancy[s] = 0;
+      rx_granted[s] = rx_cap;
+      cr_sent[s] = 0;
+      // flits lost at link down leave a gap in the order ids
+      rx_last_id[s] = next_id[s] - 1;
+      produced[s] = 0;
+      delivered[s] = 0;
+    end
+  endtask
+
+  // credit staging and event pulses
+  int ev_payload;
+  int ev_nop;
+  int slots_payload_before;
+  int slots_nop_before;
+  int nak_rcvd;
+  int nak_expected;
+
+  task automatic step_events();
+    for (int s = 0; s < NS; s++) begin
+      cr_limit[s] = cr_limit_next[s];
+      cr_limit_next[s] = cr_limit_stage[s];
+    end
+    if (rply_proto_err) proto_err_seen++;
+    if (rply_nak_rcvd) nak_rcvd++;
+    if (txs_ev_flit || txs_ev_replay) ev_payload++;
+    if (txs_ev_nop) ev_nop++;
+    // events follow the first beat by one cycle
+    slots_payload_before = slots_payload;
+    slots_nop_before = slots_nop;
+    if (int'(txs_ev_flit) + int'(txs_ev_nop) + int'(txs_ev_replay) > 1)
+      fail("two events in one cycle");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // main loop
+  // ---------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && cyc > 2) begin
+      step_events();
+      step_ftx();
+      step_sfb();
+      step_receiver();
+      step_return();
+      step_local();
+      step_link();
+    end
+  end
+
+  // reset, enable and end of run
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("lanes=%d", lanes));
+    void'($value$plusargs("load_pct=%d", load_pct));
+    void'($value$plusargs("loss_pct=%d", loss_pct));
+    void'($value$plusargs("nak_every=%d", nak_every));
+    void'($value$plusargs("timeout_every=%d", timeout_every));
+    void'($value$plusargs("oow_every=%d", oow_every));
+    void'($value$plusargs("retrain_every=%d", retrain_every));
+    void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("chan_delay=%d", chan_delay));
+    void'($value$plusargs("drain_pct=%d", drain_pct));
+    void'($value$plusargs("rx_cap=%d", rx_cap));
+    void'($value$plusargs("skip_interval=%d", skip_interval));
+    void'($value$plusargs("quantum=%h", quantum));
+    void'($value$plusargs("latency=%d", latency_mode));
+    void'($value$plusargs("drr_check=%d", drr_check));
+    void'($value$plusargs("min_throughput=%d", min_throughput));
+    void'($value$plusargs("nakreq_pct=%d", nakreq_pct));
+    void'($value$plusargs("byp_pct=%d", byp_pct));
+    rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
+    cfg_skip_interval = skip_interval;
+    cfg_drr_quantum = (NS * 8)'(quantum);
+    for (int e = 0; e < SFB_DEPTH; e++) begin
+      entry_state[e] = ST_FREE;
+      free_list.push_back(e);
+    end
+    for (int k = 0; k < 8; k++) rd_at[k] = -1;
+    for (int s = 0; s < NS; s++) begin
+      next_id[s] = 0;
+      picks[s]   = 0;
+    end
+    fresh_link();
+    for (int s = 0; s < NS; s++) rx_last_id[s] = -1;
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #9 rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    link_start = 1;
+
+    while (cyc < cycles && errors == 0) @(posedge clk);
+    produce_stop = 1;
+    // let everything drain
+    begin
+      int waited;
+      waited = 0;
+      while (waited < 20000 && errors == 0 && !(drained())) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+      if (!drained()) begin
+        fail("traffic did not drain");
+        $display(
+            "  next %0d oldest %0d rx_expected %0d wire_next %0d full %0d replay %0d empty %0d nakstate %0d",
+            tb_next, tb_oldest, rx_expected, wire_next, rply_full, rply_replay_valid, rply_empty,
+            rx_nak_state);
+        for (int s = 0; s < NS; s++) begin
+          $display(
+              "  stack %0d queued %0d produced %0d delivered %0d limit %0d used %0d granted %0d occ %0d",
+              s, stack_q[s].size(), produced[s], delivered[s], cr_limit[s], cr_used[s],
+              rx_granted[s], rx_occupancy[s]);
+        end
+      end
+    end
+    finish_run();
+  end
+
+  function automatic bit drained();
+    for (int s = 0; s < NS; s++) begin
+      if (stack_q[s].size() != 0) return 1'b0;
+      if (delivered[s] != produced[s]) return 1'b0;
+    end
+    return (down == 0) && rply_empty && (tb_oldest == tb_next);
+  endfunction
+
+  // a quantum of 0 acts as 1
+  function automatic int quantum_of(input int stack);
+    int value;
+    value = (quantum >> (8 * stack)) & 255;
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  task automatic finish_run();
+    real throughput;
+    int  total;
+    total = slots_payload + slots_nop;
+    throughput = (total > 0) ? real'(slots_payload) / real'(total + skips / 4) : 0.0;
+    $display("lanes %0d, depth %0d: %0d payload slots (%0d replayed), %0d NOPs, %0d skip sets",
+             lanes, RPLY_DEPTH, slots_payload, slot_replays, slots_nop, skips);
+    $display("replays %0d, worst %0d cycles from NAK to first beat offered (+3 to the wire)",
+             replay_count, replay_worst);
+    $display("NAK requests %0d, protocol errors %0d of %0d expected", nakreq_count, proto_err_seen,
+             expect_proto_err);
+    if (proto_err_seen != expect_proto_err) fail("protocol error pulses do not match");
+    if (nak_rcvd != nak_expected)
+      fail($sformatf("%0d NAK events for %0d NAKs", nak_rcvd, nak_expected));
+    if (ev_payload != slots_payload_before || ev_nop != slots_nop_before)
+      fail("sent events do not match the wire");
+    if (rply_oldest_seq != tb_oldest) fail("oldest sequence number");
+    if (latency_mode) begin
+      $display("bypass latency over %0d flits: best %0d, worst %0d", lat_count, lat_best,
+               lat_worst);
+      if (lat_count < 20) fail("too few latency samples");
+      if (lat_best != 2) fail("best bypass latency is not 2 cycles");
+      if (lanes == 16 && lat_worst > 5) fail("bypass latency over 5 cycles at 16 lanes");
+    end
+    if (drr_check) begin
+      int quantum_sum;
+      quantum_sum = 0;
+      for (int s = 0; s < NS; s++) quantum_sum += quantum_of(s);
+      for (int s = 0; s < NS; s++) begin
+        real share;
+        real want;
+        share = real'(picks[s]) / real'(pushes);
+        want  = real'(quantum_of(s)) / real'(quantum_sum);
+        $display("stack %0d: %0d flits, share %0.3f, quantum share %0.3f", s, picks[s], share,
+                 want);
+        if (share < want - 0.03 || share > want + 0.03) fail("DRR share off");
+      end
+    end
+    if (min_throughput > 0) begin
+      $display("payload share of flit slots %0.3f", throughput);
+      if (throughput * 100.0 < real'(min_throughput)) fail("throughput below the limit");
+    end
+    if (errors == 0) begin
+      $display("PASS tb_txs seed %0d", seed);
+      $finish;
+    end else begin
+      $display("FAIL tb_txs with %0d errors", errors);
+      $fatal(1, "tb_txs failed");
+    end
+  endtask
+
+  // watchdog
+  int watchdog;
+
+  always @(posedge clk) begin
+    watchdog <= watchdog + 1;
+    if (watchdog > cycles + 30000) begin
+      $display("FAIL tb_txs watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,682 @@
+// Transmit scheduler of one port. A flit is chosen as soon as one of two flit
+// buffers is free: the replay head first, otherwise a new flit by deficit round
+// robin, read from the sfb RAM or taken from the bypass. The beat register in
+// front of mrt_ftx picks what starts at each flit boundary only when it loads
+// the first beat, so a flit that lands late can still claim a slot that would
+// have carried a NOP. The header is rewritten on the way out and the CRC is
+// carried across with the header delta.
+module mrt_txs (
+    clk,
+    rst_n,
+    txs_enable,
+    txs_clear,
+    cfg_skip_interval,
+    cfg_drr_quantum,
+    lrx_ack_seq,
+    lrx_nak_req,
+    txs_nak_sent,
+    lrx_cr_valid,
+    lrx_cr_stack,
+    lrx_cr_count,
+    lrx_rxack_valid,
+    lrx_rxack_nak,
+    lrx_timeout,
+    txs_cr_count,
+    sfb_q_valid,
+    sfb_q_head,
+    txs_q_pop,
+    txs_q_stack,
+    txs_rd_valid,
+    txs_rd_entry,
+    sfb_rd_ready,
+    sfb_rd_valid,
+    sfb_rd_idx,
+    sfb_rd_data,
+    sfb_byp_valid,
+    sfb_byp_stack,
+    sfb_byp_entry,
+    sfb_byp_flit,
+    txs_push_valid,
+    txs_push_entry,
+    txs_push_stack,
+    rply_next_seq,
+    rply_full,
+    rply_replay_valid,
+    rply_replay_entry,
+    rply_replay_stack,
+    rply_replay_seq,
+    txs_replay_pop,
+    rply_replay_start,
+    txs_rewind,
+    ftx_beat_ready,
+    txs_beat_kind,
+    txs_beat_idx,
+    txs_beat_data,
+    txs_ev_flit,
+    txs_ev_nop,
+    txs_ev_replay
+);
+
+  parameter NUM_STACKS = 4;
+  parameter SFB_DEPTH = 64;
+
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
+  `include "mrt_defs.vh"
+  `include "mrt_regs.vh"
+  `include "mrt_crc_tab.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NS = NUM_STACKS;
+  localparam EW = $clog2(SFB_DEPTH);
+  localparam BW = MRT_BEAT_W;
+  localparam HW = MRT_HDR_W;
+  localparam SW = MRT_SEQ_W;
+  localparam CW = MRT_HDR_CRCOUNT_W;
+  localparam STW = MRT_STACK_W;
+  localparam QW = MRT_STACK_FIELD_W;
+  localparam IW = MRT_SKIP_INTERVAL_W;
+  localparam CRC_W = 32;
+  localparam CRC_LSB = MRT_CRC_BEAT3_LSB;
+  localparam [1:0] IDX_FIRST = 2'd0;
+  localparam [1:0] IDX_ONE = 2'd1;
+  localparam [1:0] IDX_BEFORE_LAST = 2'd2;
+  localparam [1:0] IDX_LAST = 2'd3;
+  localparam [1:0] RD_GAP = 2'd3;
+  localparam [2:0] BYP_WINDOW = 3'd3;
+  localparam [STW-1:0] STACK_ZERO = {STW{1'b0}};
+  localparam [31:0] LAST_STACK_VALUE = NS - 1;
+  localparam [STW-1:0] LAST_STACK = LAST_STACK_VALUE[STW-1:0];
+  localparam [IW-1:0] SKIP_COUNT_MAX = {IW{1'b1}};
+
+  // units a beat can belong to
+  localparam [1:0] UNIT_NOP = 2'd0;
+  localparam [1:0] UNIT_NEW = 2'd1;
+  localparam [1:0] UNIT_REPLAY = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire txs_enable;
+  input wire txs_clear;
+  input wire [IW-1:0] cfg_skip_interval;
+  input wire [NS*QW-1:0] cfg_drr_quantum;
+
+  // own receiver
+  input wire [SW-1:0] lrx_ack_seq;
+  input wire lrx_nak_req;
+  output reg txs_nak_sent;
+  input wire lrx_cr_valid;
+  input wire [STW-1:0] lrx_cr_stack;
+  input wire [CW-1:0] lrx_cr_count;
+  input wire lrx_rxack_valid;
+  input wire lrx_rxack_nak;
+  input wire lrx_timeout;
+  input wire [NS*CW-1:0] txs_cr_count;
+
+  // sfb feeding this port
+  input wire [NS-1:0] sfb_q_valid;
+  input wire [NS*EW-1:0] sfb_q_head;
+  output wire txs_q_pop;
+  output wire [STW-1:0] txs_q_stack;
+  output wire txs_rd_valid;
+  output wire [EW-1:0] txs_rd_entry;
+  input wire sfb_rd_ready;
+  input wire sfb_rd_valid;
+  input wire [1:0] sfb_rd_idx;
+  input wire [BW-1:0] sfb_rd_data;
+  input wire sfb_byp_valid;
+  input wire [STW-1:0] sfb_byp_stack;
+  input wire [EW-1:0] sfb_byp_entry;
+  input wire [MRT_FLIT_W-1:0] sfb_byp_flit;
+
+  // replay ring
+  output wire txs_push_valid;
+  output wire [EW-1:0] txs_push_entry;
+  output wire [STW-1:0] txs_push_stack;
+  input wire [SW-1:0] rply_next_seq;
+  input wire rply_full;
+  input wire rply_replay_valid;
+  input wire [EW-1:0] rply_replay_entry;
+  input wire [STW-1:0] rply_replay_stack;
+  input wire [SW-1:0] rply_replay_seq;
+  output wire txs_replay_pop;
+  input wire rply_replay_start;
+  output wire txs_rewind;
+
+  // mrt_ftx
+  input wire ftx_beat_ready;
+  output wire [MRT_TXKIND_W-1:0] txs_beat_kind;
+  output wire [1:0] txs_beat_idx;
+  output wire [BW-1:0] txs_beat_data;
+
+  // events
+  output reg txs_ev_flit;
+  output reg txs_ev_nop;
+  output reg txs_ev_replay;
+
+  function [CRC_W-1:0] crc_delta;
+    input [HW-1:0] diff;
+    integer column;
+    begin
+      crc_delta = {CRC_W{1'b0}};
+      for (column = 0; column < HW; column = column + 1) begin
+        if (diff[column]) begin
+          crc_delta = crc_delta ^ MRT_CRC_HDR_MAT[CRC_W*column+:CRC_W];
+        end
+      end
+    end
+  endfunction
+
+  function [STW-1:0] stack_after;
+    input [STW-1:0] stack;
+    begin
+      stack_after = (stack == LAST_STACK) ? STACK_ZERO : stack + 1'b1;
+    end
+  endfunction
+
+  // stack vectors padded to four stacks
+  wire [MRT_MAX_STACKS*EW-1:0] txs_q_head_all;
+  wire [MRT_MAX_STACKS*CW-1:0] txs_cr_count_all;
+
+  genvar stack;
+  generate
+    for (stack = 0; stack < MRT_MAX_STACKS; stack = stack + 1) begin : g_pad
+      if (stack < NS) begin : g_used
+        assign txs_q_head_all[EW*stack+:EW]   = sfb_q_head[EW*stack+:EW];
+        assign txs_cr_count_all[CW*stack+:CW] = txs_cr_count[CW*stack+:CW];
+      end else begin : g_unused
+        assign txs_q_head_all[EW*stack+:EW]   = {EW{1'b0}};
+        assign txs_cr_count_all[CW*stack+:CW] = {CW{1'b0}};
+      end
+    end
+  endgenerate
+
+  // beat register in front of mrt_ftx
+  reg [MRT_TXKIND_W-1:0] txs_out_kind_q;
+  reg [1:0] txs_out_idx_q;
+  reg [1:0] txs_out_unit_q;
+  reg [BW-1:0] txs_out_data_q;
+
+  wire txs_out_flit;
+  wire txs_out_start;
+  wire txs_withdraw;
+  wire txs_out_taken;
+  wire txs_hdr_taken;
+
+  // A NAK or timeout seen in this cycle holds back a first beat that is on
+  // offer, and a skip set goes instead. The beat is either taken back in the
+  // next cycle, when the replay starts, or offered again.
+  assign txs_out_flit = txs_out_kind_q == MRT_TXK_FLIT;
+  assign txs_out_start = (txs_out_kind_q == MRT_TXK_SKIP) || (txs_out_flit && (txs_out_idx_q == IDX_FIRST));
+  assign txs_withdraw = ((lrx_rxack_valid & lrx_rxack_nak) | lrx_timeout | rply_replay_start) &
+      txs_out_flit & (txs_out_idx_q == IDX_FIRST);
+  assign txs_beat_kind = !txs_enable ? MRT_TXK_IDLE :
+      (((txs_out_kind_q == MRT_TXK_IDLE) || txs_withdraw) ? MRT_TXK_SKIP : txs_out_kind_q);
+  assign txs_beat_idx = txs_out_idx_q;
+  assign txs_beat_data = txs_out_data_q;
+  assign txs_out_taken = ftx_beat_ready & txs_enable & (txs_out_kind_q != MRT_TXK_IDLE) & ~txs_withdraw;
+  assign txs_hdr_taken = txs_out_taken & txs_out_flit & (txs_out_idx_q == IDX_FIRST);
+
+  // flit buffers, two deep
+  reg [1:0] txs_buf_valid_q;
+  reg txs_head_q;
+  reg [7:0] txs_buf_have_q;
+  reg [1:0] txs_buf_replay_q;
+  reg [SW-1:0] txs_buf_seq_q[0:1];
+  reg [STW-1:0] txs_buf_stack_q[0:1];
+  reg [BW-1:0] txs_buf_data_q[0:7];
+
+  // takeback on a replay start or when the hop stops
+  wire txs_takeback;
+  wire txs_head_in_use;
+  wire txs_release;
+  wire txs_keep_head;
+  wire txs_keep_stream;
+
+  assign txs_takeback = rply_replay_start | ~txs_enable;
+  assign txs_head_in_use = txs_out_flit & (txs_out_unit_q != UNIT_NOP) &
+      ((txs_out_idx_q == IDX_ONE) | (txs_out_idx_q == IDX_BEFORE_LAST));
+  assign txs_keep_stream = txs_enable & txs_head_in_use;
+  assign txs_keep_head = txs_keep_stream & ~txs_release;
+
+  // read returns, two cycles after acceptance
+  reg [1:0] txs_rd_wait_q;
+  reg txs_rd_p1_live_q;
+  reg txs_rd_p1_buf_q;
+  reg txs_rd_p2_live_q;
+  reg txs_rd_p2_buf_q;
+  reg txs_ret_live_q;
+  reg txs_ret_buf_q;
+
+  wire txs_ret_first;
+  wire txs_ret_buf;
+  wire txs_ret_live;
+  wire txs_ret_write;
+
+  wire txs_p1_stays;
+  wire txs_p2_stays;
+  wire txs_ret_stays;
+  wire txs_landing_stays;
+
+  assign txs_p1_stays = ~txs_takeback | (txs_keep_stream & (txs_rd_p1_buf_q == txs_head_q));
+  assign txs_p2_stays = ~txs_takeback | (txs_keep_stream & (txs_rd_p2_buf_q == txs_head_q));
+  assign txs_ret_stays = ~txs_takeback | (txs_keep_stream & (txs_ret_buf_q == txs_head_q));
+
+  assign txs_ret_first = sfb_rd_idx == IDX_FIRST;
+  assign txs_ret_buf = txs_ret_first ? txs_rd_p2_buf_q : txs_ret_buf_q;
+  assign txs_ret_live = txs_ret_first ? txs_rd_p2_live_q : txs_ret_live_q;
+  assign txs_landing_stays = txs_ret_first ? txs_p2_stays : txs_ret_stays;
+  assign txs_ret_write = sfb_rd_valid & txs_ret_live & txs_landing_stays;
+
+  // bypass on offer for the cycle of sfb_byp_valid and three more
+  reg [2:0] txs_byp_left_q;
+  reg [STW-1:0] txs_byp_stack_q;
+  reg [EW-1:0] txs_byp_entry_q;
+
+  wire txs_byp_avail;
+  wire [STW-1:0] txs_byp_stack;
+  wire [EW-1:0] txs_byp_entry;
+  wire [MRT_MAX_STACKS-1:0] txs_byp_match;
+
+  assign txs_byp_avail = sfb_byp_valid | (txs_byp_left_q != 3'd0);
+  assign txs_byp_stack = sfb_byp_valid ? sfb_byp_stack : txs_byp_stack_q;
+  assign txs_byp_entry = sfb_byp_valid ? sfb_byp_entry : txs_byp_entry_q;
+
+  generate
+    for (stack = 0; stack < MRT_MAX_STACKS; stack = stack + 1) begin : g_byp
+      assign txs_byp_match[stack] = txs_byp_avail & (txs_byp_stack == stack) &
+          (txs_q_head_all[EW*stack+:EW] == txs_byp_entry);
+    end
+  endgenerate
+
+  // choice of the next flit
+  wire txs_can_read;
+  wire txs_buf_free;
+  wire txs_pick_allow;
+  wire txs_replay_go;
+  wire [NS-1:0] txs_stack_ready;
+  wire txs_pick_valid;
+  wire [STW-1:0] txs_pick_stack;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [NS-1:0] txs_credit_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire txs_pick_byp;
+  wire txs_alloc;
+  wire [EW-1:0] txs_pick_entry;
+
+  assign txs_can_read   = (txs_rd_wait_q == 2'd0) & sfb_rd_ready;
+  assign txs_buf_free   = ~(&txs_buf_valid_q) | rply_replay_start;
+  assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full;
+  assign txs_replay_go  = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
+
+  generate
+    for (stack = 0; stack < NS; stack = stack + 1) begin : g_ready
+      assign txs_stack_ready[stack] = txs_pick_allow & sfb_q_valid[stack] &
+          (txs_byp_match[stack] | txs_can_read);
+    end
+  endgenerate
+
+  mrt_txs_drr #(
+      .NUM_STACKS(NUM_STACKS)
+  ) u_drr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .txs_clear      (txs_clear),
+      .cfg_drr_quantum(cfg_drr_quantum),
+      .lrx_cr_valid   (lrx_cr_valid),
+      .lrx_cr_stack   (lrx_cr_stack),
+      .lrx_cr_count   (lrx_cr_count),
+      .drr_ready      (txs_stack_ready),
+      .drr_take       (txs_pick_valid),
+      .drr_credit_ok  (txs_credit_ok),
+      .drr_pick_valid (txs_pick_valid),
+      .drr_pick_stack (txs_pick_stack)
+  );
+
+  assign txs_pick_byp = txs_byp_match[txs_pick_stack];
+  assign txs_pick_entry = txs_q_head_all[EW*txs_pick_stack+:EW];
+  assign txs_alloc = txs_replay_go | txs_pick_valid;
+
+  assign txs_q_pop = txs_pick_valid;
+  assign txs_q_stack = txs_pick_stack;
+  assign txs_push_valid = txs_pick_valid;
+  assign txs_push_entry = txs_pick_entry;
+  assign txs_push_stack = txs_pick_stack;
+  assign txs_replay_pop = txs_replay_go;
+  assign txs_rd_valid = txs_replay_go | (txs_pick_valid & ~txs_pick_byp);
+  assign txs_rd_entry = txs_replay_go ? rply_replay_entry : txs_pick_entry;
+
+  // buffer bookkeeping
+  reg [1:0] txs_buf_valid_next;
+  reg txs_head_next;
+  reg txs_alloc_buf;
+
+  always @(*) begin
+    txs_buf_valid_next = txs_buf_valid_q;
+    txs_head_next = txs_head_q;
+    if (txs_release) begin
+      txs_buf_valid_next[txs_head_q] = 1'b0;
+      txs_head_next = ~txs_head_q;
+    end
+    if (txs_takeback) begin
+      txs_buf_valid_next = txs_keep_head ? (txs_buf_valid_next & (2'b01 << txs_head_next)) : 2'b00;
+    end
+    txs_alloc_buf = txs_buf_valid_next[txs_head_next] ? ~txs_head_next : txs_head_next;
+    if (txs_alloc) begin
+      txs_buf_valid_next[txs_alloc_buf] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_buf_valid_q  <= 2'b00;
+      txs_head_q       <= 1'b0;
+      txs_buf_replay_q <= 2'b00;
+    end else begin
+      txs_buf_valid_q <= txs_buf_valid_next;
+      txs_head_q      <= txs_head_next;
+      if (txs_alloc) begin
+        txs_buf_replay_q[txs_alloc_buf] <= txs_replay_go;
+      end
+    end
+  end
+
+  genvar buffer;
+  genvar beat;
+  generate
+    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
+      wire txs_fill_byp;
+      wire txs_fill_new;
+      wire txs_fill_ret;
+
+      assign txs_fill_new = txs_alloc & (txs_alloc_buf == buffer);
+      assign txs_fill_byp = txs_fill_new & ~txs_replay_go & txs_pick_byp;
+      assign txs_fill_ret = txs_ret_write & (txs_ret_buf == buffer);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          txs_buf_have_q[4*buffer+:4] <= 4'b0000;
+          txs_buf_seq_q[buffer] <= {SW{1'b0}};
+          txs_buf_stack_q[buffer] <= STACK_ZERO;
+        end else if (txs_fill_new) begin
+          txs_buf_have_q[4*buffer+:4] <= txs_fill_byp ? 4'b1111 : 4'b0000;
+          txs_buf_seq_q[buffer] <= txs_replay_go ? rply_replay_seq : rply_next_seq;
+          txs_buf_stack_q[buffer] <= txs_replay_go ? rply_replay_stack : txs_pick_stack;
+        end else if (txs_fill_ret) begin
+          txs_buf_have_q[4*buffer+:4] <= txs_buf_have_q[4*buffer+:4] | (4'b0001 << sfb_rd_idx);
+        end
+      end
+
+      for (beat = 0; beat < MRT_BEATS; beat = beat + 1) begin : g_beat
+        always @(posedge clk) begin
+          if (txs_fill_byp) begin
+            txs_buf_data_q[4*buffer+beat] <= sfb_byp_flit[BW*beat+:BW];
+          end else if (txs_fill_ret && (sfb_rd_idx == beat)) begin
+            txs_buf_data_q[4*buffer+beat] <= sfb_rd_data;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_rd_wait_q    <= 2'd0;
+      txs_rd_p1_live_q <= 1'b0;
+      txs_rd_p1_buf_q  <= 1'b0;
+      txs_rd_p2_live_q <= 1'b0;
+      txs_rd_p2_buf_q  <= 1'b0;
+      txs_ret_live_q   <= 1'b0;
+      txs_ret_buf_q    <= 1'b0;
+    end else begin
+      // one read in four cycles, as the sfb returns four beats per read
+      if (txs_rd_valid) begin
+        txs_rd_wait_q <= RD_GAP;
+      end else if (txs_rd_wait_q != 2'd0) begin
+        txs_rd_wait_q <= txs_rd_wait_q - 1'b1;
+      end
+      txs_rd_p1_live_q <= txs_rd_valid;
+      txs_rd_p1_buf_q  <= txs_alloc_buf;
+      txs_rd_p2_live_q <= txs_rd_p1_live_q & txs_p1_stays;
+      txs_rd_p2_buf_q  <= txs_rd_p1_buf_q;
+      if (sfb_rd_valid && txs_ret_first) begin
+        txs_ret_live_q <= txs_rd_p2_live_q & txs_p2_stays;
+        txs_ret_buf_q  <= txs_rd_p2_buf_q;
+      end else begin
+        txs_ret_live_q <= txs_ret_live_q & txs_ret_stays;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_byp_left_q  <= 3'd0;
+      txs_byp_stack_q <= STACK_ZERO;
+      txs_byp_entry_q <= {EW{1'b0}};
+    end else begin
+      if (txs_pick_valid && txs_pick_byp) begin
+        txs_byp_left_q <= 3'd0;
+      end else if (sfb_byp_valid) begin
+        txs_byp_left_q <= BYP_WINDOW;
+      end else if (txs_byp_left_q != 3'd0) begin
+        txs_byp_left_q <= txs_byp_left_q - 1'b1;
+      end
+      if (sfb_byp_valid) begin
+        txs_byp_stack_q <= sfb_byp_stack;
+        txs_byp_entry_q <= sfb_byp_entry;
+      end
+    end
+  end
+
+  // skip interval, in beats since the last skip set
+  reg [IW-1:0] txs_skip_count_q;
+  wire txs_skip_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_skip_count_q <= {IW{1'b0}};
+    end else if (txs_clear || (ftx_beat_ready && (txs_beat_kind == MRT_TXK_SKIP))) begin
+      txs_skip_count_q <= {IW{1'b0}};
+    end else if (ftx_beat_ready && (txs_beat_kind == MRT_TXK_FLIT) &&
+                 (txs_skip_count_q != SKIP_COUNT_MAX)) begin
+      txs_skip_count_q <= txs_skip_count_q + 1'b1;
+    end
+  end
+
+  assign txs_skip_due = (txs_skip_count_q >= cfg_skip_interval) &
+      ~((txs_out_kind_q == MRT_TXK_SKIP) & txs_out_taken);
+
+  // credit field: next stack whose count changed since it was last sent
+  reg [CW-1:0] txs_cr_last_q[0:MRT_MAX_STACKS-1];
+  reg [STW-1:0] txs_cr_turn_q;
+  reg [STW-1:0] txs_cr_sel_stack_q;
+  reg [CW-1:0] txs_cr_sel_count_q;
+  reg [STW-1:0] txs_cr_scan;
+  reg [STW-1:0] txs_cr_pick;
+  reg txs_cr_found;
+  integer offset;
+
+  always @(*) begin
+    txs_cr_scan  = txs_cr_turn_q;
+    txs_cr_pick  = stack_after(txs_cr_turn_q);
+    txs_cr_found = 1'b0;
+    for (offset = 0; offset < NS; offset = offset + 1) begin
+      txs_cr_scan = stack_after(txs_cr_scan);
+      if (!txs_cr_found &&
+          (txs_cr_count_all[CW*txs_cr_scan+:CW] != txs_cr_last_q[txs_cr_scan])) begin
+        txs_cr_pick  = txs_cr_scan;
+        txs_cr_found = 1'b1;
+      end
+    end
+  end
+
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < MRT_MAX_STACKS; slot = slot + 1) begin
+        txs_cr_last_q[slot] <= {CW{1'b0}};
+      end
+      txs_cr_turn_q      <= LAST_STACK;
+      txs_cr_sel_stack_q <= STACK_ZERO;
+      txs_cr_sel_count_q <= {CW{1'b0}};
+    end else if (txs_clear) begin
+      for (slot = 0; slot < MRT_MAX_STACKS; slot = slot + 1) begin
+        txs_cr_last_q[slot] <= {CW{1'b0}};
+      end
+      txs_cr_turn_q      <= LAST_STACK;
+      txs_cr_sel_stack_q <= STACK_ZERO;
+      txs_cr_sel_count_q <= {CW{1'b0}};
+    end else begin
+      if (txs_hdr_taken) begin
+        txs_cr_last_q[txs_out_data_q[MRT_HDR_CRSTACK_LSB+:STW]] <=
+            txs_out_data_q[MRT_HDR_CRCOUNT_LSB+:CW];
+        txs_cr_turn_q <= txs_out_data_q[MRT_HDR_CRSTACK_LSB+:STW];
+      end
+      txs_cr_sel_stack_q <= txs_cr_pick;
+      txs_cr_sel_count_q <= txs_cr_count_all[CW*txs_cr_pick+:CW];
+    end
+  end
+
+  // one NAK header per request: after one is sent, the request must drop
+  // before the flag goes out again
+  reg  txs_nak_armed_q;
+  wire txs_nak_flag;
+
+  assign txs_nak_flag = lrx_nak_req & txs_nak_armed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_nak_armed_q <= 1'b1;
+    end else begin
+      txs_nak_armed_q <= ~lrx_nak_req |
+          (txs_nak_armed_q & ~(txs_hdr_taken & txs_out_data_q[MRT_HDR_NAK_BIT]));
+    end
+  end
+
+  // what the beat register loads
+  wire txs_load_next;
+  wire txs_load_start;
+  wire [1:0] txs_load_idx;
+  wire txs_head_first;
+  wire txs_flit_ready;
+  wire txs_nop_ok;
+  reg [MRT_TXKIND_W-1:0] txs_start_kind;
+  reg [1:0] txs_start_unit;
+
+  assign txs_load_next = txs_out_taken & txs_out_flit & (txs_out_idx_q != IDX_LAST);
+  assign txs_load_start = txs_enable & ~txs_load_next &
+      ((txs_out_kind_q == MRT_TXK_IDLE) | txs_out_taken | txs_out_start);
+  assign txs_load_idx = txs_load_next ? txs_out_idx_q + 1'b1 : IDX_FIRST;
+  assign txs_release = txs_load_next & (txs_out_idx_q == IDX_BEFORE_LAST) &
+      (txs_out_unit_q != UNIT_NOP);
+
+  assign txs_head_first = txs_buf_have_q[{txs_head_q, IDX_FIRST}] |
+      (txs_ret_write & txs_ret_first & (txs_ret_buf == txs_head_q));
+  assign txs_flit_ready = txs_buf_valid_q[txs_head_q] & ~txs_takeback & txs_head_first;
+
+  // no NOP while a flit is chosen or a replay is pending, so the wire waits
+  // on skip sets and a NOP never announces a sequence number out of order
+  assign txs_nop_ok = ~(|txs_buf_valid_q) & ~txs_alloc & ~rply_replay_valid & ~rply_replay_start;
+
+  always @(*) begin
+    if (txs_skip_due) begin
+      txs_start_kind = MRT_TXK_SKIP;
+      txs_start_unit = UNIT_NOP;
+    end else if (txs_flit_ready) begin
+      txs_start_kind = MRT_TXK_FLIT;
+      txs_start_unit = txs_buf_replay_q[txs_head_q] ? UNIT_REPLAY : UNIT_NEW;
+    end else if (txs_nop_ok) begin
+      txs_start_kind = MRT_TXK_FLIT;
+      txs_start_unit = UNIT_NOP;
+    end else begin
+      txs_start_kind = MRT_TXK_SKIP;
+      txs_start_unit = UNIT_NOP;
+    end
+  end
+
+  // beat source: NOP pattern, the head buffer or the beat landing now
+  wire txs_src_nop;
+  wire txs_src_landing;
+  wire [BW-1:0] txs_src_beat;
+  wire [BW-1:0] txs_nop_beat;
+  wire [HW-1:0] txs_new_hdr;
+  wire [BW-1:0] txs_beat_next;
+
+  assign txs_src_nop = txs_load_next ? (txs_out_unit_q == UNIT_NOP) : ~txs_flit_ready;
+  assign txs_src_landing = txs_ret_write & (txs_ret_buf == txs_head_q) & (sfb_rd_idx == txs_load_idx);
+  assign txs_nop_beat = (txs_load_idx == IDX_LAST) ?
+      {{(BW - CRC_LSB - CRC_W) {1'b0}}, MRT_CRC_NOP_BASE, {CRC_LSB{1'b0}}} : {BW{1'b0}};
+  assign txs_src_beat = txs_src_nop ? txs_nop_beat :
+      (txs_src_landing ? sfb_rd_data : txs_buf_data_q[{txs_head_q, txs_load_idx}]);
+
+  assign txs_new_hdr[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] = txs_src_nop ? MRT_TYPE_NOP : MRT_TYPE_PAYLOAD;
+  assign txs_new_hdr[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W] = txs_src_nop ? STACK_ZERO :
+      txs_buf_stack_q[txs_head_q];
+  assign txs_new_hdr[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W] = txs_src_nop ? rply_next_seq :
+      txs_buf_seq_q[txs_head_q];
+  assign txs_new_hdr[MRT_HDR_ACK_LSB+:MRT_HDR_ACK_W] = lrx_ack_seq;
+  assign txs_new_hdr[MRT_HDR_NAK_BIT] = txs_nak_flag;
+  assign txs_new_hdr[MRT_HDR_CRSTACK_LSB+:MRT_HDR_CRSTACK_W] = txs_cr_sel_stack_q;
+  assign txs_new_hdr[MRT_HDR_CRCOUNT_LSB+:MRT_HDR_CRCOUNT_W] = txs_cr_sel_count_q;
+  assign txs_new_hdr[MRT_HDR_RSVD_BIT] = 1'b0;
+
+  reg [HW-1:0] txs_old_hdr_q;
+  reg [CRC_W-1:0] txs_delta_q;
+
+  assign txs_beat_next = (txs_load_idx == IDX_FIRST) ? {txs_src_beat[BW-1:HW], txs_new_hdr} :
+      ((txs_load_idx == IDX_LAST) ?
+      {txs_src_beat[BW-1:CRC_LSB+CRC_W], txs_src_beat[CRC_LSB+:CRC_W] ^ txs_delta_q,
+       txs_src_beat[CRC_LSB-1:0]} : txs_src_beat);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_out_kind_q <= MRT_TXK_IDLE;
+      txs_out_idx_q  <= IDX_FIRST;
+      txs_out_unit_q <= UNIT_NOP;
+    end else if (!txs_enable) begin
+      txs_out_kind_q <= MRT_TXK_IDLE;
+      txs_out_idx_q  <= IDX_FIRST;
+      txs_out_unit_q <= UNIT_NOP;
+    end else if (txs_load_next) begin
+      txs_out_idx_q <= txs_load_idx;
+    end else if (txs_load_start) begin
+      txs_out_kind_q <= txs_start_kind;
+      txs_out_idx_q  <= IDX_FIRST;
+      txs_out_unit_q <= txs_start_unit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (txs_load_next || txs_load_start) begin
+      txs_out_data_q <= txs_beat_next;
+    end
+    if (txs_load_start) begin
+      txs_old_hdr_q <= txs_src_nop ? {HW{1'b0}} : txs_src_beat[HW-1:0];
+    end
+    if (txs_out_flit && (txs_out_idx_q == IDX_FIRST)) begin
+      txs_delta_q <= crc_delta(txs_old_hdr_q ^ txs_out_data_q[HW-1:0]);
+    end
+  end
+
+  // events, one cycle after the first beat is taken
+  reg txs_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_enable_q  <= 1'b0;
+      txs_nak_sent  <= 1'b0;
+      txs_ev_flit   <= 1'b0;
+      txs_ev_nop    <= 1'b0;
+      txs_ev_replay <= 1'b0;
+    end else begin
+      txs_enable_q  <= txs_enable;
+      txs_nak_sent  <= txs_hdr_taken & txs_out_data_q[MRT_HDR_NAK_BIT];
+      txs_ev_flit   <= txs_hdr_taken & (txs_out_unit_q == UNIT_NEW);
+      txs_ev_nop    <= txs_hdr_taken & (txs_out_unit_q == UNIT_NOP);
+      txs_ev_replay <= txs_hdr_taken & (txs_out_unit_q == UNIT_REPLAY);
+    end
+  end
+
+  assign txs_rewind = txs_enable_q & ~txs_enable;
+
+endmodule
