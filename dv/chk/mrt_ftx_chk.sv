@@ -5,6 +5,7 @@ module mrt_ftx_chk (
     input logic         ftx_data_state,
     input logic         ftx_width8_q,
     input logic         ftx_beat_ready,
+    input logic [  1:0] trn_tx_mode,
     input logic [  1:0] txs_beat_kind,
     input logic [  1:0] txs_beat_idx,
     input logic [367:0] ftx_lfsr_q,
@@ -42,10 +43,11 @@ module mrt_ftx_chk (
       ftx_beat_ready && txs_beat_kind == 2'd1 |-> txs_beat_idx == chk_next_idx)
   else $error("mrt_ftx: beat %0d offered, %0d expected", txs_beat_idx, chk_next_idx);
 
-  // with nothing offered a skip set goes out, so that too only between flits
+  // With nothing offered a skip set goes out, so that too only between flits.
+  // A flit cut short as the port leaves data mode for a retrain is allowed.
   a_gap_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftx_beat_ready && txs_beat_kind == 2'd0 |-> chk_next_idx == 2'd0)
+      ftx_beat_ready && txs_beat_kind == 2'd0 && trn_tx_mode == 2'd2 |-> chk_next_idx == 2'd0)
   else $error("mrt_ftx: no beat offered inside a flit");
 
   a_skip_at_boundary :
@@ -84,6 +86,7 @@ bind mrt_ftx mrt_ftx_chk u_mrt_ftx_chk (
     .rst_n         (rst_n),
     .ftx_data_state(ftx_state_q == ST_DATA),
     .ftx_width8_q  (ftx_width8_q),
+    .trn_tx_mode   (trn_tx_mode),
     .ftx_beat_ready(ftx_beat_ready),
     .txs_beat_kind (txs_beat_kind),
     .txs_beat_idx  (txs_beat_idx),
