@@ -332,7 +332,9 @@ storage each see exactly one flit per closing beat, in the same order, so they
 need no flit identifier between them. The flit is well formed only if the
 three beats before the closing beat were valid flit beats with indices 0, 1
 and 2 and no skip beat came between them. mrt_lrx judges this and drops a
-malformed flit like a bad one.
+malformed flit like a bad one. Reading starts wherever the head is when
+trn_active rises, so the first flit may be cut; mrt_lrx drops a closing beat
+that comes before the first beat 0 of the active period without a NAK.
 
 mrt_rxln and mrt_trn
 ~~~~~~~~~~~~~~~~~~~~
@@ -513,6 +515,7 @@ lrx_timeout         1     out pulse: replay timer expired
 rply_outstanding    1     in  flits are unacknowledged (timer runs)
 rply_progress       1     in  pulse: an ACK freed at least one flit (timer restarts)
 lrx_enable          1     in  trn_active: closing beats are decided only while set
+                              and after a beat 0 seen while set
 lrx_clear           1     in  trn_hop_clear: E, ACK, credit counts, NAK state to 0
 cfg_replay_timeout  16    in  acting REPLAY_TIMEOUT
 lrx_nak_state       1     out level: NAK state (for the low-power check)

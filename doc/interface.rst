@@ -524,7 +524,9 @@ duplicate                        dropped, acknowledged, DUPLICATES counted      
 
 A flit whose closing beat does not follow beats 0, 1 and 2 without a skip
 beat in between is dropped with a NAK and counted nowhere, because the
-elastic buffer error that caused it is counted already. A flit is checked in
+elastic buffer error that caused it is counted already. A closing beat that
+comes before the first beat 0 of an active period ends a flit that started
+before it and is dropped without a NAK. A flit is checked in
 this order, and only the first failing check counts: RS, CRC, type, stack,
 sequence number, credit. The credit field of a good flit is checked and
 counted on its own. The ACK, NAK and credit fields are read from every good

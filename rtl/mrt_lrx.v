@@ -136,6 +136,21 @@ module mrt_lrx (
   reg [IDX_W-1:0] lrx_frame_run;
   reg [MRT_HDR_W-1:0] lrx_hdr_held;
 
+  // The beat stream starts wherever the elastic buffer head is when the hop
+  // turns active, so closing beats before the first beat 0 of the active
+  // period end a flit whose start was drained and are not decided.
+  reg lrx_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_started <= 1'b0;
+    end else if (!lrx_enable) begin
+      lrx_started <= 1'b0;
+    end else if (lrx_first) begin
+      lrx_started <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lrx_frame_run <= {IDX_W{1'b0}};
@@ -176,28 +191,34 @@ module mrt_lrx (
   // closing beat to the decision
   reg                 lrx_close_s1;
   reg                 lrx_formed_s1;
+  reg                 lrx_cut_s1;
   reg [MRT_HDR_W-1:0] lrx_hdr_s1;
   reg                 lrx_close_s2;
   reg                 lrx_formed_s2;
+  reg                 lrx_cut_s2;
   reg [MRT_HDR_W-1:0] lrx_hdr_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lrx_close_s1  <= 1'b0;
       lrx_formed_s1 <= 1'b0;
+      lrx_cut_s1    <= 1'b0;
       lrx_hdr_s1    <= {MRT_HDR_W{1'b0}};
       lrx_close_s2  <= 1'b0;
       lrx_formed_s2 <= 1'b0;
+      lrx_cut_s2    <= 1'b0;
       lrx_hdr_s2    <= {MRT_HDR_W{1'b0}};
     end else begin
       lrx_close_s1 <= lrx_close;
       lrx_close_s2 <= lrx_close_s1;
       if (lrx_close) begin
         lrx_formed_s1 <= (lrx_frame_run == IDX_CLOSE);
+        lrx_cut_s1    <= ~lrx_started;
         lrx_hdr_s1    <= lrx_hdr_held;
       end
       if (lrx_close_s1) begin
         lrx_formed_s2 <= lrx_formed_s1;
+        lrx_cut_s2    <= lrx_cut_s1;
         lrx_hdr_s2    <= lrx_hdr_s1;
       end
     end
@@ -266,7 +287,7 @@ module mrt_lrx (
   wire                         lrx_cr_news_s2;
   wire                         lrx_cr_bad_s2;
 
-  assign lrx_decide_s2 = lrx_close_s2 & lrx_enable;
+  assign lrx_decide_s2 = lrx_close_s2 & lrx_enable & ~lrx_cut_s2;
   assign lrx_good_s2 = lrx_formed_s2 & fdec_verdict_valid & fdec_clean & lrx_crc_ok_s2;
   assign lrx_nop_s2 = (lrx_type_s2 == MRT_TYPE_NOP);
   assign lrx_payload_s2 = (lrx_type_s2 == MRT_TYPE_PAYLOAD);

@@ -418,6 +418,7 @@ module tb_lrx;
   typedef struct {
     int due;
     bit formed;
+    bit cut;
     bit crc_good;
     bit clean;
     logic [31:0] hdr;
@@ -431,6 +432,7 @@ module tb_lrx;
 
   record_t records[$];
   history_t history[$];
+  bit started = 0;
   logic [7:0] ref_expected = 0;
   logic [7:0] ref_ack = 8'hFF;
   bit ref_nak_state = 0;
@@ -462,6 +464,7 @@ module tb_lrx;
       logic [FLIT_W-1:0] flit;
       record.due = when + 2;
       record.formed = (history.size() == 3);
+      record.cut = !started;
       for (int index = 0; index < 3 && record.formed; index++) begin
         if (!history[index].flit || history[index].index != 2'(index)) record.formed = 0;
       end
@@ -478,7 +481,9 @@ module tb_lrx;
     end
     if (!enable) begin
       history.delete();
+      started = 0;
     end else if (valid) begin
+      if (!beat.tag[2] && beat.tag[1:0] == 2'd0) started = 1;
       entry.flit  = !beat.tag[2];
       entry.index = beat.tag[1:0];
       entry.data  = beat.data;
@@ -503,7 +508,8 @@ module tb_lrx;
     int distance;
 
     if (!lrx_commit_valid) fail("no commit decision for a closing beat");
-    if (lrx_enable) begin
+    // a flit whose beat 0 came before the active period is not decided
+    if (lrx_enable && !record.cut) begin
       if (!record.formed) nak = 1;
       else if (!(fdec_verdict_valid && record.clean)) begin
         nak = 1;
@@ -655,6 +661,7 @@ module tb_lrx;
   // stimulus, one call per cycle
   // ---------------------------------------------------------------------
   int outage_end = -1;
+  int cut_index = -1;
   bit clear_done = 0;
   bit hold_timer = 0;
 
@@ -685,7 +692,6 @@ module tb_lrx;
       end
       if (next >= outage_end) outage_end = -1;
     end
-    lrx_enable <= enable_next;
 
     // beats
     if (beat_queue.size() == 0 && (scripted || flits_made < flits)) begin
@@ -700,9 +706,15 @@ module tb_lrx;
       for (int word = 0; word < BEAT_W / 32; word++) beat.data[32*word+:32] = next_rand();
       beat.unclean = 0;
     end
+    // the hop turns active in the middle of the first flit
+    if (cut_index >= 0) begin
+      if (valid && !beat.tag[2] && int'(beat.tag[1:0]) == cut_index) cut_index = -1;
+      else enable_next = 0;
+    end
+    lrx_enable <= enable_next;
     rxeb_rd_valid <= valid;
-    rxeb_rd_tag   <= beat.tag;
-    rxeb_rd_data  <= beat.data;
+    rxeb_rd_tag <= beat.tag;
+    rxeb_rd_data <= beat.data;
     note_beat(beat, valid, enable_next, next);
 
     // verdict stub
@@ -797,6 +809,13 @@ module tb_lrx;
     add_flit(TYPE_NOP, 4);
     add_wait(30);
     add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // reading starts inside a flit, whose tail is neither kept nor NAKed
+  function automatic void build_start_cut();
+    for (int index = 0; index < 3; index++) add_flit(TYPE_NOP, 0);
+    for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
     add_flit(TYPE_NOP, 4);
   endfunction
 
@@ -920,6 +939,11 @@ module tb_lrx;
         scripted = 1;
         build_bounds();
       end
+      "start_cut": begin
+        scripted  = 1;
+        cut_index = 1 + int'(seed % 3);
+        build_start_cut();
+      end
       "timer", "random": ;
       default: begin
         $display("FAIL unknown test %s", test);
@@ -989,6 +1013,11 @@ module tb_lrx;
              ));
       if (event_count[EV_GAP] != 2 || event_count[EV_DUP] != 2 || event_count[EV_NOP_SEQ] != 1)
         fail("bounds: wrong classes");
+    end
+    if (test == "start_cut") begin
+      if (nak_count != 0 || keep_count != 4)
+        fail($sformatf(
+             "start cut: %0d NAKs and %0d commits, expected 0 and 4", nak_count, keep_count));
     end
     if ($test$plusargs("need_wrap") && wraps == 0) fail("sequence numbers never wrapped");
     if ($test$plusargs("need_timeout") && timeout_count == 0) fail("no replay timeout");
