@@ -211,7 +211,12 @@ module mrt_rply (
     end
   end
 
-  assign rply_free_now = rply_free_ptr != rply_ack_ptr;
+  // Held minus unacknowledged, not the pointer gap: an ACK of a full ring
+  // moves the ack pointer all the way round onto the free pointer.
+  wire [CNT_W-1:0] rply_acked_waiting;
+
+  assign rply_acked_waiting = rply_held_q - rply_unacked[CNT_W-1:0];
+  assign rply_free_now = rply_acked_waiting != {CNT_W{1'b0}};
   assign rply_held_next = rply_held_q + (rply_push ? CNT_ONE : {CNT_W{1'b0}}) -
       (rply_free_now ? CNT_ONE : {CNT_W{1'b0}});
 
@@ -250,10 +255,6 @@ module mrt_rply (
 
   // flush drain: descriptors acknowledged before the flush are freed as
   // usual, the rest are dropped
-  wire [CNT_W-1:0] rply_acked_waiting;
-
-  assign rply_acked_waiting = rply_held_q - rply_unacked[CNT_W-1:0];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rply_dropping_q  <= 1'b0;

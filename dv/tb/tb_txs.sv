@@ -35,6 +35,8 @@ module tb_txs;
   int min_throughput = 0;
   int nakreq_pct = 2;
   int byp_pct = 100;
+  int ack_hold_every = 0;
+  int ack_hold_len = 0;
 
   // clock and reset
   logic clk;
@@ -341,6 +343,8 @@ module tb_txs;
   int rx_last_id[NS];
   int rx_cr_turn = 0;
   int ret_next = 0;
+  bit rx_ack_held = 0;
+  logic [7:0] rx_ack_hold = 0;
 
   typedef struct {
     int arrive;
@@ -378,6 +382,7 @@ module tb_txs;
   int expect_proto_err = 0;
   int link_start = 0;
   int proto_err_seen;
+  int free_wait = 0;
 
   // ---------------------------------------------------------------------
   // one clock step of every stub
@@ -441,6 +446,13 @@ module tb_txs;
       if (rply_dropped) dropped_count++;
     end else if (rply_dropped) begin
       fail("drop without free");
+    end
+    // acknowledged flits leave the ring one per cycle
+    if (ring_order.size() > int'(seq_diff(tb_next, tb_oldest)) && down == 0) begin
+      free_wait++;
+      if (free_wait == 2 * RPLY_DEPTH + 16) fail("acknowledged flits not freed");
+    end else begin
+      free_wait = 0;
     end
 
     // RAM reads: accept, then four beats two cycles later
@@ -716,11 +728,19 @@ module tb_txs;
       end
     end
 
+    // the neighbor may hold its ack field for a while as it goes on committing
+    if (ack_hold_every > 0 && cyc % ack_hold_every == ack_hold_every - ack_hold_len) begin
+      rx_ack_held = 1;
+      rx_ack_hold = rx_expected - 1;
+    end else if (ack_hold_every > 0 && cyc % ack_hold_every == 0) begin
+      rx_ack_held = 0;
+    end
+
     // a return flit every 4 to 9 cycles carries ack, nak and one credit count
     if (cyc >= ret_next && down == 0) begin
       ret_item_t item;
       item.arrive = cyc + chan_delay + below(3);
-      item.ack = rx_expected - 1;
+      item.ack = rx_ack_held ? rx_ack_hold : rx_expected - 1;
       item.nak = rx_nak_owed != 0;
       rx_nak_owed = 0;
       rx_cr_turn = (rx_cr_turn + 1) % NS;
@@ -942,6 +962,7 @@ module tb_txs;
     rx_expected = 0;
     rx_nak_state = 0;
     rx_nak_owed = 0;
+    rx_ack_held = 0;
     cr_prev = NS - 1;
     for (int s = 0; s < NS; s++) begin
       cr_limit[s] = 0;
@@ -1019,6 +1040,8 @@ module tb_txs;
     void'($value$plusargs("min_throughput=%d", min_throughput));
     void'($value$plusargs("nakreq_pct=%d", nakreq_pct));
     void'($value$plusargs("byp_pct=%d", byp_pct));
+    void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
+    void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
