@@ -1,0 +1,273 @@
+// Formal harness for mrt_rxeb: two drifting clocks stepped by one formal clock.
+module mrt_rxeb_fv #(
+    parameter EB_DEPTH = 8,
+    parameter HALF = 0
+) (
+    input wire fclk,
+    input wire fast_choice,
+    input wire slip_now,
+    input wire skip_choice
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SKIP_INTERVAL = 13;
+  localparam SLIP_GAP = (HALF != 0) ? 4 * SKIP_INTERVAL : 2 * SKIP_INTERVAL;
+  localparam GAP_W = 7;
+  localparam COUNT_W = 5;
+  localparam RESET_STEPS = 4;
+  localparam RESET_W = 3;
+  localparam SEQ_W = 3;
+  localparam IDX_W = MRT_TAG_SKIP;
+  localparam PTR_W = $clog2(EB_DEPTH) + 1;
+  localparam STALL_LIMIT = 6;
+  localparam [MRT_TAG_W-1:0] TAG_SKIP_BEAT = 1 << MRT_TAG_SKIP;
+  localparam [IDX_W-1:0] LAST_INDEX = IDX_W'(MRT_BEATS - 1);
+  localparam [4:0] LOW = (EB_DEPTH >= 8) ? 3 : 2;
+  localparam [4:0] HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
+
+  // ---------------------------------------------------------------------
+  // clocks and resets, stepped by fclk
+  // ---------------------------------------------------------------------
+  // Both clocks toggle on every formal step, so their edges fall together
+  // or half a cycle apart. A slip holds one of them, always the same one,
+  // for a step. Slips are SLIP_GAP steps apart at least, which keeps the
+  // drift between two skip beats to half a beat.
+  reg                clk_q;
+  reg                rx_clk_q;
+  reg                drift_fast;
+  reg  [  GAP_W-1:0] slip_wait;
+  /* verilator lint_off SYNCASYNCNET */  // the resets are decoded from a step counter
+  reg  [RESET_W-1:0] reset_count;
+  /* verilator lint_on SYNCASYNCNET */
+  wire               slip;
+  wire               clk;
+  wire               rx_clk;
+  wire               rst_n;
+  wire               rx_rst_n;
+
+  // rx_clk_q starts free, so the edges start together or apart, and the
+  // drift direction is chosen once in the first step
+  initial begin
+    clk_q = 1'b0;
+    slip_wait = 0;
+    reset_count = 0;
+  end
+
+  assign slip = slip_now && (slip_wait == SLIP_GAP[GAP_W-1:0]);
+
+  always @(posedge fclk) begin
+    clk_q <= (slip && drift_fast) ? clk_q : ~clk_q;
+    rx_clk_q <= (slip && !drift_fast) ? rx_clk_q : ~rx_clk_q;
+    if (reset_count == 0) begin
+      drift_fast <= fast_choice;
+    end
+    if (slip) begin
+      slip_wait <= 0;
+    end else if (slip_wait != SLIP_GAP[GAP_W-1:0]) begin
+      slip_wait <= slip_wait + 1'b1;
+    end
+    if (reset_count != RESET_STEPS[RESET_W-1:0]) begin
+      reset_count <= reset_count + 1'b1;
+    end
+  end
+
+  assign clk = clk_q;
+  assign rx_clk = rx_clk_q;
+  assign rst_n = (reset_count == RESET_STEPS[RESET_W-1:0]);
+  assign rx_rst_n = rst_n;
+
+  // ---------------------------------------------------------------------
+  // beat stream: flits of four beats, a skip beat between flits at least
+  // every SKIP_INTERVAL beats, data carries the flit number
+  // ---------------------------------------------------------------------
+  reg  [     SEQ_W-1:0] wr_seq;
+  reg  [     IDX_W-1:0] wr_index;
+  reg                   wr_skip_next;
+  reg  [   COUNT_W-1:0] wr_since_skip;
+  reg                   wr_phase;
+  wire                  wr_valid;
+  wire [ MRT_TAG_W-1:0] wr_tag;
+  wire [MRT_BEAT_W-1:0] wr_data;
+  wire                  wr_skip_due;
+
+  assign wr_valid = rx_rst_n && (HALF == 0 || wr_phase);
+  assign wr_tag = wr_skip_next ? TAG_SKIP_BEAT : {1'b0, wr_index};
+  assign wr_data = {{(MRT_BEAT_W - SEQ_W) {1'b0}}, wr_skip_next ? wr_seq - 1'b1 : wr_seq};
+  assign wr_skip_due = (wr_since_skip >= SKIP_INTERVAL - MRT_BEATS - 1);
+
+  always @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      wr_seq <= 0;
+      wr_index <= 0;
+      wr_skip_next <= 1'b0;
+      wr_since_skip <= 0;
+      wr_phase <= 1'b0;
+    end else begin
+      wr_phase <= ~wr_phase;
+      if (wr_valid) begin
+        if (wr_skip_next) begin
+          wr_skip_next  <= 1'b0;
+          wr_since_skip <= 0;
+        end else begin
+          wr_since_skip <= wr_since_skip + 1'b1;
+          wr_index <= wr_index + 1'b1;
+          if (wr_index == LAST_INDEX) begin
+            wr_seq <= wr_seq + 1'b1;
+            wr_skip_next <= skip_choice || wr_skip_due;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // design
+  // ---------------------------------------------------------------------
+  wire                  rxeb_wr_overflow;
+  wire                  rxeb_rd_valid;
+  wire [ MRT_TAG_W-1:0] rxeb_rd_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the flit number is checked
+  wire [MRT_BEAT_W-1:0] rxeb_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  rxeb_underflow;
+  wire                  rxeb_overflow;
+  wire                  rxeb_skip_deleted;
+  wire                  rxeb_skip_inserted;
+  wire [           4:0] rxeb_fill;
+
+  mrt_rxeb #(
+      .EB_DEPTH(EB_DEPTH)
+  ) u_dut (
+      .rx_clk            (rx_clk),
+      .rx_rst_n          (rx_rst_n),
+      .rxeb_wr_valid     (wr_valid),
+      .rxeb_wr_tag       (wr_tag),
+      .rxeb_wr_data      (wr_data),
+      .rxeb_wr_overflow  (rxeb_wr_overflow),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rxeb_rd_enable    (1'b1),
+      .rxeb_rd_half      (HALF != 0),
+      .rxeb_rd_valid     (rxeb_rd_valid),
+      .rxeb_rd_tag       (rxeb_rd_tag),
+      .rxeb_rd_data      (rxeb_rd_data),
+      .rxeb_underflow    (rxeb_underflow),
+      .rxeb_overflow     (rxeb_overflow),
+      .rxeb_skip_deleted (rxeb_skip_deleted),
+      .rxeb_skip_inserted(rxeb_skip_inserted),
+      .rxeb_fill         (rxeb_fill)
+  );
+
+  // ---------------------------------------------------------------------
+  // output stream, checked in the clk domain
+  // ---------------------------------------------------------------------
+  reg              started;
+  reg  [SEQ_W-1:0] expect_seq;
+  reg  [IDX_W-1:0] expect_index;
+  reg              last_skip;
+  reg              last_inserted;
+  reg              last_repeat;
+  reg  [      2:0] stall;
+  reg              bad_order;
+  reg              bad_skip;
+  reg              bad_stall;
+
+  wire             out_skip;
+  wire [SEQ_W-1:0] out_seq;
+  wire [IDX_W-1:0] out_index;
+
+  assign out_skip  = rxeb_rd_tag[MRT_TAG_SKIP];
+  assign out_seq   = rxeb_rd_data[SEQ_W-1:0];
+  assign out_index = rxeb_rd_tag[IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      expect_seq <= 0;
+      expect_index <= 0;
+      last_skip <= 1'b0;
+      last_inserted <= 1'b0;
+      last_repeat <= 1'b0;
+      stall <= 0;
+      bad_order <= 1'b0;
+      bad_skip <= 1'b0;
+      bad_stall <= 1'b0;
+    end else begin
+      if (rxeb_rd_valid) begin
+        stall <= 0;
+        last_skip <= out_skip;
+        last_inserted <= rxeb_skip_inserted;
+        last_repeat <= out_skip && last_skip;
+        if (out_skip) begin
+          // a skip sits between flits, after the flit it was sent behind,
+          // and is seen twice only when it was held
+          if (started && (expect_index != 0 || out_seq != expect_seq - 1'b1)) begin
+            bad_skip <= 1'b1;
+          end
+          if (last_skip && (!last_inserted || last_repeat)) begin
+            bad_skip <= 1'b1;
+          end
+        end else begin
+          started <= 1'b1;
+          if (started && (out_seq != expect_seq || out_index != expect_index)) begin
+            bad_order <= 1'b1;
+          end
+          expect_index <= out_index + 1'b1;
+          expect_seq   <= (out_index == LAST_INDEX) ? out_seq + 1'b1 : out_seq;
+        end
+        if (last_inserted && !out_skip) begin
+          bad_skip <= 1'b1;
+        end
+      end else if (started && stall != STALL_LIMIT[2:0]) begin
+        stall <= stall + 1'b1;
+      end
+      if (started && stall == STALL_LIMIT[2:0]) begin
+        bad_stall <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // properties
+  // ---------------------------------------------------------------------
+  wire [PTR_W-1:0] occupancy;
+  wire [PTR_W-1:0] write_view;
+
+  assign occupancy  = u_dut.rxeb_wr_ptr - u_dut.rxeb_rd_ptr;
+  assign write_view = u_dut.rxeb_wr_ptr - u_dut.rxeb_wr_rptr_s0;
+
+  always @* begin
+    if (rst_n) begin
+      assert (!rxeb_wr_overflow);
+      assert (!rxeb_overflow);
+      assert (!rxeb_underflow);
+      assert (!bad_order);
+      assert (!bad_skip);
+      assert (!bad_stall);
+      assert (!rxeb_skip_deleted || rxeb_fill > HIGH);
+      assert (!rxeb_skip_deleted || (rxeb_rd_valid && !out_skip && out_index == 0));
+      assert (!rxeb_skip_inserted || (rxeb_fill < LOW && rxeb_rd_valid && out_skip));
+      // no slot is written before the read side is done with it, and a
+      // slot released ahead of its read is read in the next cycle
+      assert (occupancy <= EB_DEPTH);
+      assert (!u_dut.rxeb_wr_accept_s0 || occupancy < EB_DEPTH);
+      assert (!u_dut.rxeb_rd_promise || u_dut.rxeb_rd_step_s0 != 0);
+      assert (PTR_W'(u_dut.rxeb_rd_rel_a + u_dut.rxeb_rd_rel_b) ==
+              PTR_W'(u_dut.rxeb_rd_ptr + u_dut.rxeb_rd_promise));
+    end
+  end
+
+  // the skip decisions and the extreme fills are reached
+  always @* begin
+    if (rst_n) begin
+      cover (started && rxeb_skip_deleted);
+      cover (started && rxeb_skip_inserted);
+      cover (started && write_view == EB_DEPTH - 1);
+      cover (started && rxeb_rd_valid && rxeb_fill == LOW - 1);
+    end
+  end
+
+endmodule
