@@ -1,9 +1,10 @@
 Known issues
 ============
 
-Each line is a missing feature, a missed target or a test that fails, with its
-reason. Tests listed here are also named in ``dv/tests/known_failing.txt`` so
-that the test run reports them without failing.
+Each row is a missing feature, a missed target, a weakness or a test that
+fails, with its reason. Failing tests listed here are also named in
+``dv/tests/known_failing.txt``, so that ``make test`` reports them without
+failing.
 
 .. list-table::
    :header-rows: 1
@@ -16,4 +17,25 @@ that the test run reports them without failing.
        own tests (tb_fdec), but mrt_fdec still reports every flit with nonzero
        syndromes as uncorrectable, and the landing storage patch and the CRC
        update for corrected bytes are not built. Such a flit is NAKed and
-       replayed instead.
+       replayed instead. The CORRECTED counter and the lane counters' share of
+       corrected symbols stay 0, and the 36-cycle limit for a corrected flit
+       (DR-1) is not measured.
+   * - Low power not built
+     - LP messages reach mrt_trn and are ignored, LP_STATUS reads 0, and
+       CTRL.LP_EN, CTRL.WAKE and LP_CFG have no effect. The rules (DR-6, R-2)
+       are in the specification and checked in the hop model only.
+   * - Elastic buffer depth 4 at 300 ppm
+     - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
+       pulses at EB_DEPTH 4. Depths 8 and 16 hold at both signs (DR-9).
+   * - Unbounded proofs of mrt_sfb and mrt_rply
+     - make formal runs them as bounded checks only (depth 12 and 16). An
+       unbounded pdr run did not decide within 7 and 30 minutes.
+   * - DROPPED counter
+     - A link down can free an entry from the replay ring and one from the
+       buffer queue in the same cycle. The counter then counts one of them.
+   * - FLITS_TX after a take-back
+     - A new flit taken back by a NAK before its first beat left is counted as
+       a replay when it goes out, so FLITS_TX can read low.
+   * - Coverage target
+     - make coverage does not exist yet, so line, branch and cover point
+       figures are not measured.

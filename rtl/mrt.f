@@ -28,3 +28,6 @@ rtl/mrt_lrx.v
 rtl/mrt_rply.v
 rtl/mrt_txs_drr.v
 rtl/mrt_txs.v
+rtl/mrt_rxeb.v
+rtl/mrt_port.v
+rtl/mrt_top.v

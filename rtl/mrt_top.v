@@ -1,0 +1,544 @@
+// Meuse-RT top level: two ports, a store-and-forward buffer per direction and the
+// register block. Each port's receive side fills the buffer of its direction and
+// the other port's transmit side drains it, so all cross wiring between the two
+// hops is here. Each clock domain's reset is synchronized here, once.
+module mrt_top #(
+    parameter NUM_STACKS = 4,
+    parameter SFB_DEPTH  = 64,
+    parameter RPLY_DEPTH = 64,
+    parameter EB_DEPTH   = 8
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         a_rx_clk,
+    input  wire         a_rx_rst_n,
+    input  wire [575:0] a_rx_data,
+    input  wire [ 17:0] a_rx_detect,
+    output wire [575:0] a_tx_data,
+    output wire [ 17:0] a_tx_idle,
+    output wire         a_sb_tx_clk,
+    output wire         a_sb_tx_data,
+    input  wire         a_sb_rx_clk,
+    input  wire         a_sb_rx_data,
+    input  wire         b_rx_clk,
+    input  wire         b_rx_rst_n,
+    input  wire [575:0] b_rx_data,
+    input  wire [ 17:0] b_rx_detect,
+    output wire [575:0] b_tx_data,
+    output wire [ 17:0] b_tx_idle,
+    output wire         b_sb_tx_clk,
+    output wire         b_sb_tx_data,
+    input  wire         b_sb_rx_clk,
+    input  wire         b_sb_rx_data,
+    input  wire [ 11:0] paddr,
+    input  wire         psel,
+    input  wire         penable,
+    input  wire         pwrite,
+    input  wire [ 31:0] pwdata,
+    input  wire [  3:0] pstrb,
+    input  wire [  2:0] pprot,
+    output wire [ 31:0] prdata,
+    output wire         pready,
+    output wire         pslverr,
+    output wire         irq
+);
+
+  `include "mrt_defs.vh"
+  `include "mrt_regs.vh"
+  `include "mrt_sb_defs.vh"
+
+  localparam ENTRY_W = $clog2(SFB_DEPTH);
+  localparam LANE_ERR_W = MRT_PHYS_LANES * MRT_LANE_ERRORS_W;
+  localparam QUANTUM_W = NUM_STACKS * MRT_STACK_FIELD_W;
+
+  // reset synchronizers
+  wire core_rst_n;
+  wire a_rx_core_rst_n;
+  wire b_rx_core_rst_n;
+
+  mrt_rst_sync u_core_rst (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  mrt_rst_sync u_a_rx_rst (
+      .clk      (a_rx_clk),
+      .rst_n_in (a_rx_rst_n),
+      .rst_n_out(a_rx_core_rst_n)
+  );
+
+  mrt_rst_sync u_b_rx_rst (
+      .clk      (b_rx_clk),
+      .rst_n_in (b_rx_rst_n),
+      .rst_n_out(b_rx_core_rst_n)
+  );
+
+  // register block outputs
+  wire                            cfg_a_en;
+  wire                            cfg_b_en;
+  /* verilator lint_off UNUSEDSIGNAL */  // low-power coordination is not built yet
+  wire                            cfg_lp_en;
+  wire [ MRT_SKIP_INTERVAL_W-1:0] cfg_skip_interval;
+  wire [MRT_REPLAY_TIMEOUT_W-1:0] cfg_replay_timeout;
+  wire [     MRT_ERR_LIMIT_W-1:0] cfg_err_limit;
+  wire [ MRT_RETRAIN_LIMIT_W-1:0] cfg_retrain_limit;
+  wire [    MRT_IDLE_LIMIT_W-1:0] cfg_idle_limit;
+  wire [           MRT_REG_W-1:0] cfg_drr_quantum;
+  wire [           MRT_REG_W-1:0] cfg_pool_cap;
+  wire [    MRT_LP_TIMEOUT_W-1:0] cfg_lp_timeout;
+  wire                            cfg_a_retrain;
+  wire                            cfg_b_retrain;
+  wire                            cfg_wake;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // port A
+  wire                            a_port_rx_valid;
+  wire [           MRT_TAG_W-1:0] a_port_rx_tag;
+  wire [          MRT_BEAT_W-1:0] a_port_rx_data;
+  wire                            a_lrx_commit_valid;
+  wire                            a_lrx_commit_keep;
+  wire [         MRT_STACK_W-1:0] a_lrx_commit_stack;
+  wire [          NUM_STACKS-1:0] a_rxbuf_credit_ok;
+  wire                            a_rxbuf_commit_done;
+  wire [NUM_STACKS*MRT_SEQ_W-1:0] a_rxbuf_cr_count;
+  wire                            a_port_rxbuf_clear;
+  wire [          NUM_STACKS-1:0] a_txbuf_q_valid;
+  wire [  NUM_STACKS*ENTRY_W-1:0] a_txbuf_q_head;
+  wire                            a_txs_q_pop;
+  wire [         MRT_STACK_W-1:0] a_txs_q_stack;
+  wire                            a_txs_rd_valid;
+  wire [             ENTRY_W-1:0] a_txs_rd_entry;
+  wire                            a_txbuf_rd_ready;
+  wire                            a_txbuf_rd_valid;
+  wire [                     1:0] a_txbuf_rd_idx;
+  wire [          MRT_BEAT_W-1:0] a_txbuf_rd_data;
+  wire                            a_txbuf_byp_valid;
+  wire [         MRT_STACK_W-1:0] a_txbuf_byp_stack;
+  wire [             ENTRY_W-1:0] a_txbuf_byp_entry;
+  wire [          MRT_FLIT_W-1:0] a_txbuf_byp_flit;
+  wire                            a_txbuf_dropped;
+  wire                            a_rply_free_valid;
+  wire [             ENTRY_W-1:0] a_rply_free_entry;
+  wire                            a_port_txbuf_flush;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
+  wire                            a_port_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                            a_sb_fwd_tx_ready;
+  wire                            a_sb_fwd_rx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] a_sb_fwd_rx_msg;
+  wire                            a_sb_csr_rx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] a_sb_csr_rx_msg;
+  wire                            a_csr_sb_tx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] a_csr_sb_tx_msg;
+  wire                            a_sb_csr_tx_ready;
+  wire [        MRT_LSTATE_W-1:0] a_sts_state;
+  wire                            a_sts_width8;
+  wire                            a_sts_kept;
+  wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
+  wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
+  wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
+  wire [    MRT_HOP_COUNTERS-1:0] a_evt_hop;
+  wire                            a_evt_lane_add;
+  wire [          LANE_ERR_W-1:0] a_evt_lane_errors;
+  wire [                     6:0] a_evt_irq;
+  wire                            a_err_valid;
+  wire [   MRT_ERRLOG_CODE_W-1:0] a_err_code;
+  wire [ MRT_ERRLOG_DETAIL_W-1:0] a_err_detail;
+
+  // port B
+  wire                            b_port_rx_valid;
+  wire [           MRT_TAG_W-1:0] b_port_rx_tag;
+  wire [          MRT_BEAT_W-1:0] b_port_rx_data;
+  wire                            b_lrx_commit_valid;
+  wire                            b_lrx_commit_keep;
+  wire [         MRT_STACK_W-1:0] b_lrx_commit_stack;
+  wire [          NUM_STACKS-1:0] b_rxbuf_credit_ok;
+  wire                            b_rxbuf_commit_done;
+  wire [NUM_STACKS*MRT_SEQ_W-1:0] b_rxbuf_cr_count;
+  wire                            b_port_rxbuf_clear;
+  wire [          NUM_STACKS-1:0] b_txbuf_q_valid;
+  wire [  NUM_STACKS*ENTRY_W-1:0] b_txbuf_q_head;
+  wire                            b_txs_q_pop;
+  wire [         MRT_STACK_W-1:0] b_txs_q_stack;
+  wire                            b_txs_rd_valid;
+  wire [             ENTRY_W-1:0] b_txs_rd_entry;
+  wire                            b_txbuf_rd_ready;
+  wire                            b_txbuf_rd_valid;
+  wire [                     1:0] b_txbuf_rd_idx;
+  wire [          MRT_BEAT_W-1:0] b_txbuf_rd_data;
+  wire                            b_txbuf_byp_valid;
+  wire [         MRT_STACK_W-1:0] b_txbuf_byp_stack;
+  wire [             ENTRY_W-1:0] b_txbuf_byp_entry;
+  wire [          MRT_FLIT_W-1:0] b_txbuf_byp_flit;
+  wire                            b_txbuf_dropped;
+  wire                            b_rply_free_valid;
+  wire [             ENTRY_W-1:0] b_rply_free_entry;
+  wire                            b_port_txbuf_flush;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
+  wire                            b_port_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                            b_sb_fwd_tx_ready;
+  wire                            b_sb_fwd_rx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] b_sb_fwd_rx_msg;
+  wire                            b_sb_csr_rx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] b_sb_csr_rx_msg;
+  wire                            b_csr_sb_tx_valid;
+  wire [     MRT_SB_CLIENT_W-1:0] b_csr_sb_tx_msg;
+  wire                            b_sb_csr_tx_ready;
+  wire [        MRT_LSTATE_W-1:0] b_sts_state;
+  wire                            b_sts_width8;
+  wire                            b_sts_kept;
+  wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
+  wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
+  wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
+  wire [    MRT_HOP_COUNTERS-1:0] b_evt_hop;
+  wire                            b_evt_lane_add;
+  wire [          LANE_ERR_W-1:0] b_evt_lane_errors;
+  wire [                     6:0] b_evt_irq;
+  wire                            b_err_valid;
+  wire [   MRT_ERRLOG_CODE_W-1:0] b_err_code;
+  wire [ MRT_ERRLOG_DETAIL_W-1:0] b_err_detail;
+
+  // ports
+  mrt_port #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH),
+      .RPLY_DEPTH(RPLY_DEPTH),
+      .EB_DEPTH  (EB_DEPTH)
+  ) u_port_a (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .rx_clk            (a_rx_clk),
+      .rx_rst_n          (a_rx_core_rst_n),
+      .rx_data           (a_rx_data),
+      .rx_detect         (a_rx_detect),
+      .tx_data           (a_tx_data),
+      .tx_idle           (a_tx_idle),
+      .sb_tx_clk         (a_sb_tx_clk),
+      .sb_tx_data        (a_sb_tx_data),
+      .sb_rx_clk         (a_sb_rx_clk),
+      .sb_rx_data        (a_sb_rx_data),
+      .port_rx_valid     (a_port_rx_valid),
+      .port_rx_tag       (a_port_rx_tag),
+      .port_rx_data      (a_port_rx_data),
+      .lrx_commit_valid  (a_lrx_commit_valid),
+      .lrx_commit_keep   (a_lrx_commit_keep),
+      .lrx_commit_stack  (a_lrx_commit_stack),
+      .rxbuf_credit_ok   (a_rxbuf_credit_ok),
+      .rxbuf_commit_done (a_rxbuf_commit_done),
+      .rxbuf_cr_count    (a_rxbuf_cr_count),
+      .port_rxbuf_clear  (a_port_rxbuf_clear),
+      .txbuf_q_valid     (a_txbuf_q_valid),
+      .txbuf_q_head      (a_txbuf_q_head),
+      .txs_q_pop         (a_txs_q_pop),
+      .txs_q_stack       (a_txs_q_stack),
+      .txs_rd_valid      (a_txs_rd_valid),
+      .txs_rd_entry      (a_txs_rd_entry),
+      .txbuf_rd_ready    (a_txbuf_rd_ready),
+      .txbuf_rd_valid    (a_txbuf_rd_valid),
+      .txbuf_rd_idx      (a_txbuf_rd_idx),
+      .txbuf_rd_data     (a_txbuf_rd_data),
+      .txbuf_byp_valid   (a_txbuf_byp_valid),
+      .txbuf_byp_stack   (a_txbuf_byp_stack),
+      .txbuf_byp_entry   (a_txbuf_byp_entry),
+      .txbuf_byp_flit    (a_txbuf_byp_flit),
+      .txbuf_dropped     (a_txbuf_dropped),
+      .rply_free_valid   (a_rply_free_valid),
+      .rply_free_entry   (a_rply_free_entry),
+      .port_txbuf_flush  (a_port_txbuf_flush),
+      .port_idle         (a_port_idle),
+      .sb_fwd_tx_ready   (a_sb_fwd_tx_ready),
+      .sb_fwd_rx_valid   (a_sb_fwd_rx_valid),
+      .sb_fwd_rx_msg     (a_sb_fwd_rx_msg),
+      .sb_csr_rx_valid   (a_sb_csr_rx_valid),
+      .sb_csr_rx_msg     (a_sb_csr_rx_msg),
+      .csr_sb_tx_valid   (a_csr_sb_tx_valid),
+      .csr_sb_tx_msg     (a_csr_sb_tx_msg),
+      .sb_csr_tx_ready   (a_sb_csr_tx_ready),
+      .sts_state         (a_sts_state),
+      .sts_width8        (a_sts_width8),
+      .sts_kept          (a_sts_kept),
+      .sts_eb_fill       (a_sts_eb_fill),
+      .sts_rx_lanes      (a_sts_rx_lanes),
+      .sts_tx_lanes      (a_sts_tx_lanes),
+      .evt_hop           (a_evt_hop),
+      .evt_lane_add      (a_evt_lane_add),
+      .evt_lane_errors   (a_evt_lane_errors),
+      .evt_irq           (a_evt_irq),
+      .err_valid         (a_err_valid),
+      .err_code          (a_err_code),
+      .err_detail        (a_err_detail),
+      .fwd_sb_tx_valid   (b_sb_fwd_rx_valid),
+      .fwd_sb_tx_msg     (b_sb_fwd_rx_msg),
+      .fwd_sb_rx_ready   (b_sb_fwd_tx_ready),
+      .cfg_en            (cfg_a_en),
+      .cfg_retrain       (cfg_a_retrain),
+      .cfg_err_limit     (cfg_err_limit),
+      .cfg_retrain_limit (cfg_retrain_limit),
+      .cfg_idle_limit    (cfg_idle_limit),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_skip_interval (cfg_skip_interval),
+      .cfg_drr_quantum   (cfg_drr_quantum[QUANTUM_W-1:0])
+  );
+
+  mrt_port #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH),
+      .RPLY_DEPTH(RPLY_DEPTH),
+      .EB_DEPTH  (EB_DEPTH)
+  ) u_port_b (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .rx_clk            (b_rx_clk),
+      .rx_rst_n          (b_rx_core_rst_n),
+      .rx_data           (b_rx_data),
+      .rx_detect         (b_rx_detect),
+      .tx_data           (b_tx_data),
+      .tx_idle           (b_tx_idle),
+      .sb_tx_clk         (b_sb_tx_clk),
+      .sb_tx_data        (b_sb_tx_data),
+      .sb_rx_clk         (b_sb_rx_clk),
+      .sb_rx_data        (b_sb_rx_data),
+      .port_rx_valid     (b_port_rx_valid),
+      .port_rx_tag       (b_port_rx_tag),
+      .port_rx_data      (b_port_rx_data),
+      .lrx_commit_valid  (b_lrx_commit_valid),
+      .lrx_commit_keep   (b_lrx_commit_keep),
+      .lrx_commit_stack  (b_lrx_commit_stack),
+      .rxbuf_credit_ok   (b_rxbuf_credit_ok),
+      .rxbuf_commit_done (b_rxbuf_commit_done),
+      .rxbuf_cr_count    (b_rxbuf_cr_count),
+      .port_rxbuf_clear  (b_port_rxbuf_clear),
+      .txbuf_q_valid     (b_txbuf_q_valid),
+      .txbuf_q_head      (b_txbuf_q_head),
+      .txs_q_pop         (b_txs_q_pop),
+      .txs_q_stack       (b_txs_q_stack),
+      .txs_rd_valid      (b_txs_rd_valid),
+      .txs_rd_entry      (b_txs_rd_entry),
+      .txbuf_rd_ready    (b_txbuf_rd_ready),
+      .txbuf_rd_valid    (b_txbuf_rd_valid),
+      .txbuf_rd_idx      (b_txbuf_rd_idx),
+      .txbuf_rd_data     (b_txbuf_rd_data),
+      .txbuf_byp_valid   (b_txbuf_byp_valid),
+      .txbuf_byp_stack   (b_txbuf_byp_stack),
+      .txbuf_byp_entry   (b_txbuf_byp_entry),
+      .txbuf_byp_flit    (b_txbuf_byp_flit),
+      .txbuf_dropped     (b_txbuf_dropped),
+      .rply_free_valid   (b_rply_free_valid),
+      .rply_free_entry   (b_rply_free_entry),
+      .port_txbuf_flush  (b_port_txbuf_flush),
+      .port_idle         (b_port_idle),
+      .sb_fwd_tx_ready   (b_sb_fwd_tx_ready),
+      .sb_fwd_rx_valid   (b_sb_fwd_rx_valid),
+      .sb_fwd_rx_msg     (b_sb_fwd_rx_msg),
+      .sb_csr_rx_valid   (b_sb_csr_rx_valid),
+      .sb_csr_rx_msg     (b_sb_csr_rx_msg),
+      .csr_sb_tx_valid   (b_csr_sb_tx_valid),
+      .csr_sb_tx_msg     (b_csr_sb_tx_msg),
+      .sb_csr_tx_ready   (b_sb_csr_tx_ready),
+      .sts_state         (b_sts_state),
+      .sts_width8        (b_sts_width8),
+      .sts_kept          (b_sts_kept),
+      .sts_eb_fill       (b_sts_eb_fill),
+      .sts_rx_lanes      (b_sts_rx_lanes),
+      .sts_tx_lanes      (b_sts_tx_lanes),
+      .evt_hop           (b_evt_hop),
+      .evt_lane_add      (b_evt_lane_add),
+      .evt_lane_errors   (b_evt_lane_errors),
+      .evt_irq           (b_evt_irq),
+      .err_valid         (b_err_valid),
+      .err_code          (b_err_code),
+      .err_detail        (b_err_detail),
+      .fwd_sb_tx_valid   (a_sb_fwd_rx_valid),
+      .fwd_sb_tx_msg     (a_sb_fwd_rx_msg),
+      .fwd_sb_rx_ready   (a_sb_fwd_tx_ready),
+      .cfg_en            (cfg_b_en),
+      .cfg_retrain       (cfg_b_retrain),
+      .cfg_err_limit     (cfg_err_limit),
+      .cfg_retrain_limit (cfg_retrain_limit),
+      .cfg_idle_limit    (cfg_idle_limit),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_skip_interval (cfg_skip_interval),
+      .cfg_drr_quantum   (cfg_drr_quantum[QUANTUM_W-1:0])
+  );
+
+  // store-and-forward buffers, A to B and B to A
+  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
+  wire sfb_ab_empty;
+  wire sfb_ba_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrt_sfb #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_sfb_ab (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .rxeb_rd_valid   (a_port_rx_valid),
+      .rxeb_rd_tag     (a_port_rx_tag),
+      .rxeb_rd_data    (a_port_rx_data),
+      .lrx_commit_valid(a_lrx_commit_valid),
+      .lrx_commit_keep (a_lrx_commit_keep),
+      .lrx_commit_stack(a_lrx_commit_stack),
+      .sfb_credit_ok   (a_rxbuf_credit_ok),
+      .sfb_commit_done (a_rxbuf_commit_done),
+      .sfb_q_valid     (b_txbuf_q_valid),
+      .sfb_q_head      (b_txbuf_q_head),
+      .txs_q_pop       (b_txs_q_pop),
+      .txs_q_stack     (b_txs_q_stack),
+      .txs_rd_valid    (b_txs_rd_valid),
+      .txs_rd_entry    (b_txs_rd_entry),
+      .sfb_rd_ready    (b_txbuf_rd_ready),
+      .sfb_rd_valid    (b_txbuf_rd_valid),
+      .sfb_rd_idx      (b_txbuf_rd_idx),
+      .sfb_rd_data     (b_txbuf_rd_data),
+      .sfb_byp_valid   (b_txbuf_byp_valid),
+      .sfb_byp_stack   (b_txbuf_byp_stack),
+      .sfb_byp_entry   (b_txbuf_byp_entry),
+      .sfb_byp_flit    (b_txbuf_byp_flit),
+      .sfb_cr_count    (a_rxbuf_cr_count),
+      .rply_free_valid (b_rply_free_valid),
+      .rply_free_entry (b_rply_free_entry),
+      .cfg_pool_cap    (cfg_pool_cap[QUANTUM_W-1:0]),
+      .sfb_clear       (a_port_rxbuf_clear),
+      .sfb_flush       (b_port_txbuf_flush),
+      .sfb_dropped     (b_txbuf_dropped),
+      .sfb_empty       (sfb_ab_empty)
+  );
+
+  mrt_sfb #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH)
+  ) u_sfb_ba (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .rxeb_rd_valid   (b_port_rx_valid),
+      .rxeb_rd_tag     (b_port_rx_tag),
+      .rxeb_rd_data    (b_port_rx_data),
+      .lrx_commit_valid(b_lrx_commit_valid),
+      .lrx_commit_keep (b_lrx_commit_keep),
+      .lrx_commit_stack(b_lrx_commit_stack),
+      .sfb_credit_ok   (b_rxbuf_credit_ok),
+      .sfb_commit_done (b_rxbuf_commit_done),
+      .sfb_q_valid     (a_txbuf_q_valid),
+      .sfb_q_head      (a_txbuf_q_head),
+      .txs_q_pop       (a_txs_q_pop),
+      .txs_q_stack     (a_txs_q_stack),
+      .txs_rd_valid    (a_txs_rd_valid),
+      .txs_rd_entry    (a_txs_rd_entry),
+      .sfb_rd_ready    (a_txbuf_rd_ready),
+      .sfb_rd_valid    (a_txbuf_rd_valid),
+      .sfb_rd_idx      (a_txbuf_rd_idx),
+      .sfb_rd_data     (a_txbuf_rd_data),
+      .sfb_byp_valid   (a_txbuf_byp_valid),
+      .sfb_byp_stack   (a_txbuf_byp_stack),
+      .sfb_byp_entry   (a_txbuf_byp_entry),
+      .sfb_byp_flit    (a_txbuf_byp_flit),
+      .sfb_cr_count    (b_rxbuf_cr_count),
+      .rply_free_valid (a_rply_free_valid),
+      .rply_free_entry (a_rply_free_entry),
+      .cfg_pool_cap    (cfg_pool_cap[QUANTUM_W-1:0]),
+      .sfb_clear       (b_port_rxbuf_clear),
+      .sfb_flush       (a_port_txbuf_flush),
+      .sfb_dropped     (a_txbuf_dropped),
+      .sfb_empty       (sfb_ba_empty)
+  );
+
+  // register block
+  wire [MRT_IRQ_W-1:0] irq_evt;
+
+  assign irq_evt = {
+    b_evt_irq[6],
+    a_evt_irq[6],
+    b_evt_irq[5],
+    a_evt_irq[5],
+    b_evt_irq[4],
+    a_evt_irq[4],
+    b_evt_irq[3],
+    a_evt_irq[3],
+    b_evt_irq[2],
+    a_evt_irq[2],
+    b_evt_irq[1],
+    a_evt_irq[1],
+    b_evt_irq[0],
+    a_evt_irq[0]
+  };
+
+  // Nothing is corrected yet and low power is not built, so those inputs are 0.
+  mrt_csr #(
+      .NUM_STACKS(NUM_STACKS),
+      .SFB_DEPTH (SFB_DEPTH),
+      .RPLY_DEPTH(RPLY_DEPTH),
+      .EB_DEPTH  (EB_DEPTH)
+  ) u_csr (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .sb_csr_a_rx_valid (a_sb_csr_rx_valid),
+      .sb_csr_a_rx_msg   (a_sb_csr_rx_msg),
+      .csr_sb_a_tx_valid (a_csr_sb_tx_valid),
+      .csr_sb_a_tx_msg   (a_csr_sb_tx_msg),
+      .sb_csr_a_tx_ready (a_sb_csr_tx_ready),
+      .sb_csr_b_rx_valid (b_sb_csr_rx_valid),
+      .sb_csr_b_rx_msg   (b_sb_csr_rx_msg),
+      .csr_sb_b_tx_valid (b_csr_sb_tx_valid),
+      .csr_sb_b_tx_msg   (b_csr_sb_tx_msg),
+      .sb_csr_b_tx_ready (b_sb_csr_tx_ready),
+      .cfg_a_en          (cfg_a_en),
+      .cfg_b_en          (cfg_b_en),
+      .cfg_lp_en         (cfg_lp_en),
+      .cfg_skip_interval (cfg_skip_interval),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_err_limit     (cfg_err_limit),
+      .cfg_retrain_limit (cfg_retrain_limit),
+      .cfg_idle_limit    (cfg_idle_limit),
+      .cfg_drr_quantum   (cfg_drr_quantum),
+      .cfg_pool_cap      (cfg_pool_cap),
+      .cfg_lp_timeout    (cfg_lp_timeout),
+      .cfg_a_retrain     (cfg_a_retrain),
+      .cfg_b_retrain     (cfg_b_retrain),
+      .cfg_wake          (cfg_wake),
+      .sts_a_state       (a_sts_state),
+      .sts_a_width8      (a_sts_width8),
+      .sts_a_kept        (a_sts_kept),
+      .sts_a_eb_fill     (a_sts_eb_fill),
+      .sts_a_rx_lanes    (a_sts_rx_lanes),
+      .sts_a_tx_lanes    (a_sts_tx_lanes),
+      .sts_b_state       (b_sts_state),
+      .sts_b_width8      (b_sts_width8),
+      .sts_b_kept        (b_sts_kept),
+      .sts_b_eb_fill     (b_sts_eb_fill),
+      .sts_b_rx_lanes    (b_sts_rx_lanes),
+      .sts_b_tx_lanes    (b_sts_tx_lanes),
+      .sts_lp            ({MRT_LP_STATUS_W{1'b0}}),
+      .evt_a             (a_evt_hop),
+      .evt_a_corrected   ({MRT_CORRECTED_W{1'b0}}),
+      .evt_a_lane        ({MRT_LANE_COUNTERS{1'b0}}),
+      .evt_a_lane_add    (a_evt_lane_add),
+      .evt_a_lane_errors (a_evt_lane_errors),
+      .evt_b             (b_evt_hop),
+      .evt_b_corrected   ({MRT_CORRECTED_W{1'b0}}),
+      .evt_b_lane        ({MRT_LANE_COUNTERS{1'b0}}),
+      .evt_b_lane_add    (b_evt_lane_add),
+      .evt_b_lane_errors (b_evt_lane_errors),
+      .irq_evt           (irq_evt),
+      .err_a_valid       (a_err_valid),
+      .err_a_code        (a_err_code),
+      .err_a_detail      (a_err_detail),
+      .err_b_valid       (b_err_valid),
+      .err_b_code        (b_err_code),
+      .err_b_detail      (b_err_detail)
+  );
+
+endmodule
