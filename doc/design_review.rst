@@ -6,7 +6,7 @@ and worked concrete cases through it. A second reading of the plan added the
 cases R-1 to R-5. Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
-known-issues list carries it.
+known-issues list carries the feature it waits for.
 
 .. list-table::
    :header-rows: 1
@@ -24,79 +24,94 @@ known-issues list carries it.
      - Flits land in flop storage at line rate. A correctable flit is patched
        there and its CRC is checked by a linear update. Commits stay in order
        and the flits behind it wait at most the correction delay.
-     - planned: top-level correction followed by back-to-back traffic
+     - planned: top-level correction followed by back-to-back traffic (the
+       correction path is not connected, see the known issues)
+
    * - DR-2
      - A bypass flit finds its next slots already decided as NOPs and misses
        the 24-cycle latency limit.
      - medium
      - Unclaimed slots stay NOP candidates until three cycles before the
        wire, so a bypass flit or a replay can claim them.
-     - transmit pipeline model; planned: latency at all four slot phases
+     - transmit pipeline model, tb_fwd latency_skew0 and latency_skew_max
+       (every slot phase through a 300 ppm drift)
+
    * - DR-3
      - The 12-cycle replay bound fails at 8 lanes and has no margin at 16.
      - medium
      - A NAK takes back chosen slots whose first beat is not yet on the wire.
-     - transmit pipeline model; planned: NAK at every cycle offset, 16 and 8
-       lanes
+     - transmit pipeline model, tb_txs NAKs at random offsets at 16 and 8
+       lanes, replay bound checked in every tb_fwd run
+
    * - DR-4
      - Lane skew and bit offsets were left out of the latency budget.
      - medium
      - Latency counts from the receive word in which the first beat is
        complete on every lane. The deskew stages count, the channel skew
        does not.
-     - planned: latency with zero and with the largest skew
+     - tb_fwd latency_skew0 and latency_skew_max
+
    * - DR-5
      - Order per direction conflicts with round robin over stacks and with a
        stalled stack not blocking others.
      - medium
      - Order is kept per stack in each direction, as the specification
        states.
-     - hop model (order per stack); planned: stalled stack with others
-       flowing
+     - hop model (order per stack), tb_sfb stalled stack, tb_fwd stall
+
    * - DR-6
      - Low-power entry needed both requests at once and so never happened.
      - medium
      - The first request is held pending until the other neighbor asks, the
        waiting neighbor sends payload, or a timeout.
-     - hop model (both orders); planned: top-level low-power tests
+     - hop model (both request orders); planned: top-level low-power tests (low
+       power is not built)
+
    * - DR-7
      - A corrupted NOP on an idle hop leaves NAK state set for ever.
      - medium
      - A good NOP whose sequence field equals the expected number clears NAK
        state.
-     - hop model; planned: corrupted NOP on an idle hop
+     - hop model, tb_lrx idle-hop NOP case, tb_fwd fresh_nak
+
    * - DR-8
      - A replay ring indexed by sequence number breaks at the wrap when its
        depth does not divide 256.
      - medium
      - The ring has its own pointers and each descriptor holds its sequence
        number.
-     - planned: RPLY_DEPTH 48 through several wraps
+     - tb_txs RPLY_DEPTH 48 through several wraps with NAKs, tb_fwd window48
+
    * - DR-9
      - Depth 4 cannot absorb synchronizer lag on both sides of the elastic
        buffer.
      - medium
      - Both skip decisions are taken on the read side. The watermarks are
        given per depth.
-     - tb_rxeb at depths 4, 8 and 16, make formal (mrt_rxeb)
+     - tb_rxeb at depths 4, 8 and 16 (depth 4 fails at 300 ppm, see the known
+       issues), make formal (mrt_rxeb)
+
    * - DR-10
      - With 128 flits outstanding and all lost, the next NOP looks like a
        duplicate and no NAK is sent.
      - low
      - A sender never has more than 127 flits unacknowledged.
-     - hop model (3-bit analogue); planned: partner at 127 losing all
+     - hop model (3-bit analogue), tb_fwd deaf127
+
    * - DR-11
      - Landing storage in spare RAM entries does not fit the macros.
      - low
      - Landing storage is made of flops.
      - planned: make synth reports its size
+
    * - R-1
      - A burst turns a skip set into a data beat, the descramblers slip, and
        with no unacknowledged flits nothing ever triggers a retrain.
      - high
      - A port retrains its hop when no good flit has arrived for
        RETRAIN_CFG.IDLE_LIMIT flit slots.
-     - planned: burst on a skip set on an idle hop
+     - tb_trn idle-limit trigger, tb_fwd skip_burst
+
    * - R-2
      - A low-power grant crosses a payload flit in flight and the retimer
        idles holding it.
@@ -104,23 +119,28 @@ known-issues list carries it.
      - Neighbors confirm the grant and stop payload. The retimer checks
        emptiness again before it enters idle and otherwise cancels.
      - hop model (grant, confirm, cancel); planned: payload crossing a grant
+       (low power is not built)
+
    * - R-3
      - A neighbor that lost its state resumes against the retimer's stale
        sequence and credit state.
      - high
      - TRN_DETECT carries a kept flag. If either end is fresh, both clear the
        hop's link-layer state and report link down.
-     - tb_trn (fresh side); planned: neighbor core reset in mid-traffic
+     - hop model (neighbor reset), tb_trn fresh side, tb_fwd reset
+
    * - R-4
      - A corrupted sfb entry is replayed for ever and blocks every stack.
      - medium
      - RETRAIN_LIMIT retrains without progress take the hop to link down
        with a fatal error naming the entry.
-     - tb_trn (retrain limit); planned: corrupted entry at the top level
+     - tb_trn retrain limit; planned: corrupted entry at the top level
+
    * - R-5
      - At 8 lanes a replayed flit waits behind a NOP started while its read
        was in flight and reaches the wire after 14 to 16 cycles.
      - medium
      - A transmitter may send extra skip sets between flits, and fills the
        gap with them instead of a NOP.
-     - transmit pipeline model; planned: NAK at every offset at 8 lanes
+     - transmit pipeline model (10 cycles at 8 lanes), tb_txs at 8 lanes,
+       tb_fwd errors_width8

@@ -139,14 +139,14 @@ their data bits zero.
 Flit format
 -----------
 
-========= ========================================
-Bytes     Content
-========= ========================================
-0 to 3    hop header
-4 to 243  payload (240 bytes, opaque)
+========== ========================================
+Bytes      Content
+========== ========================================
+0 to 3     hop header
+4 to 243   payload (240 bytes, opaque)
 244 to 247 CRC-32, little-endian
 248 to 255 RS parity of two interleaved codewords
-========= ========================================
+========== ========================================
 
 Hop header
 ~~~~~~~~~~
@@ -261,6 +261,34 @@ counter (register SKIP_INTERVAL, counted in beats) has expired, at the next
 flit boundary, so at most SKIP_INTERVAL + 4 flit beats pass between two skip
 sets, and may send additional ones, for example while the first flit
 of a replay is being read.
+
+Receive elastic buffer
+----------------------
+
+Each port has an elastic buffer of EB_DEPTH beats between x_rx_clk and clk.
+Its fill, counted by the core side from the write pointer it has seen, is
+reported in x_STATUS[12:8]. When a port starts to deliver, and again after an
+underflow, the core side waits until the fill reaches the nominal fill and
+then delivers one beat per cycle, or one every second cycle at 8 lanes. A
+skip set at the head of the buffer is deleted when the fill is above the high
+watermark, delivered twice when it is below the low watermark, and delivered
+once otherwise. Flit beats are never deleted or repeated.
+
+======== ============ ============= ============== ===============
+EB_DEPTH Nominal fill Low watermark High watermark Fill in service
+======== ============ ============= ============== ===============
+4        2            2             2              2 to 3
+8        3            3             3              2 to 4
+16       3            3             4              2 to 5
+======== ============ ============= ============== ===============
+
+At EB_DEPTH 8 and 16 a beat takes 4 to 5 clk cycles at the nominal fill, from
+the x_rx_clk edge that writes it to the clk edge that delivers it, and one
+cycle more for each beat of fill above nominal. After x_rx_rst_n rises the
+buffer takes a beat on the first rising edge of x_rx_clk, and after rst_n
+rises it takes beats from the third rising edge of x_rx_clk on. Beats offered
+earlier are dropped without an overflow, and beats held when either reset is
+asserted are lost.
 
 Link states and training
 ------------------------
@@ -797,16 +825,15 @@ used lane, to the clk edge at which the first beat of the same flit is on
 x_tx_data. Lane skew and bit offsets delay that word and are not counted. The
 deskew stages are counted.
 
-============================================================ =========
+============================================================= =====
 Case (16 lanes, empty queues, elastic buffer at nominal fill) Limit
-============================================================ =========
-clean flit, any transmit slot phase                          24
-clean flit meeting a skip set on receive or transmit         28
-flit with a corrected codeword, and flits waiting behind it  36
-============================================================ =========
+============================================================= =====
+clean flit, any transmit slot phase                           24
+clean flit meeting a skip set on receive or transmit          28
+flit with a corrected codeword, and flits waiting behind it   36
+============================================================= =====
 
-The transmit pipeline model puts the worst case at 8 cycles at 16 lanes and
-10 at 8 lanes. Replay after a NAK is bounded at 12 cycles from the cycle the retimer accepts
+Replay after a NAK is bounded at 12 cycles from the cycle the retimer accepts
 the flit that carries the NAK to the cycle the replayed flit's first beat is
 on x_tx_data, at 16 and at 8 lanes. Acceptance follows the last beat of that
 flit through the receive path, so at the ports the bound is 26 cycles at 16

@@ -39,3 +39,18 @@ failing.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
+   * - Mutants not yet in CI
+     - make mutants has judged 15 of the 30 rows in dv/tests/mutants.tsv. 12
+       were killed at the first run. M002 and M007 survived and are killed by
+       checks added since (tb_sfb bypass rule, tb_txs flush_acked). M006 is
+       equivalent and waived in dv/tests/mutants_waived.txt. Rows M015 and M017
+       to M030 have not been run, so the target is not part of CI yet.
+   * - Top-level parameter range
+     - lint and elab cover NUM_STACKS 1, 2 and 4, SFB_DEPTH 16, 24 and 64,
+       RPLY_DEPTH 32, 48, 64 and 128 and EB_DEPTH 4, 8 and 16, but top-level
+       runs exist only for the default build, SFB_DEPTH 24 with RPLY_DEPTH 32,
+       and NUM_STACKS 2 with SFB_DEPTH 16.
+   * - Counterexamples of the models as directed tests
+     - doc/models.rst lists them as directed cases. The idle-hop NOP and the
+       take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
+       tb_txs NAK sweeps); the low-power ones wait for low power.

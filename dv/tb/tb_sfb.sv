@@ -20,6 +20,7 @@ module tb_sfb;
   localparam int RD_LAT = 2;
   localparam int DONE_LIMIT = 64;
   localparam int BYP_WINDOW = 3;
+  localparam int BYP_SPACING = 5;
 
   // ---------------------------------------------------------------------
   // options
@@ -255,6 +256,13 @@ module tb_sfb;
   int byp_taken = 0;
   int land_reads = 0;
 
+  // bypass offers predicted from keep commits
+  int q_len_start[NUM_STACKS];
+  bit byp_due = 0;
+  int byp_due_stack = 0;
+  longint byp_due_at = 0;
+  longint byp_last = -longint'(BYP_SPACING);
+
   // entries held by txs and rply
   bit held[SFB_DEPTH];
   int held_stack[SFB_DEPTH];
@@ -424,7 +432,16 @@ module tb_sfb;
       end
     end
 
-    // bypass offers
+    // bypass offers against the commits of the previous cycle
+    if (byp_due && cycle == byp_due_at) begin
+      if (!sfb_byp_valid)
+        fail($sformatf("keep commit to empty queue %0d got no bypass", byp_due_stack));
+      else if (int'(sfb_byp_stack) != byp_due_stack)
+        fail($sformatf("bypass for stack %0d, expected %0d", sfb_byp_stack, byp_due_stack));
+      byp_due = 0;
+    end else if (sfb_byp_valid) begin
+      fail("bypass without a keep commit to an empty queue");
+    end
     if (sfb_byp_valid) begin
       int s;
       s = int'(sfb_byp_stack);
@@ -495,6 +512,7 @@ module tb_sfb;
     sfb_clear = 1'b0;
     sfb_flush = 1'b0;
     rxeb_rd_data = {16{rand32()}};
+    for (int q = 0; q < NUM_STACKS; q++) q_len_start[q] = exp_q[q].size();
 
     // txs pops: a bypass take first, otherwise a random stack
     popped = 0;
@@ -552,6 +570,13 @@ module tb_sfb;
       if (dec_keep[0]) begin
         s = dec_stack[0];
         if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
+        // a pop in this cycle still leaves the queue non-empty for the commit
+        if (q_len_start[s] == 0 && !flushing && cycle + 1 - byp_last >= longint'(BYP_SPACING)) begin
+          byp_due = 1;
+          byp_due_stack = s;
+          byp_due_at = cycle + 1;
+          byp_last = cycle + 1;
+        end
         exp_q[s].push_back(dec_data[0]);
         kept_since[s]++;
         kept_total++;

@@ -25,6 +25,7 @@ module tb_txs;
   int oow_every = 0;
   int retrain_every = 0;
   int flush_at = 0;
+  bit flush_ack = 0;
   int chan_delay = 10;
   int drain_pct = 50;
   int rx_cap = 8;
@@ -379,6 +380,11 @@ module tb_txs;
   int down_until = 0;
   int flush_expect = 0;
   int dropped_count = 0;
+  bit flush_drain = 0;
+  int flush_keep = 0;
+  int flush_freed = 0;
+  int flush_mixed = 0;
+  int held_at_flush = 0;
   int expect_proto_err = 0;
   int link_start = 0;
   int proto_err_seen;
@@ -444,6 +450,18 @@ module tb_txs;
       entry_state[entry] = ST_FREE;
       free_list.push_back(entry);
       if (rply_dropped) dropped_count++;
+      // after a flush the acknowledged flits leave first, then the unacknowledged ones as drops
+      if (flush_drain) begin
+        flush_freed++;
+        if (flush_keep > 0) begin
+          if (rply_dropped) fail($sformatf("acknowledged entry %0d dropped at link down", entry));
+          flush_keep--;
+        end else if (!rply_dropped) begin
+          fail($sformatf("unacknowledged entry %0d freed without a drop at link down", entry));
+        end
+      end else if (rply_dropped) begin
+        fail("drop outside a link down");
+      end
     end else if (rply_dropped) begin
       fail("drop without free");
     end
@@ -923,10 +941,29 @@ module tb_txs;
       wire_q.delete();
       ret_q.delete();
       replay_wait = 0;
+    end else if (down == 2 && cyc == flush_at + 4 && flush_ack) begin
+      // a late cumulative ACK, taken the cycle before the flush
+      int unacked;
+      logic [7:0] ack;
+      unacked = int'(seq_diff(tb_next, tb_oldest));
+      if (unacked > 4) begin
+        ack = tb_oldest + 8'(3 + below(unacked - 4));
+        lrx_rxack_valid <= 1'b1;
+        lrx_rxack_seq <= ack;
+        lrx_rxack_nak <= 1'b0;
+        sender_ack(ack, 1'b0, 1'b0);
+      end
     end else if (down == 2 && cyc == flush_at + 5) begin
       rply_flush <= 1'b1;
       flush_expect  = int'(seq_diff(tb_next, tb_oldest));
       dropped_count = 0;
+      // entries still in the ring that were acknowledged before the flush
+      flush_keep = ring_order.size() - flush_expect;
+      flush_freed = 0;
+      flush_drain = 1;
+      if (flush_keep < 0) fail("fewer entries in the ring than unacknowledged flits");
+      if (flush_keep > 1 && flush_expect > 0) flush_mixed++;
+      held_at_flush = ring_order.size();
       // the sfb drops the queued flits toward this hop
       for (int s = 0; s < NS; s++) begin
         while (stack_q[s].size() > 0) begin
@@ -943,6 +980,11 @@ module tb_txs;
              ));
       end
       if (!rply_empty || ring_order.size() != 0) fail("ring not empty after link down");
+      if (flush_freed != held_at_flush) begin
+        fail($sformatf("%0d entries freed at link down, %0d were in the ring", flush_freed,
+                       held_at_flush));
+      end
+      flush_drain = 0;
       if (rply_next_seq != 0) fail("next sequence number not 0 after link down");
       rply_clear <= 1'b1;
       txs_clear  <= 1'b1;
@@ -1030,6 +1072,7 @@ module tb_txs;
     void'($value$plusargs("oow_every=%d", oow_every));
     void'($value$plusargs("retrain_every=%d", retrain_every));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("flush_ack=%d", flush_ack));
     void'($value$plusargs("chan_delay=%d", chan_delay));
     void'($value$plusargs("drain_pct=%d", drain_pct));
     void'($value$plusargs("rx_cap=%d", rx_cap));
@@ -1123,6 +1166,9 @@ module tb_txs;
     if (ev_payload != slots_payload_before || ev_nop != slots_nop_before)
       fail("sent events do not match the wire");
     if (rply_oldest_seq != tb_oldest) fail("oldest sequence number");
+    if (flush_ack && flush_mixed == 0) begin
+      fail("no link down with acknowledged flits still in the ring");
+    end
     if (latency_mode) begin
       $display("bypass latency over %0d flits: best %0d, worst %0d", lat_count, lat_best,
                lat_worst);
