@@ -937,9 +937,15 @@ module tb_fwd #(
 
   // ------------------------------------------------------------------------------------------
   // main
+  // test groups kept in their own files
+  `include "tb_fwd_fix.svh"
+  `include "tb_fwd_retrain.svh"
+  `include "tb_fwd_lp.svh"
+
   // ------------------------------------------------------------------------------------------
   initial begin
     bit [31:0] counters[2][COUNTERS];
+    bit found;
     bit [31:0] word;
     string line;
     int pool;
@@ -1026,7 +1032,13 @@ module tb_fwd #(
       "random": run_random();
       "latency": run_latency();
       "errors": run_errors();
-      default: check(1'b0, "unknown test");
+      default: begin
+        found = 1'b0;
+        if (!found) run_fix_group(test, found);
+        if (!found) run_retrain_group(test, found);
+        if (!found) run_lp_group(test, found);
+        check(found, "unknown test");
+      end
     endcase
 
     // counters, read once
