@@ -4,20 +4,20 @@
 // the steered output register. RS parity is built up beat by beat, so beat 3
 // leaves with its parity bytes filled without holding back the flit.
 module mrt_ftx (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] trn_tx_mode,
-    input  wire [ 17:0] trn_tx_lanes,
-    input  wire         trn_tx_width8,
-    input  wire [ 79:0] trn_tx_map,
-    output wire         ftx_beat_ready,
-    input  wire [  1:0] txs_beat_kind,
-    input  wire [  1:0] txs_beat_idx,
-    input  wire [511:0] txs_beat_data,
-    output reg  [575:0] ftx_tx_data,
-    output reg  [ 17:0] ftx_tx_idle,
-    output reg          ftx_ts_end,
-    output reg          ftx_data_active
+    clk,
+    rst_n,
+    trn_tx_mode,
+    trn_tx_lanes,
+    trn_tx_width8,
+    trn_tx_map,
+    ftx_beat_ready,
+    txs_beat_kind,
+    txs_beat_idx,
+    txs_beat_data,
+    ftx_tx_data,
+    ftx_tx_idle,
+    ftx_ts_end,
+    ftx_data_active
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -28,17 +28,19 @@ module mrt_ftx (
   localparam LFSR_ALL_W = MRT_LANES * MRT_LFSR_W;
   localparam PARITY_W = MRT_BEAT_W - MRT_PARITY_BEAT3_LSB;
   localparam TS_WORD_W = 3;
+  localparam STATE_W = 2;
+  localparam LANE_NUM_W = 8;
   localparam [TS_WORD_W-1:0] TS_LAST_WORD = MRT_TS_WORDS[TS_WORD_W-1:0] - 1'b1;
-  localparam [1:0] LAST_BEAT = MRT_BEATS[1:0] - 1'b1;
+  localparam [MRT_BEAT_IDX_W-1:0] LAST_BEAT = MRT_BEATS[1:0] - 1'b1;
 
-  localparam [1:0] MODE_IDLE = 2'd0;
-  localparam [1:0] MODE_TRAIN = 2'd1;
-  localparam [1:0] MODE_DATA = 2'd2;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_IDLE = 2'd0;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_TRAIN = 2'd1;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_DATA = 2'd2;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_TS = 2'd1;
-  localparam [1:0] ST_SDS = 2'd2;
-  localparam [1:0] ST_DATA = 2'd3;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ST_TS = 2'd1;
+  localparam [STATE_W-1:0] ST_SDS = 2'd2;
+  localparam [STATE_W-1:0] ST_DATA = 2'd3;
 
   localparam SLOT_W = 3;
   localparam [SLOT_W-1:0] SLOT_IDLE = 3'd0;
@@ -46,6 +48,21 @@ module mrt_ftx (
   localparam [SLOT_W-1:0] SLOT_SDS = 3'd2;
   localparam [SLOT_W-1:0] SLOT_SKIP = 3'd3;
   localparam [SLOT_W-1:0] SLOT_FLIT = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MRT_LANE_MODE_W-1:0] trn_tx_mode;
+  input wire [MRT_PHYS_LANES-1:0] trn_tx_lanes;
+  input wire trn_tx_width8;
+  input wire [MAP_W-1:0] trn_tx_map;
+  output wire ftx_beat_ready;
+  input wire [MRT_TXKIND_W-1:0] txs_beat_kind;
+  input wire [MRT_BEAT_IDX_W-1:0] txs_beat_idx;
+  input wire [MRT_BEAT_W-1:0] txs_beat_data;
+  output reg [MRT_PHY_W-1:0] ftx_tx_data;
+  output reg [MRT_PHYS_LANES-1:0] ftx_tx_idle;
+  output reg ftx_ts_end;
+  output reg ftx_data_active;
 
   function [MRT_LFSR_W+MRT_LANE_W-1:0] lfsr_word;
     input [MRT_LFSR_W-1:0] state;
@@ -64,7 +81,7 @@ module mrt_ftx (
 
   function [MRT_LANE_W-1:0] ts_word;
     input [TS_WORD_W-1:0] word;
-    input [7:0] lane;
+    input [LANE_NUM_W-1:0] lane;
     begin
       case (word)
         3'd0: ts_word = MRT_TS_MARKER;
@@ -117,11 +134,11 @@ module mrt_ftx (
   endgenerate
 
   // slot sequencer
-  reg  [          1:0] ftx_state_q;
+  reg  [  STATE_W-1:0] ftx_state_q;
   reg  [TS_WORD_W-1:0] ftx_ts_word_q;
   reg                  ftx_half_q;
   reg                  ftx_flit_half_q;
-  reg  [          1:0] ftx_state_d;
+  reg  [  STATE_W-1:0] ftx_state_d;
   reg  [TS_WORD_W-1:0] ftx_ts_word_d;
   reg                  ftx_half_d;
   reg  [   SLOT_W-1:0] ftx_slot;
@@ -208,11 +225,11 @@ module mrt_ftx (
   end
 
   // stage 1: input register
-  reg [    SLOT_W-1:0] ftx_slot_s1;
-  reg [ TS_WORD_W-1:0] ftx_ts_word_s1;
-  reg                  ftx_half_s1;
-  reg [           1:0] ftx_idx_s1;
-  reg [MRT_BEAT_W-1:0] ftx_beat_s1;
+  reg [        SLOT_W-1:0] ftx_slot_s1;
+  reg [     TS_WORD_W-1:0] ftx_ts_word_s1;
+  reg                      ftx_half_s1;
+  reg [MRT_BEAT_IDX_W-1:0] ftx_idx_s1;
+  reg [    MRT_BEAT_W-1:0] ftx_beat_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,7 +353,7 @@ module mrt_ftx (
     end
 
     for (phys = 0; phys < MRT_PHYS_LANES; phys = phys + 1) begin : g_phys
-      localparam [7:0] LANE_NUM = phys;
+      localparam [LANE_NUM_W-1:0] LANE_NUM = phys;
       reg [MRT_LANE_W-1:0] ftx_steered;
       reg [MRT_LANE_W-1:0] ftx_word;
       integer source;

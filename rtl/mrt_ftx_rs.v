@@ -5,9 +5,9 @@
 // 248 to 255 in flit order. Both maps are constant GF(2) matrices, so every
 // output bit is one XOR tree.
 module mrt_ftx_rs (
-    input  wire [511:0] rs_beat,
-    input  wire [ 63:0] rs_acc,
-    output wire [ 63:0] rs_parity
+    rs_beat,
+    rs_acc,
+    rs_parity
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -15,25 +15,32 @@ module mrt_ftx_rs (
   /* verilator lint_on UNUSEDPARAM */
   `include "mrt_rs_tab.vh"
 
+  localparam SYM_W = 8;
+  localparam SYM_BIT_W = 3;
   localparam RS_PARITY_BYTES = 8;
-  localparam RS_PARITY_W = 8 * RS_PARITY_BYTES;
+  localparam RS_PARITY_W = SYM_W * RS_PARITY_BYTES;
   localparam RS_CHUNK_SYMBOLS = 32;
   localparam RS_NSYM = 4;
-  localparam [7:0] GF_POLY_LOW = 8'h1D;
+  localparam REM_W = SYM_W * RS_NSYM;
+  localparam [SYM_W-1:0] GF_POLY_LOW = 8'h1D;
 
-  function [7:0] gf_times_alpha;
-    input [7:0] value;
+  input wire [MRT_BEAT_W-1:0] rs_beat;
+  input wire [RS_PARITY_W-1:0] rs_acc;
+  output wire [RS_PARITY_W-1:0] rs_parity;
+
+  function [SYM_W-1:0] gf_times_alpha;
+    input [SYM_W-1:0] value;
     begin
       gf_times_alpha = {value[6:0], 1'b0} ^ (value[7] ? GF_POLY_LOW : 8'h00);
     end
   endfunction
 
-  function [7:0] gf_mul;
-    input [7:0] left;
-    input [7:0] right;
+  function [SYM_W-1:0] gf_mul;
+    input [SYM_W-1:0] left;
+    input [SYM_W-1:0] right;
     integer bit_index;
-    reg [7:0] shifted;
-    reg [7:0] product;
+    reg [SYM_W-1:0] shifted;
+    reg [SYM_W-1:0] product;
     begin
       shifted = left;
       product = 8'h00;
@@ -48,9 +55,9 @@ module mrt_ftx_rs (
   endfunction
 
   // multiply by x modulo g(x), coefficient of x^k in bits 8k+7:8k
-  function [31:0] rs_times_x;
-    input [31:0] rem;
-    reg [7:0] top;
+  function [REM_W-1:0] rs_times_x;
+    input [REM_W-1:0] rem;
+    reg [SYM_W-1:0] top;
     begin
       top = rem[31:24];
       rs_times_x = {rem[23:0], 8'h00} ^ {gf_mul(top, MRT_RS_GEN_3), gf_mul(top, MRT_RS_GEN_2),
@@ -64,12 +71,12 @@ module mrt_ftx_rs (
     input integer parity_bit;
     integer codeword;
     integer coef;
-    reg [2:0] out_bit;
+    reg [SYM_BIT_W-1:0] out_bit;
     integer degree;
     integer beat_byte;
     integer bit_index;
-    reg [31:0] rem;
-    reg [7:0] term;
+    reg [REM_W-1:0] rem;
+    reg [SYM_W-1:0] term;
     begin
       codeword = (parity_bit / 8) % 2;
       coef = RS_NSYM - 1 - (parity_bit / 16);
@@ -92,12 +99,12 @@ module mrt_ftx_rs (
     input integer parity_bit;
     integer codeword;
     integer coef;
-    reg [2:0] out_bit;
+    reg [SYM_BIT_W-1:0] out_bit;
     integer in_coef;
     integer in_byte;
     integer bit_index;
-    reg [31:0] rem;
-    reg [7:0] term;
+    reg [REM_W-1:0] rem;
+    reg [SYM_W-1:0] term;
     begin
       codeword = (parity_bit / 8) % 2;
       coef = RS_NSYM - 1 - (parity_bit / 16);

@@ -89,7 +89,9 @@ module mrt_port #(
   `include "mrt_sb_defs.vh"
 
   localparam ENTRY_W = $clog2(SFB_DEPTH);
-  localparam CSR_LANE_ERR_BUS_W = MRT_PHYS_LANES * 11;
+  localparam CSR_LANE_ERR_BUS_W = MRT_PHYS_LANES * MRT_LANE_ERRORS_W;
+  localparam FDEC_SYN_W = 64;
+  localparam FDEC_FIX_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -123,7 +125,7 @@ module mrt_port #(
   output wire [ENTRY_W-1:0] txs_rd_entry;
   input wire txbuf_rd_ready;
   input wire txbuf_rd_valid;
-  input wire [1:0] txbuf_rd_idx;
+  input wire [MRT_BEAT_IDX_W-1:0] txbuf_rd_idx;
   input wire [MRT_BEAT_W-1:0] txbuf_rd_data;
   input wire txbuf_byp_valid;
   input wire [MRT_STACK_W-1:0] txbuf_byp_stack;
@@ -164,18 +166,18 @@ module mrt_port #(
   output wire [MRT_HOP_COUNTERS-1:0] evt_hop;
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
-  output wire [6:0] evt_irq;
+  output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
   output wire [MRT_ERRLOG_DETAIL_W-1:0] err_detail;
 
   // receive front end
-  wire [                   1:0] trn_rx_mode;
+  wire [   MRT_LANE_MODE_W-1:0] trn_rx_mode;
   wire                          trn_rx_width8;
-  wire [                  79:0] trn_rx_map;
+  wire [    MRT_LANE_MAP_W-1:0] trn_rx_map;
   wire                          trn_rx_test_start;
   wire [    MRT_PHYS_LANES-1:0] rxln_lane_locked;
-  wire [                  89:0] rxln_lane_id;
+  wire [ MRT_LANE_ID_BUS_W-1:0] rxln_lane_id;
   wire                          rxln_test_done;
   wire [    MRT_PHYS_LANES-1:0] rxln_lane_good;
   wire [CSR_LANE_ERR_BUS_W-1:0] rxln_lane_errors;
@@ -244,15 +246,15 @@ module mrt_port #(
   );
 
   // syndromes and verdict
-  wire        fdec_verdict_valid;
-  wire        fdec_clean;
-  wire        fdec_fixable;
+  wire                       fdec_verdict_valid;
+  wire                       fdec_clean;
+  wire                       fdec_fixable;
   /* verilator lint_off UNUSEDSIGNAL */  // correction path not connected yet
-  wire [63:0] fdec_syndromes;
-  wire        fdec_fix_valid;
-  wire [31:0] fdec_fix_bytes;
-  wire [31:0] fdec_fix_values;
-  wire [ 2:0] fdec_fix_count;
+  wire [     FDEC_SYN_W-1:0] fdec_syndromes;
+  wire                       fdec_fix_valid;
+  wire [     FDEC_FIX_W-1:0] fdec_fix_bytes;
+  wire [     FDEC_FIX_W-1:0] fdec_fix_values;
+  wire [MRT_CORRECTED_W-1:0] fdec_fix_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrt_fdec u_fdec (
@@ -405,14 +407,14 @@ module mrt_port #(
   );
 
   // transmit scheduler
-  wire                    ftx_beat_ready;
-  wire [MRT_TXKIND_W-1:0] txs_beat_kind;
-  wire [             1:0] txs_beat_idx;
-  wire [  MRT_BEAT_W-1:0] txs_beat_data;
-  wire                    txs_ev_flit;
+  wire                      ftx_beat_ready;
+  wire [  MRT_TXKIND_W-1:0] txs_beat_kind;
+  wire [MRT_BEAT_IDX_W-1:0] txs_beat_idx;
+  wire [    MRT_BEAT_W-1:0] txs_beat_data;
+  wire                      txs_ev_flit;
   /* verilator lint_off UNUSEDSIGNAL */  // no register counts these
-  wire                    txs_ev_nop;
-  wire                    txs_ev_replay;
+  wire                      txs_ev_nop;
+  wire                      txs_ev_replay;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mrt_txs #(
@@ -471,14 +473,14 @@ module mrt_port #(
   );
 
   // transmit back end
-  wire [               1:0] trn_tx_mode;
-  wire [MRT_PHYS_LANES-1:0] trn_tx_lanes;
-  wire                      trn_tx_width8;
-  wire [              79:0] trn_tx_map;
+  wire [MRT_LANE_MODE_W-1:0] trn_tx_mode;
+  wire [ MRT_PHYS_LANES-1:0] trn_tx_lanes;
+  wire                       trn_tx_width8;
+  wire [ MRT_LANE_MAP_W-1:0] trn_tx_map;
   /* verilator lint_off UNUSEDSIGNAL */  // training switches modes without it
-  wire                      ftx_ts_end;
+  wire                       ftx_ts_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      ftx_data_active;
+  wire                       ftx_data_active;
 
   mrt_ftx u_ftx (
       .clk            (clk),
@@ -505,7 +507,7 @@ module mrt_port #(
   wire [MRT_SB_CLIENT_W-1:0] sb_trn_rx_msg;
   wire                       trn_retrain_start;
   wire                       trn_fatal;
-  wire [                2:0] trn_err_event;
+  wire [MRT_LINK_EVENTS-1:0] trn_err_event;
 
   assign trn_err_event = {lrx_timeout, rply_nak_rcvd, lrx_nak_sent};
 

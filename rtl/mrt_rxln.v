@@ -5,26 +5,26 @@
 // Pipeline: input register, aligned word, remap and deskew, descramble, beat
 // write. Configuration and status cross to clk in mrt_rxln_cross.
 module mrt_rxln (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         rx_clk,
-    input  wire         rx_rst_n,
-    input  wire [575:0] rxln_rx_data,
-    input  wire [  1:0] trn_rx_mode,
-    input  wire         trn_rx_width8,
-    input  wire [ 79:0] trn_rx_map,
-    input  wire         trn_rx_test_start,
-    output wire [ 17:0] rxln_lane_locked,
-    output wire [ 89:0] rxln_lane_id,
-    output wire         rxln_test_done,
-    output wire [ 17:0] rxln_lane_good,
-    output wire [197:0] rxln_lane_errors,
-    output wire         rxln_deskewed,
-    output wire         rxln_active,
-    output wire         rxln_align_lost,
-    output reg          rxeb_wr_valid,
-    output reg  [  2:0] rxeb_wr_tag,
-    output reg  [511:0] rxeb_wr_data
+    clk,
+    rst_n,
+    rx_clk,
+    rx_rst_n,
+    rxln_rx_data,
+    trn_rx_mode,
+    trn_rx_width8,
+    trn_rx_map,
+    trn_rx_test_start,
+    rxln_lane_locked,
+    rxln_lane_id,
+    rxln_test_done,
+    rxln_lane_good,
+    rxln_lane_errors,
+    rxln_deskewed,
+    rxln_active,
+    rxln_align_lost,
+    rxeb_wr_valid,
+    rxeb_wr_tag,
+    rxeb_wr_data
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -55,8 +55,8 @@ module mrt_rxln (
   localparam QUIET_W = 14;
   localparam [QUIET_W-1:0] QUIET_LAST = {QUIET_W{1'b1}};
 
-  localparam [1:0] MODE_OFF = 2'd0;
-  localparam [1:0] MODE_DATA = 2'd2;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_OFF = 2'd0;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_DATA = 2'd2;
 
   localparam DS_W = 4;
   localparam [DS_W-1:0] DS_OFF = 4'd0;
@@ -69,6 +69,27 @@ module mrt_rxln (
   localparam [DS_W-1:0] DS_SDS = 4'd7;
   localparam [DS_W-1:0] DS_SDS_TAIL = 4'd8;
   localparam [DS_W-1:0] DS_ACTIVE = 4'd9;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rx_clk;
+  input wire rx_rst_n;
+  input wire [MRT_PHY_W-1:0] rxln_rx_data;
+  input wire [MRT_LANE_MODE_W-1:0] trn_rx_mode;
+  input wire trn_rx_width8;
+  input wire [MAP_W-1:0] trn_rx_map;
+  input wire trn_rx_test_start;
+  output wire [MRT_PHYS_LANES-1:0] rxln_lane_locked;
+  output wire [ID_ALL_W-1:0] rxln_lane_id;
+  output wire rxln_test_done;
+  output wire [MRT_PHYS_LANES-1:0] rxln_lane_good;
+  output wire [ERR_ALL_W-1:0] rxln_lane_errors;
+  output wire rxln_deskewed;
+  output wire rxln_active;
+  output wire rxln_align_lost;
+  output reg rxeb_wr_valid;
+  output reg [MRT_TAG_W-1:0] rxeb_wr_tag;
+  output reg [MRT_BEAT_W-1:0] rxeb_wr_data;
 
   function [MRT_LFSR_W+MRT_LANE_W-1:0] lfsr_word;
     input [MRT_LFSR_W-1:0] state;
@@ -86,16 +107,16 @@ module mrt_rxln (
   endfunction
 
   // configuration from mrt_rxln_cross
-  wire                 rxln_rx_rst_n;
-  wire [          1:0] rxln_mode_rx;
-  wire                 rxln_width8_rx;
-  wire [    MAP_W-1:0] rxln_map_rx;
-  wire                 rxln_test_start_rx;
+  wire                       rxln_rx_rst_n;
+  wire [MRT_LANE_MODE_W-1:0] rxln_mode_rx;
+  wire                       rxln_width8_rx;
+  wire [          MAP_W-1:0] rxln_map_rx;
+  wire                       rxln_test_start_rx;
 
-  wire                 rxln_data_mode;
-  wire [MRT_LANES-1:0] rxln_used;
-  wire [  COUNT_W-1:0] rxln_match_min;
-  wire [  COUNT_W-1:0] rxln_match_all;
+  wire                       rxln_data_mode;
+  wire [      MRT_LANES-1:0] rxln_used;
+  wire [        COUNT_W-1:0] rxln_match_min;
+  wire [        COUNT_W-1:0] rxln_match_all;
 
   assign rxln_data_mode = (rxln_mode_rx == MODE_DATA);
   assign rxln_used = rxln_width8_rx ? {{HALF_LANES{1'b0}}, {HALF_LANES{1'b1}}} : {MRT_LANES{1'b1}};
@@ -441,17 +462,17 @@ module mrt_rxln (
   assign rxln_pattern_seen = (rxln_popcount >= rxln_match_min);
   assign rxln_marker_lane0 = rxln_match[0];
 
-  reg                   rxln_half_q;
-  reg                   rxln_skip_half_q;
-  reg  [           1:0] rxln_beat_idx_q;
-  reg  [LFSR_ALL_W-1:0] rxln_lfsr_q;
-  wire [LFSR_ALL_W-1:0] rxln_lfsr_next;
-  wire [MRT_BEAT_W-1:0] rxln_keystream;
-  wire [MRT_BEAT_W-1:0] rxln_keystream_sel;
-  wire                  rxln_active_rx;
-  wire                  rxln_second_half;
-  wire                  rxln_skip_now;
-  wire                  rxln_beat_done;
+  reg                       rxln_half_q;
+  reg                       rxln_skip_half_q;
+  reg  [MRT_BEAT_IDX_W-1:0] rxln_beat_idx_q;
+  reg  [    LFSR_ALL_W-1:0] rxln_lfsr_q;
+  wire [    LFSR_ALL_W-1:0] rxln_lfsr_next;
+  wire [    MRT_BEAT_W-1:0] rxln_keystream;
+  wire [    MRT_BEAT_W-1:0] rxln_keystream_sel;
+  wire                      rxln_active_rx;
+  wire                      rxln_second_half;
+  wire                      rxln_skip_now;
+  wire                      rxln_beat_done;
 
   assign rxln_active_rx = (rxln_ds_q == DS_ACTIVE);
   assign rxln_second_half = rxln_width8_rx && rxln_half_q;
@@ -512,11 +533,11 @@ module mrt_rxln (
     end
   end
 
-  reg                  rxln_valid_s3;
-  reg                  rxln_skip_s3;
-  reg                  rxln_half_s3;
-  reg [           1:0] rxln_idx_s3;
-  reg [MRT_BEAT_W-1:0] rxln_word_s3;
+  reg                      rxln_valid_s3;
+  reg                      rxln_skip_s3;
+  reg                      rxln_half_s3;
+  reg [MRT_BEAT_IDX_W-1:0] rxln_idx_s3;
+  reg [    MRT_BEAT_W-1:0] rxln_word_s3;
 
   always @(posedge rx_clk or negedge rxln_rx_rst_n) begin
     if (!rxln_rx_rst_n) begin

@@ -6,20 +6,20 @@
 // set, reads the transmit lane number from word 1 and counts words in error
 // while the lane test window is open.
 module mrt_rxln_align (
-    input  wire        rx_clk,
-    input  wire        rx_rst_n,
-    input  wire        align_clear,
-    input  wire        align_keep,
-    input  wire [31:0] align_word_s0,
-    input  wire        align_test_start,
-    input  wire        align_test_count,
-    output reg  [31:0] align_word_s1,
-    output reg         align_locked,
-    output reg  [ 2:0] align_ts_idx,
-    output reg  [ 4:0] align_lane_id,
-    output reg         align_id_valid,
-    output reg         align_id_changed,
-    output reg  [10:0] align_errors
+    rx_clk,
+    rx_rst_n,
+    align_clear,
+    align_keep,
+    align_word_s0,
+    align_test_start,
+    align_test_count,
+    align_word_s1,
+    align_locked,
+    align_ts_idx,
+    align_lane_id,
+    align_id_valid,
+    align_id_changed,
+    align_errors
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -27,17 +27,35 @@ module mrt_rxln_align (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam OFFSET_W = 5;
+  localparam STATE_W = 2;
+  localparam LANE_NUM_W = 8;
   localparam HUNT_W = 4;
   localparam [HUNT_W-1:0] HUNT_LAST = MRT_TS_WORDS;
   localparam TS_IDX_W = 3;
   localparam ERR_W = 11;
   localparam [ERR_W-1:0] ERR_MAX = {ERR_W{1'b1}};
-  localparam [7:0] LAST_LANE = MRT_PHYS_LANES - 1;
+  localparam [LANE_NUM_W-1:0] LAST_LANE = MRT_PHYS_LANES - 1;
   localparam MISS_LIMIT = 2;
+  localparam MISS_W = 2;
 
-  localparam [1:0] ST_HUNT = 2'd0;
-  localparam [1:0] ST_CONFIRM = 2'd1;
-  localparam [1:0] ST_LOCKED = 2'd2;
+  localparam [STATE_W-1:0] ST_HUNT = 2'd0;
+  localparam [STATE_W-1:0] ST_CONFIRM = 2'd1;
+  localparam [STATE_W-1:0] ST_LOCKED = 2'd2;
+
+  input wire rx_clk;
+  input wire rx_rst_n;
+  input wire align_clear;
+  input wire align_keep;
+  input wire [MRT_LANE_W-1:0] align_word_s0;
+  input wire align_test_start;
+  input wire align_test_count;
+  output reg [MRT_LANE_W-1:0] align_word_s1;
+  output reg align_locked;
+  output reg [TS_IDX_W-1:0] align_ts_idx;
+  output reg [MRT_LANE_IDX_W-1:0] align_lane_id;
+  output reg align_id_valid;
+  output reg align_id_changed;
+  output reg [ERR_W-1:0] align_errors;
 
   function [MRT_LANE_W-1:0] ts_fill;
     input [TS_IDX_W-1:0] word;
@@ -73,11 +91,11 @@ module mrt_rxln_align (
   end
 
   // marker hunt and lock
-  reg  [       1:0] align_state_q;
-  reg  [HUNT_W-1:0] align_hunt_q;
-  reg  [       1:0] align_miss_q;
-  wire              align_marker_s1;
-  wire              align_set_start;
+  reg  [STATE_W-1:0] align_state_q;
+  reg  [ HUNT_W-1:0] align_hunt_q;
+  reg  [ MISS_W-1:0] align_miss_q;
+  wire               align_marker_s1;
+  wire               align_set_start;
 
   assign align_marker_s1 = (align_word_s1 == MRT_TS_MARKER);
   assign align_set_start = (align_ts_idx == {TS_IDX_W{1'b0}});
@@ -141,9 +159,9 @@ module mrt_rxln_align (
   end
 
   // lane number from word 1
-  wire       align_id_word_s1;
-  wire [7:0] align_id_raw_s1;
-  wire       align_id_ok_s1;
+  wire                  align_id_word_s1;
+  wire [LANE_NUM_W-1:0] align_id_raw_s1;
+  wire                  align_id_ok_s1;
 
   assign align_id_word_s1 = align_locked && (align_ts_idx == 3'd1);
   assign align_id_raw_s1 = align_word_s1[7:0];

@@ -3,35 +3,35 @@
 // test start pulse travels as a toggle. Either reset clears the front end and
 // both crossings together, as mrt_cdc_bus requires.
 module mrt_rxln_cross (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         rx_clk,
-    input  wire         rx_rst_n,
-    input  wire [  1:0] trn_rx_mode,
-    input  wire         trn_rx_width8,
-    input  wire [ 79:0] trn_rx_map,
-    input  wire         trn_rx_test_start,
-    output wire         cross_rx_rst_n,
-    output reg  [  1:0] cross_mode_rx,
-    output reg          cross_width8_rx,
-    output reg  [ 79:0] cross_map_rx,
-    output reg          cross_test_start_rx,
-    input  wire         cross_lost_rx,
-    input  wire         cross_active_rx,
-    input  wire         cross_deskewed_rx,
-    input  wire         cross_done_tgl_rx,
-    input  wire [197:0] cross_errors_rx,
-    input  wire [ 17:0] cross_good_rx,
-    input  wire [ 89:0] cross_id_rx,
-    input  wire [ 17:0] cross_locked_rx,
-    output reg  [ 17:0] rxln_lane_locked,
-    output reg  [ 89:0] rxln_lane_id,
-    output reg          rxln_test_done,
-    output reg  [ 17:0] rxln_lane_good,
-    output reg  [197:0] rxln_lane_errors,
-    output reg          rxln_deskewed,
-    output reg          rxln_active,
-    output reg          rxln_align_lost
+    clk,
+    rst_n,
+    rx_clk,
+    rx_rst_n,
+    trn_rx_mode,
+    trn_rx_width8,
+    trn_rx_map,
+    trn_rx_test_start,
+    cross_rx_rst_n,
+    cross_mode_rx,
+    cross_width8_rx,
+    cross_map_rx,
+    cross_test_start_rx,
+    cross_lost_rx,
+    cross_active_rx,
+    cross_deskewed_rx,
+    cross_done_tgl_rx,
+    cross_errors_rx,
+    cross_good_rx,
+    cross_id_rx,
+    cross_locked_rx,
+    rxln_lane_locked,
+    rxln_lane_id,
+    rxln_test_done,
+    rxln_lane_good,
+    rxln_lane_errors,
+    rxln_deskewed,
+    rxln_active,
+    rxln_align_lost
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -50,8 +50,38 @@ module mrt_rxln_cross (
   localparam ACTIVE_BIT = LANE_INFO_W + 2;
   localparam LOST_BIT = LANE_INFO_W + 3;
 
-  localparam [1:0] MODE_OFF = 2'd0;
-  localparam [1:0] MODE_DATA = 2'd2;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_OFF = 2'd0;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_DATA = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rx_clk;
+  input wire rx_rst_n;
+  input wire [MRT_LANE_MODE_W-1:0] trn_rx_mode;
+  input wire trn_rx_width8;
+  input wire [MAP_W-1:0] trn_rx_map;
+  input wire trn_rx_test_start;
+  output wire cross_rx_rst_n;
+  output reg [MRT_LANE_MODE_W-1:0] cross_mode_rx;
+  output reg cross_width8_rx;
+  output reg [MAP_W-1:0] cross_map_rx;
+  output reg cross_test_start_rx;
+  input wire cross_lost_rx;
+  input wire cross_active_rx;
+  input wire cross_deskewed_rx;
+  input wire cross_done_tgl_rx;
+  input wire [ERR_ALL_W-1:0] cross_errors_rx;
+  input wire [MRT_PHYS_LANES-1:0] cross_good_rx;
+  input wire [ID_ALL_W-1:0] cross_id_rx;
+  input wire [MRT_PHYS_LANES-1:0] cross_locked_rx;
+  output reg [MRT_PHYS_LANES-1:0] rxln_lane_locked;
+  output reg [ID_ALL_W-1:0] rxln_lane_id;
+  output reg rxln_test_done;
+  output reg [MRT_PHYS_LANES-1:0] rxln_lane_good;
+  output reg [ERR_ALL_W-1:0] rxln_lane_errors;
+  output reg rxln_deskewed;
+  output reg rxln_active;
+  output reg rxln_align_lost;
 
   // resets
   wire cross_any_rst_n;

@@ -8,34 +8,29 @@
 // is answered, and a request from the neighbor restarts our numbering at the
 // oldest unacknowledged message.
 module mrt_sb (
-    input  wire        clk,
-    input  wire        rst_n,
-    // wires
-    output wire        sb_tx_clk,
-    output wire        sb_tx_data,
-    input  wire        sb_rx_clk,
-    input  wire        sb_rx_data,
-    // mrt_trn client
-    input  wire        trn_sb_tx_valid,
-    input  wire [51:0] trn_sb_tx_msg,
-    output wire        sb_trn_tx_ready,
-    output reg         sb_trn_rx_valid,
-    output wire [51:0] sb_trn_rx_msg,
-    // mrt_csr client
-    input  wire        csr_sb_tx_valid,
-    input  wire [51:0] csr_sb_tx_msg,
-    output wire        sb_csr_tx_ready,
-    output reg         sb_csr_rx_valid,
-    output wire [51:0] sb_csr_rx_msg,
-    // other port's mrt_sb
-    input  wire        fwd_sb_tx_valid,
-    input  wire [51:0] fwd_sb_tx_msg,
-    output wire        sb_fwd_tx_ready,
-    output reg         sb_fwd_rx_valid,
-    output reg  [51:0] sb_fwd_rx_msg,
-    input  wire        fwd_sb_rx_ready,
-    // reserved opcode or CRC failure received
-    output reg         sb_err
+    clk,
+    rst_n,
+    sb_tx_clk,
+    sb_tx_data,
+    sb_rx_clk,
+    sb_rx_data,
+    trn_sb_tx_valid,
+    trn_sb_tx_msg,
+    sb_trn_tx_ready,
+    sb_trn_rx_valid,
+    sb_trn_rx_msg,
+    csr_sb_tx_valid,
+    csr_sb_tx_msg,
+    sb_csr_tx_ready,
+    sb_csr_rx_valid,
+    sb_csr_rx_msg,
+    fwd_sb_tx_valid,
+    fwd_sb_tx_msg,
+    sb_fwd_tx_ready,
+    sb_fwd_rx_valid,
+    sb_fwd_rx_msg,
+    fwd_sb_rx_ready,
+    sb_err
 );
 
   // only part of the shared definitions is used here
@@ -43,30 +38,60 @@ module mrt_sb (
   `include "mrt_sb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] CLIENT_TRN = 2'd0;
-  localparam [1:0] CLIENT_CSR = 2'd1;
-  localparam [1:0] CLIENT_FWD = 2'd2;
   localparam CLIENTS = 3;
-  localparam [3:0] WINDOW = MRT_SB_WINDOW;
+  localparam CLIENT_W = 2;
+  localparam [CLIENT_W-1:0] CLIENT_TRN = 2'd0;
+  localparam [CLIENT_W-1:0] CLIENT_CSR = 2'd1;
+  localparam [CLIENT_W-1:0] CLIENT_FWD = 2'd2;
+  localparam [MRT_SB_SEQ_W-1:0] WINDOW = MRT_SB_WINDOW;
   localparam integer RETRY_LAST_INDEX = MRT_SB_RETRY_CYCLES - 1;
   localparam [MRT_SB_RETRY_W-1:0] RETRY_LAST = RETRY_LAST_INDEX[MRT_SB_RETRY_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  // wires
+  output wire sb_tx_clk;
+  output wire sb_tx_data;
+  input wire sb_rx_clk;
+  input wire sb_rx_data;
+  // mrt_trn client
+  input wire trn_sb_tx_valid;
+  input wire [MRT_SB_CLIENT_W-1:0] trn_sb_tx_msg;
+  output wire sb_trn_tx_ready;
+  output reg sb_trn_rx_valid;
+  output wire [MRT_SB_CLIENT_W-1:0] sb_trn_rx_msg;
+  // mrt_csr client
+  input wire csr_sb_tx_valid;
+  input wire [MRT_SB_CLIENT_W-1:0] csr_sb_tx_msg;
+  output wire sb_csr_tx_ready;
+  output reg sb_csr_rx_valid;
+  output wire [MRT_SB_CLIENT_W-1:0] sb_csr_rx_msg;
+  // other port's mrt_sb
+  input wire fwd_sb_tx_valid;
+  input wire [MRT_SB_CLIENT_W-1:0] fwd_sb_tx_msg;
+  output wire sb_fwd_tx_ready;
+  output reg sb_fwd_rx_valid;
+  output reg [MRT_SB_CLIENT_W-1:0] sb_fwd_rx_msg;
+  input wire fwd_sb_rx_ready;
+  // reserved opcode or CRC failure received
+  output reg sb_err;
 
   // ---------------------------------------------------------------------
   // client arbitration into the window
   // ---------------------------------------------------------------------
-  reg                sb_sync_wait;
-  reg  [        3:0] sb_tx_base;
-  reg  [        3:0] sb_tx_next;
-  reg  [        3:0] sb_tx_send;
-  reg  [        1:0] sb_rr_last;
-  reg  [       51:0] sb_window       [0:MRT_SB_WINDOW-1];
+  reg                        sb_sync_wait;
+  reg  [   MRT_SB_SEQ_W-1:0] sb_tx_base;
+  reg  [   MRT_SB_SEQ_W-1:0] sb_tx_next;
+  reg  [   MRT_SB_SEQ_W-1:0] sb_tx_send;
+  reg  [       CLIENT_W-1:0] sb_rr_last;
+  reg  [MRT_SB_CLIENT_W-1:0] sb_window       [0:MRT_SB_WINDOW-1];
 
-  wire [        3:0] sb_tx_count;
-  wire [        3:0] sb_tx_sent;
-  wire [CLIENTS-1:0] sb_client_valid;
-  reg  [CLIENTS-1:0] sb_client_grant;
-  reg  [       51:0] sb_client_msg;
-  wire               sb_window_take;
+  wire [   MRT_SB_SEQ_W-1:0] sb_tx_count;
+  wire [   MRT_SB_SEQ_W-1:0] sb_tx_sent;
+  wire [        CLIENTS-1:0] sb_client_valid;
+  reg  [        CLIENTS-1:0] sb_client_grant;
+  reg  [MRT_SB_CLIENT_W-1:0] sb_client_msg;
+  wire                       sb_window_take;
 
   assign sb_tx_count = sb_tx_next - sb_tx_base;
   assign sb_tx_sent = sb_tx_send - sb_tx_base;
@@ -129,9 +154,9 @@ module mrt_sb (
   // ---------------------------------------------------------------------
   // receive path
   // ---------------------------------------------------------------------
-  wire        sb_rx_msg_valid;
-  wire [55:0] sb_rx_payload;
-  wire        sb_rx_crc_ok;
+  wire                           sb_rx_msg_valid;
+  wire [MRT_SB_PAYLOAD_BITS-1:0] sb_rx_payload;
+  wire                           sb_rx_crc_ok;
 
   mrt_sb_rxphy u_rxphy (
       .clk        (clk),
@@ -143,25 +168,25 @@ module mrt_sb (
       .msg_crc_ok (sb_rx_crc_ok)
   );
 
-  wire [ 3:0] sb_rx_op;
-  wire [ 3:0] sb_rx_seq;
-  wire [ 3:0] sb_rx_ack_field;
-  wire [51:0] sb_rx_client_msg;
-  wire        sb_rx_good;
-  wire        sb_rx_is_ack;
-  wire        sb_rx_is_nak;
-  wire        sb_rx_is_sync;
-  wire        sb_rx_sync_request;
-  wire        sb_rx_sync_reply;
-  wire        sb_rx_is_data;
-  wire        sb_rx_to_trn;
-  wire        sb_rx_to_csr;
-  wire        sb_rx_to_fwd;
-  wire        sb_rx_reserved;
-  wire        sb_rx_fwd_blocked;
-  wire        sb_rx_accept;
-  reg  [ 3:0] sb_rx_expected;
-  reg  [51:0] sb_rx_deliver_msg;
+  wire [    MRT_SB_OP_W-1:0] sb_rx_op;
+  wire [   MRT_SB_SEQ_W-1:0] sb_rx_seq;
+  wire [   MRT_SB_SEQ_W-1:0] sb_rx_ack_field;
+  wire [MRT_SB_CLIENT_W-1:0] sb_rx_client_msg;
+  wire                       sb_rx_good;
+  wire                       sb_rx_is_ack;
+  wire                       sb_rx_is_nak;
+  wire                       sb_rx_is_sync;
+  wire                       sb_rx_sync_request;
+  wire                       sb_rx_sync_reply;
+  wire                       sb_rx_is_data;
+  wire                       sb_rx_to_trn;
+  wire                       sb_rx_to_csr;
+  wire                       sb_rx_to_fwd;
+  wire                       sb_rx_reserved;
+  wire                       sb_rx_fwd_blocked;
+  wire                       sb_rx_accept;
+  reg  [   MRT_SB_SEQ_W-1:0] sb_rx_expected;
+  reg  [MRT_SB_CLIENT_W-1:0] sb_rx_deliver_msg;
 
   assign sb_rx_op = sb_rx_payload[MRT_SB_OP_LSB+:MRT_SB_OP_W];
   assign sb_rx_seq = sb_rx_payload[MRT_SB_SEQ_LSB+:MRT_SB_SEQ_W];
@@ -231,10 +256,10 @@ module mrt_sb (
   // ---------------------------------------------------------------------
   // acknowledgment owed to the neighbor
   // ---------------------------------------------------------------------
-  reg        sb_ctl_owed;
-  reg        sb_ctl_nak;
-  reg  [3:0] sb_ctl_seq;
-  wire       sb_ctl_load;
+  reg                     sb_ctl_owed;
+  reg                     sb_ctl_nak;
+  reg  [MRT_SB_SEQ_W-1:0] sb_ctl_seq;
+  wire                    sb_ctl_load;
 
   // A NAK already owed survives a later message that is not accepted, so the
   // neighbor still hears about the gap. Nothing is owed while we wait for our
@@ -271,12 +296,12 @@ module mrt_sb (
   // acknowledgments received, retry timer, send pointer
   // ---------------------------------------------------------------------
   reg  [MRT_SB_RETRY_W-1:0] sb_retry_timer;
-  reg  [               3:0] sb_seq_offset;
-  wire [               3:0] sb_rx_ack_seq;
-  wire [               3:0] sb_ack_advance;
+  reg  [  MRT_SB_SEQ_W-1:0] sb_seq_offset;
+  wire [  MRT_SB_SEQ_W-1:0] sb_rx_ack_seq;
+  wire [  MRT_SB_SEQ_W-1:0] sb_ack_advance;
   wire                      sb_ack_in_window;
   wire                      sb_ack_frees;
-  wire [               3:0] sb_tx_base_acked;
+  wire [  MRT_SB_SEQ_W-1:0] sb_tx_base_acked;
   wire                      sb_nak_goback;
   wire                      sb_retry_expired;
   wire                      sb_data_load;
@@ -380,16 +405,16 @@ module mrt_sb (
   // ---------------------------------------------------------------------
   // message choice and transmitter
   // ---------------------------------------------------------------------
-  reg         sb_last_was_ctl;
-  wire        sb_data_waiting;
-  wire        sb_pick_ctl;
-  wire        sb_phy_ready;
-  wire [51:0] sb_send_msg;
-  wire [ 3:0] sb_send_seq;
-  wire [55:0] sb_data_payload;
-  wire [55:0] sb_ctl_payload;
-  wire [55:0] sb_sync_payload;
-  wire [55:0] sb_load_payload;
+  reg                            sb_last_was_ctl;
+  wire                           sb_data_waiting;
+  wire                           sb_pick_ctl;
+  wire                           sb_phy_ready;
+  wire [    MRT_SB_CLIENT_W-1:0] sb_send_msg;
+  wire [       MRT_SB_SEQ_W-1:0] sb_send_seq;
+  wire [MRT_SB_PAYLOAD_BITS-1:0] sb_data_payload;
+  wire [MRT_SB_PAYLOAD_BITS-1:0] sb_ctl_payload;
+  wire [MRT_SB_PAYLOAD_BITS-1:0] sb_sync_payload;
+  wire [MRT_SB_PAYLOAD_BITS-1:0] sb_load_payload;
 
   // SB_SYNC goes first, so a reply always leads the messages it renumbered
   assign sb_sync_owed = sb_sync_reply_owed || sb_sync_request_owed;

@@ -4,13 +4,13 @@
 // once the clock has been low for the gap time after reset, and a message
 // still incomplete when the clock has been low that long is dropped.
 module mrt_sb_rxphy (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sb_rx_clk,
-    input  wire        sb_rx_data,
-    output reg         msg_valid,
-    output reg  [55:0] msg_payload,
-    output reg         msg_crc_ok
+    clk,
+    rst_n,
+    sb_rx_clk,
+    sb_rx_data,
+    msg_valid,
+    msg_payload,
+    msg_crc_ok
 );
 
   // only part of the shared definitions is used here
@@ -18,29 +18,38 @@ module mrt_sb_rxphy (
   `include "mrt_sb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam WIRES = 2;
   localparam integer LAST_PAYLOAD_INDEX = MRT_SB_PAYLOAD_BITS - 1;
   localparam integer LAST_INDEX = MRT_SB_MSG_BITS - 1;
-  localparam [5:0] LAST_PAYLOAD_BIT = LAST_PAYLOAD_INDEX[5:0];
-  localparam [5:0] LAST_BIT = LAST_INDEX[5:0];
-  localparam [5:0] GAP_DONE = MRT_SB_GAP_CYCLES;
+  localparam [MRT_SB_BIT_IDX_W-1:0] LAST_PAYLOAD_BIT = LAST_PAYLOAD_INDEX[MRT_SB_BIT_IDX_W-1:0];
+  localparam [MRT_SB_BIT_IDX_W-1:0] LAST_BIT = LAST_INDEX[MRT_SB_BIT_IDX_W-1:0];
+  localparam [MRT_SB_GAP_W-1:0] GAP_DONE = MRT_SB_GAP_CYCLES;
 
-  wire [ 1:0] sbrx_wires_s;
-  wire        sbrx_clk_s;
-  wire        sbrx_data_s;
-  reg         sbrx_clk_prev;
-  reg  [ 5:0] sbrx_low_count;
-  reg         sbrx_armed;
-  reg  [ 5:0] sbrx_bit;
-  reg  [62:0] sbrx_shift;
-  reg  [ 7:0] sbrx_crc;
+  input wire clk;
+  input wire rst_n;
+  input wire sb_rx_clk;
+  input wire sb_rx_data;
+  output reg msg_valid;
+  output reg [MRT_SB_PAYLOAD_BITS-1:0] msg_payload;
+  output reg msg_crc_ok;
 
-  wire        sbrx_rise;
-  wire        sbrx_idle;
-  wire        sbrx_take;
-  wire [ 7:0] sbrx_crc_base;
-  wire        sbrx_crc_feedback;
-  wire [ 7:0] sbrx_crc_next;
-  wire [63:0] sbrx_message;
+  wire [           WIRES-1:0] sbrx_wires_s;
+  wire                        sbrx_clk_s;
+  wire                        sbrx_data_s;
+  reg                         sbrx_clk_prev;
+  reg  [    MRT_SB_GAP_W-1:0] sbrx_low_count;
+  reg                         sbrx_armed;
+  reg  [MRT_SB_BIT_IDX_W-1:0] sbrx_bit;
+  reg  [ MRT_SB_MSG_BITS-2:0] sbrx_shift;
+  reg  [    MRT_SB_CRC_W-1:0] sbrx_crc;
+
+  wire                        sbrx_rise;
+  wire                        sbrx_idle;
+  wire                        sbrx_take;
+  wire [    MRT_SB_CRC_W-1:0] sbrx_crc_base;
+  wire                        sbrx_crc_feedback;
+  wire [    MRT_SB_CRC_W-1:0] sbrx_crc_next;
+  wire [ MRT_SB_MSG_BITS-1:0] sbrx_message;
 
   mrt_sync #(
       .WIDTH      (2),

@@ -4,13 +4,13 @@
 // follows as bits 56 to 63. After a message both wires stay low for the gap
 // before the next load is taken.
 module mrt_sb_txphy (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        load_valid,
-    input  wire [55:0] load_payload,
-    output wire        load_ready,
-    output reg         sb_tx_clk,
-    output reg         sb_tx_data
+    clk,
+    rst_n,
+    load_valid,
+    load_payload,
+    load_ready,
+    sb_tx_clk,
+    sb_tx_data
 );
 
   // only part of the shared definitions is used here
@@ -23,22 +23,30 @@ module mrt_sb_txphy (
   localparam PHASE_LAST = 2'd3;
   localparam integer LAST_PAYLOAD_INDEX = MRT_SB_PAYLOAD_BITS - 1;
   localparam integer LAST_INDEX = MRT_SB_MSG_BITS - 1;
-  localparam [5:0] LAST_PAYLOAD_BIT = LAST_PAYLOAD_INDEX[5:0];
-  localparam [5:0] LAST_BIT = LAST_INDEX[5:0];
-  localparam [5:0] GAP_DONE = MRT_SB_GAP_CYCLES;
+  localparam [MRT_SB_BIT_IDX_W-1:0] LAST_PAYLOAD_BIT = LAST_PAYLOAD_INDEX[MRT_SB_BIT_IDX_W-1:0];
+  localparam [MRT_SB_BIT_IDX_W-1:0] LAST_BIT = LAST_INDEX[MRT_SB_BIT_IDX_W-1:0];
+  localparam [MRT_SB_GAP_W-1:0] GAP_DONE = MRT_SB_GAP_CYCLES;
 
-  reg         sbtx_busy;
-  reg  [ 1:0] sbtx_phase;
-  reg  [ 5:0] sbtx_bit;
-  reg  [ 5:0] sbtx_gap;
-  reg  [63:0] sbtx_shift;
-  reg  [ 7:0] sbtx_crc;
+  input wire clk;
+  input wire rst_n;
+  input wire load_valid;
+  input wire [MRT_SB_PAYLOAD_BITS-1:0] load_payload;
+  output wire load_ready;
+  output reg sb_tx_clk;
+  output reg sb_tx_data;
 
-  wire        sbtx_load;
-  wire        sbtx_bit_end;
-  wire        sbtx_crc_feedback;
-  wire [ 7:0] sbtx_crc_next;
-  wire        sbtx_next_data;
+  reg                         sbtx_busy;
+  reg  [  MRT_SB_PHASE_W-1:0] sbtx_phase;
+  reg  [MRT_SB_BIT_IDX_W-1:0] sbtx_bit;
+  reg  [    MRT_SB_GAP_W-1:0] sbtx_gap;
+  reg  [ MRT_SB_MSG_BITS-1:0] sbtx_shift;
+  reg  [    MRT_SB_CRC_W-1:0] sbtx_crc;
+
+  wire                        sbtx_load;
+  wire                        sbtx_bit_end;
+  wire                        sbtx_crc_feedback;
+  wire [    MRT_SB_CRC_W-1:0] sbtx_crc_next;
+  wire                        sbtx_next_data;
 
   assign load_ready = !sbtx_busy && (sbtx_gap == GAP_DONE);
   assign sbtx_load = load_valid && load_ready;

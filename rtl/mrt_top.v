@@ -8,39 +8,39 @@ module mrt_top #(
     parameter RPLY_DEPTH = 64,
     parameter EB_DEPTH   = 8
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         a_rx_clk,
-    input  wire         a_rx_rst_n,
-    input  wire [575:0] a_rx_data,
-    input  wire [ 17:0] a_rx_detect,
-    output wire [575:0] a_tx_data,
-    output wire [ 17:0] a_tx_idle,
-    output wire         a_sb_tx_clk,
-    output wire         a_sb_tx_data,
-    input  wire         a_sb_rx_clk,
-    input  wire         a_sb_rx_data,
-    input  wire         b_rx_clk,
-    input  wire         b_rx_rst_n,
-    input  wire [575:0] b_rx_data,
-    input  wire [ 17:0] b_rx_detect,
-    output wire [575:0] b_tx_data,
-    output wire [ 17:0] b_tx_idle,
-    output wire         b_sb_tx_clk,
-    output wire         b_sb_tx_data,
-    input  wire         b_sb_rx_clk,
-    input  wire         b_sb_rx_data,
-    input  wire [ 11:0] paddr,
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 31:0] pwdata,
-    input  wire [  3:0] pstrb,
-    input  wire [  2:0] pprot,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
-    output wire         irq
+    clk,
+    rst_n,
+    a_rx_clk,
+    a_rx_rst_n,
+    a_rx_data,
+    a_rx_detect,
+    a_tx_data,
+    a_tx_idle,
+    a_sb_tx_clk,
+    a_sb_tx_data,
+    a_sb_rx_clk,
+    a_sb_rx_data,
+    b_rx_clk,
+    b_rx_rst_n,
+    b_rx_data,
+    b_rx_detect,
+    b_tx_data,
+    b_tx_idle,
+    b_sb_tx_clk,
+    b_sb_tx_data,
+    b_sb_rx_clk,
+    b_sb_rx_data,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq
 );
 
   `include "mrt_defs.vh"
@@ -50,6 +50,42 @@ module mrt_top #(
   localparam ENTRY_W = $clog2(SFB_DEPTH);
   localparam LANE_ERR_W = MRT_PHYS_LANES * MRT_LANE_ERRORS_W;
   localparam QUANTUM_W = NUM_STACKS * MRT_STACK_FIELD_W;
+  localparam APB_STRB_W = MRT_REG_W / 8;
+  localparam APB_PROT_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire a_rx_clk;
+  input wire a_rx_rst_n;
+  input wire [MRT_PHY_W-1:0] a_rx_data;
+  input wire [MRT_PHYS_LANES-1:0] a_rx_detect;
+  output wire [MRT_PHY_W-1:0] a_tx_data;
+  output wire [MRT_PHYS_LANES-1:0] a_tx_idle;
+  output wire a_sb_tx_clk;
+  output wire a_sb_tx_data;
+  input wire a_sb_rx_clk;
+  input wire a_sb_rx_data;
+  input wire b_rx_clk;
+  input wire b_rx_rst_n;
+  input wire [MRT_PHY_W-1:0] b_rx_data;
+  input wire [MRT_PHYS_LANES-1:0] b_rx_detect;
+  output wire [MRT_PHY_W-1:0] b_tx_data;
+  output wire [MRT_PHYS_LANES-1:0] b_tx_idle;
+  output wire b_sb_tx_clk;
+  output wire b_sb_tx_data;
+  input wire b_sb_rx_clk;
+  input wire b_sb_rx_data;
+  input wire [MRT_REG_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [MRT_REG_W-1:0] pwdata;
+  input wire [APB_STRB_W-1:0] pstrb;
+  input wire [APB_PROT_W-1:0] pprot;
+  output wire [MRT_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
   // reset synchronizers
   wire core_rst_n;
@@ -111,7 +147,7 @@ module mrt_top #(
   wire [             ENTRY_W-1:0] a_txs_rd_entry;
   wire                            a_txbuf_rd_ready;
   wire                            a_txbuf_rd_valid;
-  wire [                     1:0] a_txbuf_rd_idx;
+  wire [      MRT_BEAT_IDX_W-1:0] a_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] a_txbuf_rd_data;
   wire                            a_txbuf_byp_valid;
   wire [         MRT_STACK_W-1:0] a_txbuf_byp_stack;
@@ -141,7 +177,7 @@ module mrt_top #(
   wire [    MRT_HOP_COUNTERS-1:0] a_evt_hop;
   wire                            a_evt_lane_add;
   wire [          LANE_ERR_W-1:0] a_evt_lane_errors;
-  wire [                     6:0] a_evt_irq;
+  wire [      MRT_PORT_IRQ_W-1:0] a_evt_irq;
   wire                            a_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] a_err_code;
   wire [ MRT_ERRLOG_DETAIL_W-1:0] a_err_detail;
@@ -165,7 +201,7 @@ module mrt_top #(
   wire [             ENTRY_W-1:0] b_txs_rd_entry;
   wire                            b_txbuf_rd_ready;
   wire                            b_txbuf_rd_valid;
-  wire [                     1:0] b_txbuf_rd_idx;
+  wire [      MRT_BEAT_IDX_W-1:0] b_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] b_txbuf_rd_data;
   wire                            b_txbuf_byp_valid;
   wire [         MRT_STACK_W-1:0] b_txbuf_byp_stack;
@@ -195,7 +231,7 @@ module mrt_top #(
   wire [    MRT_HOP_COUNTERS-1:0] b_evt_hop;
   wire                            b_evt_lane_add;
   wire [          LANE_ERR_W-1:0] b_evt_lane_errors;
-  wire [                     6:0] b_evt_irq;
+  wire [      MRT_PORT_IRQ_W-1:0] b_evt_irq;
   wire                            b_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] b_err_code;
   wire [ MRT_ERRLOG_DETAIL_W-1:0] b_err_detail;

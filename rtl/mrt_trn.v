@@ -4,94 +4,139 @@
 // triggers it watches while active. Every training step has a 65,536-cycle
 // timeout, and a failed attempt waits 4,096 cycles in DOWN before the next.
 module mrt_trn (
-    input  wire        clk,
-    input  wire        rst_n,
-    // control from mrt_csr
-    input  wire        csr_trn_enable,
-    input  wire        csr_trn_retrain,
-    input  wire [ 7:0] csr_trn_err_limit,
-    input  wire [ 3:0] csr_trn_retrain_limit,
-    input  wire [15:0] csr_trn_idle_limit,
-    // PHY detect, asynchronous
-    input  wire [17:0] rx_detect,
-    // link layer events: {replay timeout, NAK received, NAK sent}
-    input  wire [ 2:0] trn_err_event,
-    input  wire        trn_progress,
-    input  wire        trn_good_flit,
-    // mrt_rxln
-    output reg  [ 1:0] trn_rx_mode,
-    output wire        trn_rx_width8,
-    output wire [79:0] trn_rx_map,
-    output reg         trn_rx_test_start,
-    input  wire [17:0] rxln_lane_locked,
-    input  wire [89:0] rxln_lane_id,
-    input  wire        rxln_test_done,
-    input  wire [17:0] rxln_lane_good,
-    input  wire        rxln_deskewed,
-    input  wire        rxln_active,
-    input  wire        rxln_align_lost,
-    // mrt_ftx
-    output reg  [ 1:0] trn_tx_mode,
-    output reg  [17:0] trn_tx_lanes,
-    output wire        trn_tx_width8,
-    output wire [79:0] trn_tx_map,
-    input  wire        ftx_data_active,
-    // mrt_sb
-    output reg         trn_sb_tx_valid,
-    output reg  [51:0] trn_sb_tx_msg,
-    input  wire        sb_trn_tx_ready,
-    input  wire        sb_trn_rx_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // upper body bits carry nothing for TRN
-    input  wire [51:0] sb_trn_rx_msg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // status and events
-    output wire [ 3:0] trn_state,
-    output reg         trn_active,
-    output reg         trn_width8,
-    output wire        trn_kept,
-    output wire [17:0] trn_rx_lanes,
-    output reg         trn_hop_clear,
-    output reg         trn_retrain_start,
-    output reg         trn_link_down,
-    output reg         trn_fatal
+    clk,
+    rst_n,
+    csr_trn_enable,
+    csr_trn_retrain,
+    csr_trn_err_limit,
+    csr_trn_retrain_limit,
+    csr_trn_idle_limit,
+    rx_detect,
+    trn_err_event,
+    trn_progress,
+    trn_good_flit,
+    trn_rx_mode,
+    trn_rx_width8,
+    trn_rx_map,
+    trn_rx_test_start,
+    rxln_lane_locked,
+    rxln_lane_id,
+    rxln_test_done,
+    rxln_lane_good,
+    rxln_deskewed,
+    rxln_active,
+    rxln_align_lost,
+    trn_tx_mode,
+    trn_tx_lanes,
+    trn_tx_width8,
+    trn_tx_map,
+    ftx_data_active,
+    trn_sb_tx_valid,
+    trn_sb_tx_msg,
+    sb_trn_tx_ready,
+    sb_trn_rx_valid,
+    sb_trn_rx_msg,
+    trn_state,
+    trn_active,
+    trn_width8,
+    trn_kept,
+    trn_rx_lanes,
+    trn_hop_clear,
+    trn_retrain_start,
+    trn_link_down,
+    trn_fatal
 );
 
   // only part of the shared definitions is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "mrt_defs.vh"
   `include "mrt_sb_defs.vh"
+  `include "mrt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = MRT_PHYS_LANES;
   localparam IDX_W = MRT_LANE_IDX_W;
+  localparam SLOT_CYCLE_W = 3;
+  localparam ERR_NEW_W = 2;
 
   // timer thresholds, in cycles since the step began
-  localparam [15:0] STEP_TIMEOUT = 16'hFFFF;
-  localparam [15:0] DOWN_WAIT_LAST = 16'd4095;
-  localparam [15:0] LOCK_SETTLE = 16'd255;
-  localparam [15:0] LOCK_WAIT_LAST = 16'd8191;
-  localparam [15:0] DESKEW_SETTLE = 16'd63;
+  localparam [MRT_TRN_TIMER_W-1:0] STEP_TIMEOUT = 16'hFFFF;
+  localparam [MRT_TRN_TIMER_W-1:0] DOWN_WAIT_LAST = 16'd4095;
+  localparam [MRT_TRN_TIMER_W-1:0] LOCK_SETTLE = 16'd255;
+  localparam [MRT_TRN_TIMER_W-1:0] LOCK_WAIT_LAST = 16'd8191;
+  localparam [MRT_TRN_TIMER_W-1:0] DESKEW_SETTLE = 16'd63;
 
   // phases inside a step
-  localparam [2:0] DT_SEND = 3'd0;
-  localparam [2:0] DT_WAIT = 3'd1;
-  localparam [2:0] LT_LOCK = 3'd0;
-  localparam [2:0] LT_TEST = 3'd1;
-  localparam [2:0] LT_MASK = 3'd2;
-  localparam [2:0] LT_SEND = 3'd3;
-  localparam [2:0] LT_WAIT = 3'd4;
-  localparam [2:0] LT_WIDTH = 3'd5;
-  localparam [2:0] CF_RANK = 3'd0;
-  localparam [2:0] CF_PICK = 3'd1;
-  localparam [2:0] CF_RXMAP = 3'd2;
-  localparam [2:0] CF_DESKEW = 3'd3;
-  localparam [2:0] CF_SEND = 3'd4;
-  localparam [2:0] AL_WAIT = 3'd0;
-  localparam [2:0] AL_DATA = 3'd1;
+  localparam [MRT_TRN_PHASE_W-1:0] DT_SEND = 3'd0;
+  localparam [MRT_TRN_PHASE_W-1:0] DT_WAIT = 3'd1;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_LOCK = 3'd0;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_TEST = 3'd1;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_MASK = 3'd2;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_SEND = 3'd3;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_WAIT = 3'd4;
+  localparam [MRT_TRN_PHASE_W-1:0] LT_WIDTH = 3'd5;
+  localparam [MRT_TRN_PHASE_W-1:0] CF_RANK = 3'd0;
+  localparam [MRT_TRN_PHASE_W-1:0] CF_PICK = 3'd1;
+  localparam [MRT_TRN_PHASE_W-1:0] CF_RXMAP = 3'd2;
+  localparam [MRT_TRN_PHASE_W-1:0] CF_DESKEW = 3'd3;
+  localparam [MRT_TRN_PHASE_W-1:0] CF_SEND = 3'd4;
+  localparam [MRT_TRN_PHASE_W-1:0] AL_WAIT = 3'd0;
+  localparam [MRT_TRN_PHASE_W-1:0] AL_DATA = 3'd1;
 
-  localparam [1:0] MODE_OFF = 2'd0;
-  localparam [1:0] MODE_TRAIN = 2'd1;
-  localparam [1:0] MODE_DATA = 2'd2;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_OFF = 2'd0;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_TRAIN = 2'd1;
+  localparam [MRT_LANE_MODE_W-1:0] MODE_DATA = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  // control from mrt_csr
+  input wire csr_trn_enable;
+  input wire csr_trn_retrain;
+  input wire [MRT_ERR_LIMIT_W-1:0] csr_trn_err_limit;
+  input wire [MRT_RETRAIN_LIMIT_W-1:0] csr_trn_retrain_limit;
+  input wire [MRT_IDLE_LIMIT_W-1:0] csr_trn_idle_limit;
+  // PHY detect, asynchronous
+  input wire [MRT_PHYS_LANES-1:0] rx_detect;
+  // link layer events: {replay timeout, NAK received, NAK sent}
+  input wire [MRT_LINK_EVENTS-1:0] trn_err_event;
+  input wire trn_progress;
+  input wire trn_good_flit;
+  // mrt_rxln
+  output reg [MRT_LANE_MODE_W-1:0] trn_rx_mode;
+  output wire trn_rx_width8;
+  output wire [MRT_LANE_MAP_W-1:0] trn_rx_map;
+  output reg trn_rx_test_start;
+  input wire [MRT_PHYS_LANES-1:0] rxln_lane_locked;
+  input wire [MRT_LANE_ID_BUS_W-1:0] rxln_lane_id;
+  input wire rxln_test_done;
+  input wire [MRT_PHYS_LANES-1:0] rxln_lane_good;
+  input wire rxln_deskewed;
+  input wire rxln_active;
+  input wire rxln_align_lost;
+  // mrt_ftx
+  output reg [MRT_LANE_MODE_W-1:0] trn_tx_mode;
+  output reg [MRT_PHYS_LANES-1:0] trn_tx_lanes;
+  output wire trn_tx_width8;
+  output wire [MRT_LANE_MAP_W-1:0] trn_tx_map;
+  input wire ftx_data_active;
+  // mrt_sb
+  output reg trn_sb_tx_valid;
+  output reg [MRT_SB_CLIENT_W-1:0] trn_sb_tx_msg;
+  input wire sb_trn_tx_ready;
+  input wire sb_trn_rx_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // upper body bits carry nothing for TRN
+  input wire [MRT_SB_CLIENT_W-1:0] sb_trn_rx_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // status and events
+  output wire [MRT_LSTATE_W-1:0] trn_state;
+  output reg trn_active;
+  output reg trn_width8;
+  output wire trn_kept;
+  output wire [MRT_PHYS_LANES-1:0] trn_rx_lanes;
+  output reg trn_hop_clear;
+  output reg trn_retrain_start;
+  output reg trn_link_down;
+  output reg trn_fatal;
 
   function automatic [IDX_W-1:0] count_lanes;
     input [LANES-1:0] mask;
@@ -104,8 +149,8 @@ module mrt_trn (
     end
   endfunction
 
-  function automatic [51:0] trn_message;
-    input [3:0] kind;
+  function automatic [MRT_SB_CLIENT_W-1:0] trn_message;
+    input [MRT_SB_KIND_W-1:0] kind;
     input kept;
     input [LANES-1:0] mask;
     begin
@@ -122,39 +167,39 @@ module mrt_trn (
   // ---------------------------------------------------------------------
   // state
   // ---------------------------------------------------------------------
-  reg  [      3:0] trn_step;
-  reg  [      2:0] trn_phase;
-  reg  [     15:0] trn_timer;
-  reg              trn_down_wait;
-  reg              trn_down_owed;
-  reg              trn_kept_state;
-  reg              trn_retraining;
-  reg  [      3:0] trn_retrain_count;
+  reg  [       MRT_LSTATE_W-1:0] trn_step;
+  reg  [    MRT_TRN_PHASE_W-1:0] trn_phase;
+  reg  [    MRT_TRN_TIMER_W-1:0] trn_timer;
+  reg                            trn_down_wait;
+  reg                            trn_down_owed;
+  reg                            trn_kept_state;
+  reg                            trn_retraining;
+  reg  [MRT_RETRAIN_LIMIT_W-1:0] trn_retrain_count;
 
-  reg  [      3:0] trn_step_next;
-  reg  [      2:0] trn_phase_next;
-  reg              trn_wait_next;
-  reg              trn_lose_state;
-  reg              trn_fatal_now;
-  reg              trn_fresh_now;
-  reg              trn_send_now;
-  reg  [      3:0] trn_send_kind;
+  reg  [       MRT_LSTATE_W-1:0] trn_step_next;
+  reg  [    MRT_TRN_PHASE_W-1:0] trn_phase_next;
+  reg                            trn_wait_next;
+  reg                            trn_lose_state;
+  reg                            trn_fatal_now;
+  reg                            trn_fresh_now;
+  reg                            trn_send_now;
+  reg  [      MRT_SB_KIND_W-1:0] trn_send_kind;
 
-  wire             trn_tx_free;
-  wire             trn_training;
-  wire             trn_width_fail;
-  wire             trn_fail;
-  wire             trn_retrain_need;
-  wire             trn_at_limit;
-  wire             trn_enter_detect;
-  wire             trn_enter_active;
+  wire                           trn_tx_free;
+  wire                           trn_training;
+  wire                           trn_width_fail;
+  wire                           trn_fail;
+  wire                           trn_retrain_need;
+  wire                           trn_at_limit;
+  wire                           trn_enter_detect;
+  wire                           trn_enter_active;
 
   // ---------------------------------------------------------------------
   // lane detect
   // ---------------------------------------------------------------------
-  wire [LANES-1:0] trn_detect_s;
-  reg  [IDX_W-1:0] trn_detect_count;
-  wire             trn_detect_ok;
+  wire [              LANES-1:0] trn_detect_s;
+  reg  [              IDX_W-1:0] trn_detect_count;
+  wire                           trn_detect_ok;
 
   mrt_sync #(
       .WIDTH      (LANES),
@@ -180,20 +225,20 @@ module mrt_trn (
   // ---------------------------------------------------------------------
   // neighbor messages
   // ---------------------------------------------------------------------
-  wire [      3:0] trn_rx_kind;
-  wire             trn_rx_trn;
-  wire             trn_rx_detect;
-  wire             trn_rx_lanes_msg;
-  wire             trn_rx_aligned;
-  wire             trn_rx_down;
+  wire [MRT_SB_KIND_W-1:0] trn_rx_kind;
+  wire                     trn_rx_trn;
+  wire                     trn_rx_detect;
+  wire                     trn_rx_lanes_msg;
+  wire                     trn_rx_aligned;
+  wire                     trn_rx_down;
 
-  reg              trn_nbr_detect;
-  reg              trn_nbr_kept;
-  reg              trn_nbr_lanes;
-  reg  [LANES-1:0] trn_nbr_mask;
-  reg              trn_nbr_aligned;
-  wire             trn_consume_detect;
-  wire             trn_consume_lanes;
+  reg                      trn_nbr_detect;
+  reg                      trn_nbr_kept;
+  reg                      trn_nbr_lanes;
+  reg  [        LANES-1:0] trn_nbr_mask;
+  reg                      trn_nbr_aligned;
+  wire                     trn_consume_detect;
+  wire                     trn_consume_lanes;
 
   assign trn_rx_kind = sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_KIND_LSB+:MRT_SB_KIND_W];
   assign trn_rx_trn = sb_trn_rx_valid && (sb_trn_rx_msg[MRT_SB_OP_W-1:0] == MRT_SB_OP_TRN);
@@ -302,14 +347,14 @@ module mrt_trn (
   // ---------------------------------------------------------------------
   // retrain triggers
   // ---------------------------------------------------------------------
-  reg  [ 7:0] trn_err_count;
-  reg  [15:0] trn_idle_slots;
-  reg  [ 2:0] trn_slot_cycle;
-  reg         trn_trigger_s1;
-  wire [ 1:0] trn_err_new;
-  wire [ 8:0] trn_err_sum;
-  wire        trn_slot_end;
-  wire        trn_in_active;
+  reg  [ MRT_ERR_LIMIT_W-1:0] trn_err_count;
+  reg  [MRT_IDLE_LIMIT_W-1:0] trn_idle_slots;
+  reg  [    SLOT_CYCLE_W-1:0] trn_slot_cycle;
+  reg                         trn_trigger_s1;
+  wire [       ERR_NEW_W-1:0] trn_err_new;
+  wire [   MRT_ERR_LIMIT_W:0] trn_err_sum;
+  wire                        trn_slot_end;
+  wire                        trn_in_active;
 
   assign trn_in_active = (trn_step == MRT_LS_ACTIVE);
   assign trn_err_new = {1'b0, trn_err_event[0]} + {1'b0, trn_err_event[1]} +

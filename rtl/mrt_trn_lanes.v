@@ -2,25 +2,25 @@
 // reduced to the good-lane mask for TRN_LANES, and three CONFIG load steps then
 // turn both masks into the transmit and receive maps, one registered stage each.
 module mrt_trn_lanes (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        trn_lanes_capture,
-    input  wire [17:0] rxln_lane_good,
-    input  wire [89:0] rxln_lane_id,
-    input  wire        trn_lanes_mask_load,
-    input  wire        trn_lanes_rank_load,
-    input  wire        trn_lanes_pick_load,
-    input  wire        trn_lanes_rxmap_load,
-    input  wire [17:0] trn_nbr_mask,
-    input  wire        trn_width8,
-    output reg  [17:0] trn_rx_lanes,
-    output reg  [17:0] trn_our_mask,
-    output reg  [ 4:0] trn_our_count,
-    output reg  [ 4:0] trn_nbr_count,
-    output reg  [79:0] trn_tx_map,
-    output reg  [79:0] trn_rx_map,
-    output reg  [17:0] trn_tx_pick,
-    output reg  [17:0] trn_rx_used
+    clk,
+    rst_n,
+    trn_lanes_capture,
+    rxln_lane_good,
+    rxln_lane_id,
+    trn_lanes_mask_load,
+    trn_lanes_rank_load,
+    trn_lanes_pick_load,
+    trn_lanes_rxmap_load,
+    trn_nbr_mask,
+    trn_width8,
+    trn_rx_lanes,
+    trn_our_mask,
+    trn_our_count,
+    trn_nbr_count,
+    trn_tx_map,
+    trn_rx_map,
+    trn_tx_pick,
+    trn_rx_used
 );
 
   // only part of the shared definitions is used here
@@ -31,6 +31,26 @@ module mrt_trn_lanes (
   localparam LANES = MRT_PHYS_LANES;
   localparam LOGICAL = MRT_LANES;
   localparam IDX_W = MRT_LANE_IDX_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire trn_lanes_capture;
+  input wire [LANES-1:0] rxln_lane_good;
+  input wire [MRT_LANE_ID_BUS_W-1:0] rxln_lane_id;
+  input wire trn_lanes_mask_load;
+  input wire trn_lanes_rank_load;
+  input wire trn_lanes_pick_load;
+  input wire trn_lanes_rxmap_load;
+  input wire [LANES-1:0] trn_nbr_mask;
+  input wire trn_width8;
+  output reg [LANES-1:0] trn_rx_lanes;
+  output reg [LANES-1:0] trn_our_mask;
+  output reg [IDX_W-1:0] trn_our_count;
+  output reg [IDX_W-1:0] trn_nbr_count;
+  output reg [MRT_LANE_MAP_W-1:0] trn_tx_map;
+  output reg [MRT_LANE_MAP_W-1:0] trn_rx_map;
+  output reg [LANES-1:0] trn_tx_pick;
+  output reg [LANES-1:0] trn_rx_used;
 
   // lowest set lane of a mask
   function automatic [IDX_W-1:0] lowest_lane;
@@ -119,17 +139,17 @@ module mrt_trn_lanes (
   // ---------------------------------------------------------------------
   // lane maps
   // ---------------------------------------------------------------------
-  reg  [IDX_W-1:0] trn_tx_rank      [  0:LANES-1];
-  reg  [IDX_W-1:0] trn_rx_rank      [  0:LANES-1];
-  reg  [LANES-1:0] trn_nbr_lane     [0:LOGICAL-1];
-  reg  [LANES-1:0] trn_pick_tx      [0:LOGICAL-1];
-  reg  [LANES-1:0] trn_pick_nbr     [0:LOGICAL-1];
-  reg  [LANES-1:0] trn_pick_rx      [0:LOGICAL-1];
-  reg  [LANES-1:0] trn_tx_pick_next;
-  reg  [     79:0] trn_tx_map_next;
-  reg  [     79:0] trn_rx_map_next;
-  reg  [LANES-1:0] trn_rx_used_next;
-  wire [IDX_W-1:0] trn_width_lanes;
+  reg  [         IDX_W-1:0] trn_tx_rank      [  0:LANES-1];
+  reg  [         IDX_W-1:0] trn_rx_rank      [  0:LANES-1];
+  reg  [         LANES-1:0] trn_nbr_lane     [0:LOGICAL-1];
+  reg  [         LANES-1:0] trn_pick_tx      [0:LOGICAL-1];
+  reg  [         LANES-1:0] trn_pick_nbr     [0:LOGICAL-1];
+  reg  [         LANES-1:0] trn_pick_rx      [0:LOGICAL-1];
+  reg  [         LANES-1:0] trn_tx_pick_next;
+  reg  [MRT_LANE_MAP_W-1:0] trn_tx_map_next;
+  reg  [MRT_LANE_MAP_W-1:0] trn_rx_map_next;
+  reg  [         LANES-1:0] trn_rx_used_next;
+  wire [         IDX_W-1:0] trn_width_lanes;
 
   assign trn_width_lanes = trn_width8 ? 5'd8 : 5'd16;
 

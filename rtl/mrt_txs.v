@@ -77,21 +77,25 @@ module mrt_txs (
   localparam IW = MRT_SKIP_INTERVAL_W;
   localparam CRC_W = 32;
   localparam CRC_LSB = MRT_CRC_BEAT3_LSB;
-  localparam [1:0] IDX_FIRST = 2'd0;
-  localparam [1:0] IDX_ONE = 2'd1;
-  localparam [1:0] IDX_BEFORE_LAST = 2'd2;
-  localparam [1:0] IDX_LAST = 2'd3;
-  localparam [1:0] RD_GAP = 2'd3;
-  localparam [2:0] BYP_WINDOW = 3'd3;
+  localparam BUFFERS = 2;
+  localparam UNIT_W = 2;
+  localparam RD_GAP_W = 2;
+  localparam BYP_W = 3;
+  localparam [MRT_BEAT_IDX_W-1:0] IDX_FIRST = 2'd0;
+  localparam [MRT_BEAT_IDX_W-1:0] IDX_ONE = 2'd1;
+  localparam [MRT_BEAT_IDX_W-1:0] IDX_BEFORE_LAST = 2'd2;
+  localparam [MRT_BEAT_IDX_W-1:0] IDX_LAST = 2'd3;
+  localparam [RD_GAP_W-1:0] RD_GAP = 2'd3;
+  localparam [BYP_W-1:0] BYP_WINDOW = 3'd3;
   localparam [STW-1:0] STACK_ZERO = {STW{1'b0}};
   localparam [31:0] LAST_STACK_VALUE = NS - 1;
   localparam [STW-1:0] LAST_STACK = LAST_STACK_VALUE[STW-1:0];
   localparam [IW-1:0] SKIP_COUNT_MAX = {IW{1'b1}};
 
   // units a beat can belong to
-  localparam [1:0] UNIT_NOP = 2'd0;
-  localparam [1:0] UNIT_NEW = 2'd1;
-  localparam [1:0] UNIT_REPLAY = 2'd2;
+  localparam [UNIT_W-1:0] UNIT_NOP = 2'd0;
+  localparam [UNIT_W-1:0] UNIT_NEW = 2'd1;
+  localparam [UNIT_W-1:0] UNIT_REPLAY = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -121,7 +125,7 @@ module mrt_txs (
   output wire [EW-1:0] txs_rd_entry;
   input wire sfb_rd_ready;
   input wire sfb_rd_valid;
-  input wire [1:0] sfb_rd_idx;
+  input wire [MRT_BEAT_IDX_W-1:0] sfb_rd_idx;
   input wire [BW-1:0] sfb_rd_data;
   input wire sfb_byp_valid;
   input wire [STW-1:0] sfb_byp_stack;
@@ -145,7 +149,7 @@ module mrt_txs (
   // mrt_ftx
   input wire ftx_beat_ready;
   output wire [MRT_TXKIND_W-1:0] txs_beat_kind;
-  output wire [1:0] txs_beat_idx;
+  output wire [MRT_BEAT_IDX_W-1:0] txs_beat_idx;
   output wire [BW-1:0] txs_beat_data;
 
   // events
@@ -192,8 +196,8 @@ module mrt_txs (
 
   // beat register in front of mrt_ftx
   reg [MRT_TXKIND_W-1:0] txs_out_kind_q;
-  reg [1:0] txs_out_idx_q;
-  reg [1:0] txs_out_unit_q;
+  reg [MRT_BEAT_IDX_W-1:0] txs_out_idx_q;
+  reg [UNIT_W-1:0] txs_out_unit_q;
   reg [BW-1:0] txs_out_data_q;
 
   wire txs_out_flit;
@@ -217,10 +221,10 @@ module mrt_txs (
   assign txs_hdr_taken = txs_out_taken & txs_out_flit & (txs_out_idx_q == IDX_FIRST);
 
   // flit buffers, two deep
-  reg [1:0] txs_buf_valid_q;
+  reg [BUFFERS-1:0] txs_buf_valid_q;
   reg txs_head_q;
-  reg [7:0] txs_buf_have_q;
-  reg [1:0] txs_buf_replay_q;
+  reg [BUFFERS*MRT_BEATS-1:0] txs_buf_have_q;
+  reg [BUFFERS-1:0] txs_buf_replay_q;
   reg [SW-1:0] txs_buf_seq_q[0:1];
   reg [STW-1:0] txs_buf_stack_q[0:1];
   reg [BW-1:0] txs_buf_data_q[0:7];
@@ -239,7 +243,7 @@ module mrt_txs (
   assign txs_keep_head = txs_keep_stream & ~txs_release;
 
   // read returns, two cycles after acceptance
-  reg [1:0] txs_rd_wait_q;
+  reg [RD_GAP_W-1:0] txs_rd_wait_q;
   reg txs_rd_p1_live_q;
   reg txs_rd_p1_buf_q;
   reg txs_rd_p2_live_q;
@@ -268,7 +272,7 @@ module mrt_txs (
   assign txs_ret_write = sfb_rd_valid & txs_ret_live & txs_landing_stays;
 
   // bypass on offer for the cycle of sfb_byp_valid and three more
-  reg [2:0] txs_byp_left_q;
+  reg [BYP_W-1:0] txs_byp_left_q;
   reg [STW-1:0] txs_byp_stack_q;
   reg [EW-1:0] txs_byp_entry_q;
 
@@ -346,7 +350,7 @@ module mrt_txs (
   assign txs_rd_entry = txs_replay_go ? rply_replay_entry : txs_pick_entry;
 
   // buffer bookkeeping
-  reg [1:0] txs_buf_valid_next;
+  reg [BUFFERS-1:0] txs_buf_valid_next;
   reg txs_head_next;
   reg txs_alloc_buf;
 
@@ -556,12 +560,12 @@ module mrt_txs (
   // what the beat register loads
   wire txs_load_next;
   wire txs_load_start;
-  wire [1:0] txs_load_idx;
+  wire [MRT_BEAT_IDX_W-1:0] txs_load_idx;
   wire txs_head_first;
   wire txs_flit_ready;
   wire txs_nop_ok;
   reg [MRT_TXKIND_W-1:0] txs_start_kind;
-  reg [1:0] txs_start_unit;
+  reg [UNIT_W-1:0] txs_start_unit;
 
   assign txs_load_next = txs_out_taken & txs_out_flit & (txs_out_idx_q != IDX_LAST);
   assign txs_load_start = txs_enable & ~txs_load_next &

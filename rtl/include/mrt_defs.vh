@@ -14,6 +14,9 @@ localparam MRT_PHYS_LANES = 18;
 localparam MRT_LANE_W = 32;
 localparam MRT_PHY_W = 576;
 localparam MRT_LANE_IDX_W = 5;
+localparam MRT_BEAT_IDX_W = 2;
+localparam MRT_LANE_MAP_W = MRT_LANES * MRT_LANE_IDX_W;
+localparam MRT_LANE_ID_BUS_W = MRT_PHYS_LANES * MRT_LANE_IDX_W;
 
 // byte offsets inside a flit
 localparam MRT_HDR_BYTE = 0;
@@ -68,6 +71,7 @@ localparam [31:0] MRT_TS_FILL_5 = 32'h6969_3CC3;
 localparam [31:0] MRT_TS_FILL_6 = 32'h1E1E_4BB4;
 localparam [31:0] MRT_TS_FILL_7 = 32'h0F0F_5AA5;
 localparam MRT_TS_WORDS = 8;
+localparam MRT_TS_IDX_W = 3;
 localparam [31:0] MRT_SKIP_WORD = 32'h8E3B_55C1;
 localparam [31:0] MRT_SDS_WORD = 32'hD2F0_961E;
 
@@ -107,6 +111,12 @@ localparam [3:0] MRT_LS_ALIGN = 4'd4;
 localparam [3:0] MRT_LS_ACTIVE = 4'd5;
 localparam [3:0] MRT_LS_RETRAIN = 4'd6;
 localparam [3:0] MRT_LS_LOW_POWER = 4'd7;
+
+// training steps, lane modes and link error events
+localparam MRT_TRN_PHASE_W = 3;
+localparam MRT_TRN_TIMER_W = 16;
+localparam MRT_LANE_MODE_W = 2;
+localparam MRT_LINK_EVENTS = 3;
 
 // transmit beat kinds (txs to ftx)
 localparam MRT_TXKIND_W = 2;

@@ -101,6 +101,7 @@ localparam MRT_LP_STATUS_B_PENDING_BIT = 2;
 
 // IRQ_STATUS and IRQ_ENABLE, port A at 2k, port B at 2k+1
 localparam MRT_IRQ_W = 14;
+localparam MRT_PORT_IRQ_W = MRT_IRQ_W / 2;
 localparam MRT_IRQ_A_LINK_DOWN = 0;
 localparam MRT_IRQ_B_LINK_DOWN = 1;
 localparam MRT_IRQ_A_RETRAIN = 2;

@@ -23,6 +23,9 @@ localparam MRT_SB_CLIENT_BODY_LSB = 4;
 localparam MRT_SB_HALF_BIT = 2;
 localparam MRT_SB_BIT_CYCLES = 4;
 localparam MRT_SB_GAP_CYCLES = 32;
+localparam MRT_SB_PHASE_W = 2;
+localparam MRT_SB_BIT_IDX_W = 6;
+localparam MRT_SB_GAP_W = 6;
 
 // transport
 localparam MRT_SB_WINDOW = 4;
