@@ -50,6 +50,13 @@ module mrt_port #(
     rply_free_entry,
     port_txbuf_flush,
     port_idle,
+    lp_rx_valid,
+    lp_rx_kind,
+    lp_tx_valid,
+    lp_tx_kind,
+    lp_tx_ready,
+    lp_sleep,
+    lp_wake,
     fwd_sb_tx_valid,
     fwd_sb_tx_msg,
     sb_fwd_tx_ready,
@@ -134,6 +141,14 @@ module mrt_port #(
   output wire [ENTRY_W-1:0] rply_free_entry;
   output wire port_txbuf_flush;
   output wire port_idle;
+  // low-power messages and commands from mrt_lpc
+  output wire lp_rx_valid;
+  output wire [MRT_SB_KIND_W-1:0] lp_rx_kind;
+  input wire lp_tx_valid;
+  input wire [MRT_SB_KIND_W-1:0] lp_tx_kind;
+  output wire lp_tx_ready;
+  input wire lp_sleep;
+  input wire lp_wake;
   // sideband forwarding to and from the other port
   input wire fwd_sb_tx_valid;
   input wire [MRT_SB_CLIENT_W-1:0] fwd_sb_tx_msg;
@@ -517,6 +532,8 @@ module mrt_port #(
       .csr_trn_err_limit    (cfg_err_limit),
       .csr_trn_retrain_limit(cfg_retrain_limit),
       .csr_trn_idle_limit   (cfg_idle_limit),
+      .lpc_trn_sleep        (lp_sleep),
+      .lpc_trn_wake         (lp_wake),
       .rx_detect            (rx_detect),
       .trn_err_event        (trn_err_event),
       .trn_progress         (rply_progress | lrx_progress),
@@ -553,6 +570,21 @@ module mrt_port #(
       .trn_fatal            (trn_fatal)
   );
 
+  // LP messages share the training client of the sideband and go first, so
+  // LP_WAKE reaches the neighbor ahead of the TRN_DETECT of the wake
+  wire                       port_trn_tx_valid;
+  wire [MRT_SB_CLIENT_W-1:0] port_trn_tx_msg;
+  wire                       port_trn_tx_ready;
+
+  assign port_trn_tx_valid = lp_tx_valid | trn_sb_tx_valid;
+  assign port_trn_tx_msg = lp_tx_valid ?
+      {{(MRT_SB_BODY_W - MRT_SB_KIND_W) {1'b0}}, lp_tx_kind, MRT_SB_OP_LP} : trn_sb_tx_msg;
+  assign lp_tx_ready = port_trn_tx_ready & lp_tx_valid;
+  assign sb_trn_tx_ready = port_trn_tx_ready & ~lp_tx_valid;
+
+  assign lp_rx_valid = sb_trn_rx_valid && (sb_trn_rx_msg[MRT_SB_OP_W-1:0] == MRT_SB_OP_LP);
+  assign lp_rx_kind = sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_KIND_LSB+:MRT_SB_KIND_W];
+
   // sideband
   wire sb_err;
 
@@ -563,9 +595,9 @@ module mrt_port #(
       .sb_tx_data     (sb_tx_data),
       .sb_rx_clk      (sb_rx_clk),
       .sb_rx_data     (sb_rx_data),
-      .trn_sb_tx_valid(trn_sb_tx_valid),
-      .trn_sb_tx_msg  (trn_sb_tx_msg),
-      .sb_trn_tx_ready(sb_trn_tx_ready),
+      .trn_sb_tx_valid(port_trn_tx_valid),
+      .trn_sb_tx_msg  (port_trn_tx_msg),
+      .sb_trn_tx_ready(port_trn_tx_ready),
       .sb_trn_rx_valid(sb_trn_rx_valid),
       .sb_trn_rx_msg  (sb_trn_rx_msg),
       .csr_sb_tx_valid(csr_sb_tx_valid),

@@ -77,20 +77,25 @@ module mrt_top #(
   // register block outputs
   wire                            cfg_a_en;
   wire                            cfg_b_en;
-  /* verilator lint_off UNUSEDSIGNAL */  // low-power coordination is not built yet
   wire                            cfg_lp_en;
   wire [ MRT_SKIP_INTERVAL_W-1:0] cfg_skip_interval;
   wire [MRT_REPLAY_TIMEOUT_W-1:0] cfg_replay_timeout;
   wire [     MRT_ERR_LIMIT_W-1:0] cfg_err_limit;
   wire [ MRT_RETRAIN_LIMIT_W-1:0] cfg_retrain_limit;
   wire [    MRT_IDLE_LIMIT_W-1:0] cfg_idle_limit;
+  /* verilator lint_off UNUSEDSIGNAL */  // fields of stacks above NUM_STACKS
   wire [           MRT_REG_W-1:0] cfg_drr_quantum;
   wire [           MRT_REG_W-1:0] cfg_pool_cap;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    MRT_LP_TIMEOUT_W-1:0] cfg_lp_timeout;
   wire                            cfg_a_retrain;
   wire                            cfg_b_retrain;
   wire                            cfg_wake;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // low-power coordination
+  wire                            lpc_sleep;
+  wire                            lpc_wake;
+  wire [     MRT_LP_STATUS_W-1:0] lpc_status;
 
   // port A
   wire                            a_port_rx_valid;
@@ -121,9 +126,12 @@ module mrt_top #(
   wire                            a_rply_free_valid;
   wire [             ENTRY_W-1:0] a_rply_free_entry;
   wire                            a_port_txbuf_flush;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
   wire                            a_port_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                            a_lp_rx_valid;
+  wire [       MRT_SB_KIND_W-1:0] a_lp_rx_kind;
+  wire                            a_lp_tx_valid;
+  wire [       MRT_SB_KIND_W-1:0] a_lp_tx_kind;
+  wire                            a_lp_tx_ready;
   wire                            a_sb_fwd_tx_ready;
   wire                            a_sb_fwd_rx_valid;
   wire [     MRT_SB_CLIENT_W-1:0] a_sb_fwd_rx_msg;
@@ -175,9 +183,12 @@ module mrt_top #(
   wire                            b_rply_free_valid;
   wire [             ENTRY_W-1:0] b_rply_free_entry;
   wire                            b_port_txbuf_flush;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
   wire                            b_port_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                            b_lp_rx_valid;
+  wire [       MRT_SB_KIND_W-1:0] b_lp_rx_kind;
+  wire                            b_lp_tx_valid;
+  wire [       MRT_SB_KIND_W-1:0] b_lp_tx_kind;
+  wire                            b_lp_tx_ready;
   wire                            b_sb_fwd_tx_ready;
   wire                            b_sb_fwd_rx_valid;
   wire [     MRT_SB_CLIENT_W-1:0] b_sb_fwd_rx_msg;
@@ -248,6 +259,13 @@ module mrt_top #(
       .rply_free_entry   (a_rply_free_entry),
       .port_txbuf_flush  (a_port_txbuf_flush),
       .port_idle         (a_port_idle),
+      .lp_rx_valid       (a_lp_rx_valid),
+      .lp_rx_kind        (a_lp_rx_kind),
+      .lp_tx_valid       (a_lp_tx_valid),
+      .lp_tx_kind        (a_lp_tx_kind),
+      .lp_tx_ready       (a_lp_tx_ready),
+      .lp_sleep          (lpc_sleep),
+      .lp_wake           (lpc_wake),
       .sb_fwd_tx_ready   (a_sb_fwd_tx_ready),
       .sb_fwd_rx_valid   (a_sb_fwd_rx_valid),
       .sb_fwd_rx_msg     (a_sb_fwd_rx_msg),
@@ -329,6 +347,13 @@ module mrt_top #(
       .rply_free_entry   (b_rply_free_entry),
       .port_txbuf_flush  (b_port_txbuf_flush),
       .port_idle         (b_port_idle),
+      .lp_rx_valid       (b_lp_rx_valid),
+      .lp_rx_kind        (b_lp_rx_kind),
+      .lp_tx_valid       (b_lp_tx_valid),
+      .lp_tx_kind        (b_lp_tx_kind),
+      .lp_tx_ready       (b_lp_tx_ready),
+      .lp_sleep          (lpc_sleep),
+      .lp_wake           (lpc_wake),
       .sb_fwd_tx_ready   (b_sb_fwd_tx_ready),
       .sb_fwd_rx_valid   (b_sb_fwd_rx_valid),
       .sb_fwd_rx_msg     (b_sb_fwd_rx_msg),
@@ -364,10 +389,8 @@ module mrt_top #(
   );
 
   // store-and-forward buffers, A to B and B to A
-  /* verilator lint_off UNUSEDSIGNAL */  // for the low-power check, not built yet
   wire sfb_ab_empty;
   wire sfb_ba_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
@@ -445,6 +468,38 @@ module mrt_top #(
       .sfb_empty       (sfb_ba_empty)
   );
 
+  // low-power coordination
+  mrt_lpc u_lpc (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .cfg_lp_en     (cfg_lp_en),
+      .cfg_lp_timeout(cfg_lp_timeout),
+      .cfg_wake      (cfg_wake),
+      .a_lp_rx_valid (a_lp_rx_valid),
+      .a_lp_rx_kind  (a_lp_rx_kind),
+      .a_lp_tx_valid (a_lp_tx_valid),
+      .a_lp_tx_kind  (a_lp_tx_kind),
+      .a_lp_tx_ready (a_lp_tx_ready),
+      .a_commit      (a_lrx_commit_valid & a_lrx_commit_keep),
+      .a_port_idle   (a_port_idle),
+      .a_hop_clear   (a_port_rxbuf_clear),
+      .a_state       (a_sts_state),
+      .b_lp_rx_valid (b_lp_rx_valid),
+      .b_lp_rx_kind  (b_lp_rx_kind),
+      .b_lp_tx_valid (b_lp_tx_valid),
+      .b_lp_tx_kind  (b_lp_tx_kind),
+      .b_lp_tx_ready (b_lp_tx_ready),
+      .b_commit      (b_lrx_commit_valid & b_lrx_commit_keep),
+      .b_port_idle   (b_port_idle),
+      .b_hop_clear   (b_port_rxbuf_clear),
+      .b_state       (b_sts_state),
+      .sfb_ab_empty  (sfb_ab_empty),
+      .sfb_ba_empty  (sfb_ba_empty),
+      .lpc_sleep     (lpc_sleep),
+      .lpc_wake      (lpc_wake),
+      .lpc_status    (lpc_status)
+  );
+
   // register block
   wire [MRT_IRQ_W-1:0] irq_evt;
 
@@ -465,7 +520,7 @@ module mrt_top #(
     a_evt_irq[0]
   };
 
-  // Nothing is corrected yet and low power is not built, so those inputs are 0.
+  // Nothing is corrected yet, so those inputs are 0.
   mrt_csr #(
       .NUM_STACKS(NUM_STACKS),
       .SFB_DEPTH (SFB_DEPTH),
@@ -521,7 +576,7 @@ module mrt_top #(
       .sts_b_eb_fill     (b_sts_eb_fill),
       .sts_b_rx_lanes    (b_sts_rx_lanes),
       .sts_b_tx_lanes    (b_sts_tx_lanes),
-      .sts_lp            ({MRT_LP_STATUS_W{1'b0}}),
+      .sts_lp            (lpc_status),
       .evt_a             (a_evt_hop),
       .evt_a_corrected   ({MRT_CORRECTED_W{1'b0}}),
       .evt_a_lane        ({MRT_LANE_COUNTERS{1'b0}}),

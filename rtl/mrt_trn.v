@@ -12,6 +12,9 @@ module mrt_trn (
     input  wire [ 7:0] csr_trn_err_limit,
     input  wire [ 3:0] csr_trn_retrain_limit,
     input  wire [15:0] csr_trn_idle_limit,
+    // low-power entry and wake from mrt_lpc
+    input  wire        lpc_trn_sleep,
+    input  wire        lpc_trn_wake,
     // PHY detect, asynchronous
     input  wire [17:0] rx_detect,
     // link layer events: {replay timeout, NAK received, NAK sent}
@@ -481,9 +484,20 @@ module mrt_trn (
         end
 
         MRT_LS_ACTIVE: begin
+          if (lpc_trn_sleep) begin
+            trn_step_next  = MRT_LS_LOW_POWER;
+            trn_phase_next = 3'd0;
+          end
         end
 
-        // LOW_POWER is not entered yet
+        // a TRN_DETECT held here means the neighbor left low power without us
+        MRT_LS_LOW_POWER: begin
+          if (lpc_trn_wake || trn_nbr_detect) begin
+            trn_step_next  = MRT_LS_DETECT;
+            trn_phase_next = DT_SEND;
+          end
+        end
+
         default: begin
           trn_step_next  = MRT_LS_DOWN;
           trn_phase_next = 3'd0;

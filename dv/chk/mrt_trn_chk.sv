@@ -73,7 +73,7 @@ module mrt_trn_chk (
 
   // modes and maps
   a_state_legal :
-  assert property (trn_state <= 4'd6);
+  assert property (trn_state <= 4'd7);
   a_active_state :
   assert property (trn_active |-> trn_state == 4'd5 && trn_kept);
   a_active_modes :

@@ -98,6 +98,8 @@ module tb_trn;
   logic [         7:0] err_limit    [SIDES];
   logic [         3:0] retrain_limit[SIDES];
   logic [        15:0] idle_limit   [SIDES];
+  logic                lp_sleep     [SIDES];
+  logic                lp_wake      [SIDES];
   logic [        17:0] rx_detect    [SIDES];
   logic [         2:0] err_event    [SIDES];
   logic                progress     [SIDES];
@@ -170,6 +172,8 @@ module tb_trn;
         .csr_trn_err_limit    (err_limit[s]),
         .csr_trn_retrain_limit(retrain_limit[s]),
         .csr_trn_idle_limit   (idle_limit[s]),
+        .lpc_trn_sleep        (lp_sleep[s]),
+        .lpc_trn_wake         (lp_wake[s]),
         .rx_detect            (rx_detect[s]),
         .trn_err_event        (err_event[s]),
         .trn_progress         (progress[s]),
@@ -501,6 +505,37 @@ module tb_trn;
     check_link(label);
   endtask
 
+  // both sides sleep, stay idle through the idle limit and a forced retrain,
+  // then the chosen sides wake and both retrain with their state kept
+  task automatic lowpower_round(input string label, input bit wake0, input bit wake1,
+                                input int retrains);
+    lp_sleep <= '{1'b1, 1'b1};
+    @(posedge clk);
+    lp_sleep <= '{1'b0, 1'b0};
+    repeat (3) @(posedge clk);
+    for (int x = 0; x < SIDES; x++) begin
+      if (state[x] != 4'd7 || active[x] || tx_mode[x] != 2'd0 || tx_lanes[x] != '0)
+        fail($sformatf("%s: side %0d state %0d mode %0d lanes %h in low power", label, x,
+                       state[x], tx_mode[x], tx_lanes[x]));
+    end
+    pulse_retrain(0);
+    repeat (6000) @(posedge clk);
+    for (int x = 0; x < SIDES; x++)
+    if (state[x] != 4'd7) fail($sformatf("%s: side %0d left low power by itself", label, x));
+    lp_wake <= '{wake0, wake1};
+    @(posedge clk);
+    lp_wake <= '{1'b0, 1'b0};
+    wait_active(label, 100_000);
+    if (n_clear[0] != 1 || n_clear[1] != 1)
+      fail($sformatf("%s: hop clears %0d %0d", label, n_clear[0], n_clear[1]));
+    if (n_retrain[0] != retrains || n_retrain[1] != retrains)
+      fail($sformatf("%s: retrain starts %0d %0d", label, n_retrain[0], n_retrain[1]));
+    if (last_kept_rx[0] !== 1'b1 || last_kept_rx[1] !== 1'b1)
+      fail($sformatf("%s: DETECT sent without the kept flag", label));
+    if (n_down[0] != 0 || n_down[1] != 0) fail($sformatf("%s: link down reported", label));
+    check_link(label);
+  endtask
+
   function automatic void shuffle(ref int order[LANES]);
     for (int i = LANES - 1; i > 0; i--) begin
       automatic int j = int'(rand_below(i + 1));
@@ -522,6 +557,8 @@ module tb_trn;
       err_limit[x] = 8'd8;
       retrain_limit[x] = 4'd4;
       idle_limit[x] = 16'd4096;
+      lp_sleep[x] = 1'b0;
+      lp_wake[x] = 1'b0;
       err_event[x] = 3'd0;
       for (int t = 0; t < LANES; t++) begin
         wire_to[x][t] = t;
@@ -532,7 +569,7 @@ module tb_trn;
     end
 
     case (scen)
-      "straight", "retrain", "triggers", "fresh", "limit", "timeout": ;
+      "straight", "retrain", "triggers", "fresh", "limit", "timeout", "lowpower": ;
       "spares": begin
         dead[0][3]  = 1;
         dead[0][12] = 1;
@@ -715,6 +752,15 @@ module tb_trn;
         if (n_retrain[0] != 2 || n_retrain[1] != 2)
           fail($sformatf("limit: retrain starts %0d %0d", n_retrain[0], n_retrain[1]));
         if (n_down[0] != 1 || n_down[1] != 1) fail("limit: link down reported again");
+      end
+
+      "lowpower": begin
+        // a wake of one side only: the other follows on its TRN_DETECT
+        lowpower_round("wake A", 1'b1, 1'b0, 1);
+        repeat (1000) @(posedge clk);
+        lowpower_round("wake both", 1'b1, 1'b1, 2);
+        repeat (1000) @(posedge clk);
+        lowpower_round("wake B", 1'b0, 1'b1, 3);
       end
 
       default: ;
