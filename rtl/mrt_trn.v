@@ -11,6 +11,8 @@ module mrt_trn (
     csr_trn_err_limit,
     csr_trn_retrain_limit,
     csr_trn_idle_limit,
+    lpc_trn_sleep,
+    lpc_trn_wake,
     rx_detect,
     trn_err_event,
     trn_progress,
@@ -95,6 +97,8 @@ module mrt_trn (
   input wire [MRT_ERR_LIMIT_W-1:0] csr_trn_err_limit;
   input wire [MRT_RETRAIN_LIMIT_W-1:0] csr_trn_retrain_limit;
   input wire [MRT_IDLE_LIMIT_W-1:0] csr_trn_idle_limit;
+  input wire lpc_trn_sleep;
+  input wire lpc_trn_wake;
   // PHY detect, asynchronous
   input wire [MRT_PHYS_LANES-1:0] rx_detect;
   // link layer events: {replay timeout, NAK received, NAK sent}
@@ -526,9 +530,20 @@ module mrt_trn (
         end
 
         MRT_LS_ACTIVE: begin
+          if (lpc_trn_sleep) begin
+            trn_step_next  = MRT_LS_LOW_POWER;
+            trn_phase_next = 3'd0;
+          end
         end
 
-        // LOW_POWER is not entered yet
+        // a TRN_DETECT held here means the neighbor left low power without us
+        MRT_LS_LOW_POWER: begin
+          if (lpc_trn_wake || trn_nbr_detect) begin
+            trn_step_next  = MRT_LS_DETECT;
+            trn_phase_next = DT_SEND;
+          end
+        end
+
         default: begin
           trn_step_next  = MRT_LS_DOWN;
           trn_phase_next = 3'd0;
