@@ -929,9 +929,11 @@ module tb_fwd #(
 
   // bit errors and bursts on hop A
   task automatic run_errors();
+    watch_corrections();
     set_saturate(1'b1);
     wait_delivered(flits);
     drain();
+    check_corrections();
     check(u_ch_a_rx.bit_errors + u_ch_a_tx.bit_errors > 0, "no bit error was injected");
   endtask
 

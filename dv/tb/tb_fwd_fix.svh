@@ -1,8 +1,831 @@
 // Correction path tests of tb_fwd
 
-task automatic run_fix_group(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    default: found = 1'b0;
-  endcase
-endtask
+  localparam int LATENCY_CORRECTED = 36;
+  localparam bit [11:0] REG_LANE_COUNTERS = 12'h200;
+  localparam bit [11:0] REG_LANE_STRIDE = 12'h080;
+  localparam int CNT_CORRECTED = 0;
+  localparam int CNT_NAK_RCVD = 4;
+  localparam int CNT_REPLAYS = 5;
+
+  // decoder verdicts
+  localparam int RS_CLEAN = 0;
+  localparam int RS_FIXED = 1;
+  localparam int RS_FAILED = 2;
+
+  // latency classes beyond the harness's clean and skip set
+  localparam int LAT_CORRECTED = 2;
+  localparam int LAT_BEHIND = 3;
+  localparam int LAT_CLASSES = 4;
+
+  // ------------------------------------------------------------------------------------------
+  // independent RS decoder, two symbol errors per codeword
+  // ------------------------------------------------------------------------------------------
+  function automatic bit [7:0] gf_div(input bit [7:0] a, input bit [7:0] b);
+    if (a == 0) return 8'd0;
+    return gf_exp[(int'(gf_log[a]) + 255 - int'(gf_log[b])) % 255];
+  endfunction
+
+  // change to apply to codeword c of a received flit, and the symbols it touches
+  function automatic int rs_decode(input bit [2047:0] flit, input int c, output bit [2047:0] change,
+                                   output int symbols);
+    bit [31:0] syndromes;
+    bit [7:0] s0, s1, s2, s3;
+    bit [7:0] det, sigma1, sigma2, x, x1, x2, y1, y2;
+    int found[$];
+    build_tables();
+    change = '0;
+    symbols = 0;
+    syndromes = rs_syndromes(flit, c);
+    if (syndromes == 0) return RS_CLEAN;
+    {s3, s2, s1, s0} = syndromes;
+    det = gf_mul(s1, s1) ^ gf_mul(s0, s2);
+
+    // one error: S(i+1) = X S(i)
+    if (det == 0) begin
+      if (s0 == 0 || s1 == 0) return RS_FAILED;
+      x = gf_div(s1, s0);
+      if (gf_mul(s1, x) != s2 || gf_mul(s2, x) != s3 || gf_log[x] > 127) return RS_FAILED;
+      change[8*(2*(127-int'(gf_log[x]))+c)+:8] = s0;
+      symbols = 1;
+      return RS_FIXED;
+    end
+
+    // two errors: locators are the roots of X^2 + sigma1 X + sigma2 inside the shortened code
+    sigma1 = gf_div(gf_mul(s1, s2) ^ gf_mul(s0, s3), det);
+    sigma2 = gf_div(gf_mul(s1, s3) ^ gf_mul(s2, s2), det);
+    for (int degree = 0; degree < 128; degree++) begin
+      x = gf_exp[degree];
+      if ((gf_mul(x, x) ^ gf_mul(sigma1, x) ^ sigma2) == 0) found.push_back(degree);
+    end
+    if (found.size() != 2) return RS_FAILED;
+    x1 = gf_exp[found[0]];
+    x2 = gf_exp[found[1]];
+    y2 = gf_div(s1 ^ gf_mul(s0, x1), x1 ^ x2);
+    y1 = s0 ^ y2;
+    if (y1 == 0 || y2 == 0) return RS_FAILED;
+    change[8*(2*(127-found[0])+c)+:8] = y1;
+    change[8*(2*(127-found[1])+c)+:8] = y2;
+    if (rs_syndromes(flit ^ change, c) != 0) begin
+      change = '0;
+      return RS_FAILED;
+    end
+    symbols = 2;
+    return RS_FIXED;
+  endfunction
+
+  // whole flit: RS_FAILED if either codeword fails, and the change over both
+  function automatic int flit_decode(input bit [2047:0] flit, output bit [2047:0] change,
+                                     output int symbols);
+    bit [2047:0] part;
+    int count;
+    int verdict;
+    int result;
+    change  = '0;
+    symbols = 0;
+    result  = RS_CLEAN;
+    for (int c = 0; c < 2; c++) begin
+      verdict = rs_decode(flit, c, part, count);
+      if (verdict == RS_FAILED) result = RS_FAILED;
+      else if (verdict == RS_FIXED && result == RS_CLEAN) result = RS_FIXED;
+      change ^= part;
+      symbols += count;
+    end
+    if (result == RS_FAILED) begin
+      change  = '0;
+      symbols = 0;
+    end
+    return result;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // own port decoders, so the harness's measurements stay as they are
+  // ------------------------------------------------------------------------------------------
+  typedef struct {
+    real arrive;
+    real leave;
+    bit payload;
+  } mark_t;
+
+  tb_port_mon fix_in[2];
+  tb_port_mon fix_out[2];
+  tb_deskew fix_deskew[2];
+  bit fix_watch = 1'b0;
+
+  // expected counts at each receiving port since the last baseline
+  longint exp_corrected[2];
+  longint amb_corrected[2];  // changed by a miscorrection that the CRC rejects
+  longint exp_lane[2][18];
+  longint amb_lane[2][18];
+  longint exp_uncorrectable[2];
+  longint exp_crc_fail[2];
+  longint exp_fixed_flits[2];
+  real baseline[2];
+  real last_error[2];
+  real bad_arrivals[2][$];
+
+  // NAKs the retimer sent, each matched to a bad flit that arrived before it
+  longint naks_out[2];
+  longint naks_unexplained[2];
+
+  // latency by class
+  real fix_arrive[2][longint];
+  int fix_arrive_class[2][longint];
+  bit fix_gone[longint];
+  mark_t marks[2][$];
+  int fix_hist[LAT_CLASSES][64];
+  int fix_count[LAT_CLASSES];
+  int fix_worst[LAT_CLASSES];
+  bit fix_check_latency = 1'b0;
+  longint corrected_payload_in[2];
+  longint corrected_payload_out[2];
+
+  // receive lane under byte b of a flit at port p
+  function automatic int byte_lane(int port, int b);
+    int logical;
+    logical = (b % 64) / 4;
+    if (fix_in[port].width == 8) logical = logical % 8;
+    return fix_deskew[port].route[fix_in[port].lane_of[logical]];
+  endfunction
+
+  function automatic void fix_reset_expect(int port);
+    exp_corrected[port] = 0;
+    amb_corrected[port] = 0;
+    exp_uncorrectable[port] = 0;
+    exp_crc_fail[port] = 0;
+    exp_fixed_flits[port] = 0;
+    for (int lane = 0; lane < 18; lane++) begin
+      exp_lane[port][lane] = 0;
+      amb_lane[port][lane] = 0;
+    end
+    baseline[port] = $realtime;
+  endfunction
+
+  function automatic void fix_take_in(int port, tb_port_mon::flit_rec_t rec);
+    bit [2047:0] change;
+    bit [2047:0] fixed;
+    int symbols;
+    int verdict;
+    bit good;
+    longint key;
+    int lane;
+    mark_t mark;
+    verdict = flit_decode(rec.flit, change, symbols);
+    fixed = rec.flit ^ change;
+    good = verdict != RS_FAILED && flit_crc_ok(fixed);
+    if (verdict != RS_CLEAN || !good) last_error[port] = rec.time_first;
+
+    // latency classes: corrected flits and those arriving while one is inside are marked
+    if (good && fixed[1:0] == TYPE_PAYLOAD) begin
+      key = tag_key(fixed);
+      if (!fix_gone.exists(key) && !fix_arrive[port].exists(key)) begin
+        fix_arrive[port][key] = rec.time_first;
+        fix_arrive_class[port][key] = (verdict == RS_FIXED) ? LAT_CORRECTED :
+            (rec.skip_near ? 1 : 0);
+        if (verdict == RS_FIXED || waits_behind(port, rec.time_first)) begin
+          mark.arrive = rec.time_first;
+          mark.leave = -1.0;
+          mark.payload = 1'b1;
+          marks[port].push_back(mark);
+        end
+      end
+    end else if (good && verdict == RS_FIXED) begin
+      mark.arrive = rec.time_first;
+      mark.leave = rec.time_first + real'(LATENCY_CORRECTED) * PERIOD;
+      mark.payload = 1'b0;
+      marks[port].push_back(mark);
+    end
+
+    // what the retimer must count
+    if (rec.time_first <= baseline[port]) return;
+    if (verdict == RS_FAILED) begin
+      exp_uncorrectable[port]++;
+      bad_arrivals[port].push_back(rec.time_first);
+      return;
+    end
+    if (!good) begin
+      exp_crc_fail[port]++;
+      bad_arrivals[port].push_back(rec.time_first);
+      amb_corrected[port] += symbols;
+      for (int b = 0; b < 256; b++)
+      if (change[8*b+:8] != 0) begin
+        lane = byte_lane(port, b);
+        amb_lane[port][lane]++;
+      end
+      return;
+    end
+    if (verdict == RS_FIXED) begin
+      exp_fixed_flits[port]++;
+      exp_corrected[port] += symbols;
+      if (fixed[1:0] == TYPE_PAYLOAD) corrected_payload_in[port]++;
+      for (int b = 0; b < 256; b++)
+      if (change[8*b+:8] != 0) begin
+        lane = byte_lane(port, b);
+        exp_lane[port][lane]++;
+      end
+    end
+  endfunction
+
+  // a flit that arrived while a corrected flit, or one waiting behind it, was still inside
+  function automatic bit waits_behind(int port, real arrive);
+    real leaves;
+    foreach (marks[port][k]) begin
+      // a duplicate is dropped and never leaves
+      leaves = marks[port][k].leave;
+      if (leaves < 0.0) leaves = marks[port][k].arrive + real'(2 * LATENCY_CORRECTED) * PERIOD;
+      if (marks[port][k].arrive < arrive && leaves > arrive) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void fix_take_out(int port, tb_port_mon::flit_rec_t rec);
+    longint key;
+    int from;
+    int kind;
+    int latency;
+
+    // NAKs on the wire, each needs a bad arrival at this port not yet used
+    if (rec.flit[20] && rec.flit[31:0] != 0) begin
+      naks_out[port]++;
+      if (bad_arrivals[port].size() > 0 && bad_arrivals[port][0] < rec.time_first)
+        void'(bad_arrivals[port].pop_front());
+      else if (rec.time_first > baseline[port]) begin
+        naks_unexplained[port]++;
+        if (naks_unexplained[port] <= 4)
+          check(1'b0, $sformatf(
+                "port %s sent a NAK naming %0d with no bad flit received before it",
+                port_name(port), rec.flit[19:12]));
+      end
+    end
+    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+    key  = tag_key(rec.flit);
+    from = 1 - port;
+    if (fix_gone.exists(key) || !fix_arrive[from].exists(key)) return;
+    fix_gone[key] = 1'b1;
+    latency = cycles_between(fix_arrive[from][key], rec.time_first);
+    kind = fix_arrive_class[from][key];
+    if (kind == 0 && rec.last_skip >= fix_arrive[from][key]) kind = 1;
+    if (kind != LAT_CORRECTED && waits_behind(from, fix_arrive[from][key])) kind = LAT_BEHIND;
+    if (kind == LAT_CORRECTED) corrected_payload_out[from]++;
+
+    // The chain of waiting flits goes on through this one. A flit marked on arrival only
+    // because the flit ahead had not been seen leaving yet is closed at once.
+    foreach (marks[from][k])
+    if (marks[from][k].payload && marks[from][k].arrive == fix_arrive[from][key])
+      marks[from][k].leave = (kind >= LAT_CORRECTED) ? rec.time_first : marks[from][k].arrive;
+    while (marks[from].size() > 0 && marks[from][0].leave >= 0.0 &&
+           $realtime - marks[from][0].leave > 200.0 * PERIOD)
+      void'(marks[from].pop_front());
+
+    fix_arrive[from].delete(key);
+    fix_arrive_class[from].delete(key);
+    fix_count[kind]++;
+    if (latency > fix_worst[kind]) fix_worst[kind] = latency;
+    fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
+    if (!fix_check_latency) return;
+    if (kind >= LAT_CORRECTED && latency > LATENCY_CORRECTED)
+      check(1'b0, $sformatf(
+            "%0s flit forwarded to port %s after %0d cycles (limit %0d)",
+            (kind == LAT_CORRECTED) ? "corrected" : "waiting", port_name(port), latency,
+            LATENCY_CORRECTED));
+    if (kind == 0 && latency > LATENCY_CLEAN)
+      check(1'b0, $sformatf(
+            "clean flit forwarded to port %s after %0d cycles (limit %0d)", port_name(port),
+            latency, LATENCY_CLEAN));
+    if (kind == 1 && latency > LATENCY_SKIP)
+      check(1'b0, $sformatf(
+            "flit meeting a skip set forwarded to port %s after %0d cycles (limit %0d)",
+            port_name(port), latency, LATENCY_SKIP));
+  endfunction
+
+  always @(posedge clk) begin
+    if (fix_watch) begin
+      fix_out[0].sample(a_tx_data, a_tx_idle, $realtime - PERIOD);
+      fix_out[1].sample(b_tx_data, b_tx_idle, $realtime - PERIOD);
+    end
+  end
+
+  always @(posedge a_rx_clk) begin
+    if (fix_watch) begin
+      fix_deskew[0].set_used(~nbr_a_tx_idle);
+      fix_in[0].sample(fix_deskew[0].push(a_rx_data), nbr_a_tx_idle, $realtime);
+    end
+  end
+
+  always @(posedge b_rx_clk) begin
+    if (fix_watch) begin
+      fix_deskew[1].set_used(~nbr_b_tx_idle);
+      fix_in[1].sample(fix_deskew[1].push(b_rx_data), nbr_b_tx_idle, $realtime);
+    end
+  end
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    tb_port_mon::flit_rec_t rec;
+    if (fix_watch) begin
+      for (int p = 0; p < 2; p++) begin
+        while (fix_in[p].flits.size() > 0) begin
+          rec = fix_in[p].flits.pop_front();
+          fix_take_in(p, rec);
+        end
+      end
+      for (int p = 0; p < 2; p++)
+      while (fix_out[p].flits.size() > 0) fix_take_out(p, fix_out[p].flits.pop_front());
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // decoders start before link-up, so they see the first SDS
+  initial begin
+    for (int p = 0; p < 2; p++) begin
+      fix_in[p] = new({"fix_in_", port_name(p)});
+      fix_out[p] = new({"fix_out_", port_name(p)});
+      fix_deskew[p] = new();
+      fix_reset_expect(p);
+      last_error[p] = -1.0e9;
+      naks_out[p] = 0;
+      naks_unexplained[p] = 0;
+      corrected_payload_in[p] = 0;
+      corrected_payload_out[p] = 0;
+    end
+    for (int k = 0; k < LAT_CLASSES; k++) begin
+      fix_count[k] = 0;
+      fix_worst[k] = 0;
+      for (int c = 0; c < 64; c++) fix_hist[k][c] = 0;
+    end
+    #(1ns);
+    for (int lane = 0; lane < 18; lane++) begin
+      fix_deskew[0].delay[lane] = u_ch_a_rx.delay[lane];
+      fix_deskew[0].route[lane] = u_ch_a_rx.route[lane];
+      fix_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
+      fix_deskew[1].route[lane] = u_ch_b_rx.route[lane];
+    end
+    if (test == "errors" || test.substr(0, 3) == "fix_") fix_watch = 1'b1;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // counters
+  // ------------------------------------------------------------------------------------------
+  task automatic read_counter(input int port, input int index, output bit [31:0] value);
+    apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * index), value);
+  endtask
+
+  task automatic read_lanes(input int port, output bit [31:0] values[18]);
+    for (int lane = 0; lane < 18; lane++)
+      apb_read(REG_LANE_COUNTERS + REG_LANE_STRIDE * 12'(port) + 12'(4 * lane), values[lane]);
+  endtask
+
+  // per-hop counters of the correction path, then the lane counters
+  localparam int QUIET_COUNTERS = 4;
+  localparam int QUIET_INDEX[QUIET_COUNTERS] = '{
+      CNT_CORRECTED, CNT_UNCORRECTABLE, CNT_CRC_FAIL, CNT_NAK_SENT
+  };
+
+  // Counters are cleared on read, and a flit is counted up to LATENCY_CORRECTED cycles after
+  // it arrived, so a read only gives a clean cut while no flit with errors is in flight. We
+  // read again, adding up, leaves a read window was quiet.
+  task automatic read_quiet(input int port, output longint values[QUIET_COUNTERS],
+                            output longint lane_values[18]);
+    bit [31:0] value;
+    bit [31:0] lane_read[18];
+    real start;
+    int tries;
+    for (int i = 0; i < QUIET_COUNTERS; i++) values[i] = 0;
+    for (int lane = 0; lane < 18; lane++) lane_values[lane] = 0;
+    tries = 0;
+    do begin
+      while ($realtime - last_error[port] < real'(2 * LATENCY_CORRECTED) * PERIOD) @(posedge clk);
+      start = $realtime;
+      for (int i = 0; i < QUIET_COUNTERS; i++) begin
+        read_counter(port, QUIET_INDEX[i], value);
+        values[i] += longint'(value);
+      end
+      read_lanes(port, lane_read);
+      for (int lane = 0; lane < 18; lane++) lane_values[lane] += longint'(lane_read[lane]);
+      tries++;
+    end while (last_error[port] > start - real'(2 * LATENCY_CORRECTED) * PERIOD && tries < 50);
+    check(tries < 50, $sformatf("no quiet window to read the counters of port %s",
+                                port_name(port)));
+  endtask
+
+  // clear the counters and start counting what the retimer must see
+  task automatic baseline_counts();
+    longint unused_values[QUIET_COUNTERS];
+    longint unused_lanes[18];
+    for (int p = 0; p < 2; p++) begin
+      read_quiet(p, unused_values, unused_lanes);
+      fix_reset_expect(p);
+    end
+  endtask
+
+  // Symbols of a miscorrected flit that the CRC then rejects may or may not be counted, so
+  // those give a range.
+  task automatic check_counts(input int port, input bit exact_lanes);
+    longint values[QUIET_COUNTERS];
+    longint lanes[18];
+    string line;
+    read_quiet(port, values, lanes);
+    check(values[0] >= exp_corrected[port] &&
+              values[0] <= exp_corrected[port] + amb_corrected[port], $sformatf(
+          "CORRECTED of port %s is %0d, expected %0d (up to %0d more for miscorrections)",
+          port_name(port), values[0], exp_corrected[port], amb_corrected[port]));
+    line = "";
+    for (int lane = 0; lane < 18; lane++) begin
+      if (lanes[lane] != 0 || exp_lane[port][lane] != 0)
+        line = {line, $sformatf(" %0d:%0d/%0d", lane, lanes[lane], exp_lane[port][lane])};
+      if (exact_lanes)
+        check(lanes[lane] >= exp_lane[port][lane] &&
+                  lanes[lane] <= exp_lane[port][lane] + amb_lane[port][lane], $sformatf(
+              "lane counter %0d of port %s is %0d, expected %0d (up to %0d more)", lane,
+              port_name(port), lanes[lane], exp_lane[port][lane], amb_lane[port][lane]));
+      else
+        check(lanes[lane] >= exp_lane[port][lane], $sformatf(
+              "lane counter %0d of port %s is %0d, at least %0d expected", lane,
+              port_name(port), lanes[lane], exp_lane[port][lane]));
+    end
+    $display("port %s: CORRECTED %0d, expected %0d (+%0d), %0d flits fixed; lanes read/expected:%s",
+             port_name(port), values[0], exp_corrected[port], amb_corrected[port],
+             exp_fixed_flits[port], line);
+    check(values[1] == exp_uncorrectable[port], $sformatf(
+          "UNCORRECTABLE of port %s is %0d, expected %0d", port_name(port), values[1],
+          exp_uncorrectable[port]));
+    check(values[2] == exp_crc_fail[port], $sformatf(
+          "CRC_FAIL of port %s is %0d, expected %0d", port_name(port), values[2],
+          exp_crc_fail[port]));
+    check(values[3] <= exp_uncorrectable[port] + exp_crc_fail[port], $sformatf(
+          "NAK_SENT of port %s is %0d with %0d bad flits", port_name(port), values[3],
+          exp_uncorrectable[port] + exp_crc_fail[port]));
+    $display("port %s: %0d uncorrectable, %0d CRC failures, NAK_SENT %0d, %0d NAKs on the wire",
+             port_name(port), exp_uncorrectable[port], exp_crc_fail[port], values[3],
+             naks_out[port]);
+  endtask
+
+  function automatic void report_fix_latency();
+    string line;
+    string names[LAT_CLASSES];
+    bit [3:0] phases;
+    names = '{"clean", "skip set", "corrected", "behind a correction"};
+    for (int k = 0; k < LAT_CLASSES; k++) begin
+      if (fix_count[k] == 0) continue;
+      line   = "";
+      phases = '0;
+      for (int c = 0; c < 64; c++) begin
+        if (fix_hist[k][c] > 0) begin
+          line = {line, $sformatf(" %0d:%0d", c, fix_hist[k][c])};
+          phases[c%4] = 1'b1;
+        end
+      end
+      $display("latency %s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
+               names[k], fix_count[k], fix_worst[k], popcount18({14'd0, phases}), line);
+      if (fix_check_latency && (k == 0 || k == LAT_CORRECTED))
+        check(phases == 4'hF, $sformatf(
+              "%s flits met only %0d of 4 slot phases", names[k], popcount18({14'd0, phases})));
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // error patterns
+  // ------------------------------------------------------------------------------------------
+  // n errors of random nonzero value in codeword c, at bytes drawn from [first, last]
+  function automatic bit [2047:0] symbol_errors(int c, int n, int first, int last);
+    bit [2047:0] mask;
+    int b;
+    mask = '0;
+    for (int k = 0; k < n; k++) begin
+      do begin
+        b = first + prng_below(rng, last - first + 1);
+      end while (b % 2 != c || mask[8*b+:8] != 0);
+      mask[8*b+:8] = 8'(1 + prng_below(rng, 255));
+    end
+    return mask;
+  endfunction
+
+  function automatic int mask_symbols(bit [2047:0] mask);
+    int n;
+    n = 0;
+    for (int b = 0; b < 256; b++) if (mask[8*b+:8] != 0) n++;
+    return n;
+  endfunction
+
+  // one flit from a neighbor with these errors, then wait leaves it has gone
+  task automatic inject_wait(input int port, input int match, input int stack,
+                             input bit [2047:0] before_parity, input bit [2047:0] after_parity);
+    longint start;
+    if (port == 0) begin
+      start = u_nbr_a.injected_flits;
+      u_nbr_a.inject(match, stack, 1, before_parity, after_parity);
+      while (u_nbr_a.injected_flits == start) @(posedge clk);
+    end else begin
+      start = u_nbr_b.injected_flits;
+      u_nbr_b.inject(match, stack, 1, before_parity, after_parity);
+      while (u_nbr_b.injected_flits == start) @(posedge clk);
+    end
+  endtask
+
+  task automatic set_rates(input int rate);
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      la.rate[s] = rate;
+      lb.rate[s] = rate;
+    end
+  endtask
+
+  // no NAK, no replay, and every flit with corrected symbols forwarded
+  task automatic check_no_nak();
+    bit [31:0] value;
+    for (int p = 0; p < 2; p++) begin
+      read_counter(p, CNT_REPLAYS, value);
+      check(value == 0, $sformatf("port %s started %0d replays", port_name(p), value));
+      check(naks_out[p] == 0, $sformatf("%0d NAKs seen leaving port %s", naks_out[p],
+                                        port_name(p)));
+      check(corrected_payload_out[p] == corrected_payload_in[p], $sformatf(
+            "%0d payload flits corrected at port %s, %0d forwarded", corrected_payload_in[p],
+            port_name(p), corrected_payload_out[p]));
+    end
+    check(la.naks_received == 0 && lb.naks_received == 0, $sformatf(
+          "neighbors received %0d and %0d NAKs", la.naks_received, lb.naks_received));
+    check(la.sent_replay == 0 && lb.sent_replay == 0, $sformatf(
+          "neighbors replayed %0d and %0d flits", la.sent_replay, lb.sent_replay));
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // tests
+  // ------------------------------------------------------------------------------------------
+
+  // one and two symbol errors per codeword in every part of the flit, from both neighbors
+  task automatic run_fix_place();
+    int first[4];
+    int last[4];
+    bit [2047:0] mask;
+    int injected[2];
+    int n;
+    first = '{0, 4, CRC_BYTE, PARITY_BYTE};
+    last  = '{3, CRC_BYTE - 1, PARITY_BYTE - 1, 255};
+    injected = '{0, 0};
+    baseline_counts();
+    set_rates(120);
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < 2; p++) begin
+        // both codewords in one region
+        for (int region = 0; region < 4; region++) begin
+          for (n = 1; n <= 2; n++) begin
+            mask = symbol_errors(0, n, first[region], last[region]) |
+                symbol_errors(1, n, first[region], last[region]);
+            injected[p] += mask_symbols(mask);
+            inject_wait(p, u_nbr_a.MATCH_PAYLOAD, 0, '0, mask);
+            repeat (20 + prng_below(rng, 60)) @(posedge clk);
+          end
+        end
+        // one codeword only, and two regions at once
+        for (int c = 0; c < 2; c++) begin
+          mask = symbol_errors(c, 2, 0, 255);
+          injected[p] += mask_symbols(mask);
+          inject_wait(p, u_nbr_a.MATCH_PAYLOAD, 0, '0, mask);
+          repeat (20 + prng_below(rng, 60)) @(posedge clk);
+        end
+        mask = symbol_errors(0, 1, 0, 3) | symbol_errors(0, 1, PARITY_BYTE, 255) |
+            symbol_errors(1, 1, 4, CRC_BYTE - 1) | symbol_errors(1, 1, CRC_BYTE, PARITY_BYTE - 1);
+        injected[p] += mask_symbols(mask);
+        inject_wait(p, u_nbr_a.MATCH_PAYLOAD, 0, '0, mask);
+        // a NOP's header
+        mask = symbol_errors(0, 2, 0, 255) | symbol_errors(1, 1, 0, 3);
+        injected[p] += mask_symbols(mask);
+        inject_wait(p, u_nbr_a.MATCH_NOP, 0, '0, mask);
+        repeat (20 + prng_below(rng, 60)) @(posedge clk);
+      end
+    end
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++) begin
+      check(exp_corrected[p] == longint'(injected[p]), $sformatf(
+            "port %s: %0d symbols injected, decoder expects %0d corrected", port_name(p),
+            injected[p], exp_corrected[p]));
+      check_counts(p, 1'b1);
+    end
+    check_no_nak();
+  endtask
+
+  // bursts of back-to-back flits on every stack, every second one led by a corrected flit
+  task automatic run_fix_latency();
+    int bursts;
+    bit [2047:0] mask;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 200;
+    set_rates(0);
+    repeat (1000) @(posedge clk);
+    fix_check_latency = 1'b1;
+    for (int k = 0; k < bursts; k++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (k % 2 == 1) begin
+          mask = symbol_errors(0, 1 + prng_below(rng, 2), 0, 255) |
+              symbol_errors(1, 1 + prng_below(rng, 2), 0, 255);
+          if (p == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
+          else u_nbr_b.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
+        end
+        for (int s = 0; s < NUM_STACKS; s++) links[p].add_payloads(s, 2);
+      end
+      repeat (8) @(posedge clk);
+      while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
+      repeat (300 + prng_below(rng, 200)) @(posedge clk);
+    end
+    drain();
+    report_fix_latency();
+    check(fix_count[LAT_CORRECTED] >= bursts - 2, $sformatf(
+          "only %0d corrected flits measured", fix_count[LAT_CORRECTED]));
+    check(fix_count[LAT_BEHIND] >= 4 * bursts, $sformatf(
+          "only %0d flits measured behind a correction", fix_count[LAT_BEHIND]));
+    check_no_nak();
+  endtask
+
+  // the ACK and NAK fields of a flit from neighbor B arrive corrected
+  task automatic run_fix_ack();
+    longint start;
+    longint first;
+    longint named;
+    longint dups;
+    bit [31:0] value;
+    bit [2047:0] mask;
+    int bad;
+    baseline_counts();
+    set_rates(0);
+    repeat (500) @(posedge clk);
+
+    // NAK: B loses one flit and its NAK comes with errors on ack and nak
+    start = lb.expect_seq;
+    lb.drop_arrival_of(start + 5, 1);
+    mask = symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 1, 1) |
+        symbol_errors(0, 1, 4, 255) | symbol_errors(1, 1, 4, 255);
+    u_nbr_b.inject(u_nbr_a.MATCH_NAK, 0, 1, '0, mask);
+    for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, 3);
+    while (!(la.idle() && sb.outstanding_all() == 0)) @(posedge clk);
+    repeat (500) @(posedge clk);
+    check(u_nbr_b.inject_queue.size() == 0, "neighbor B sent no NAK");
+    check(lb.arrivals[start+5] == 2, $sformatf("seq %0d arrived %0d times at B", start + 5,
+                                                lb.arrivals[start+5]));
+    check(lb.arrivals[start+4] == 1, $sformatf("seq %0d arrived %0d times at B", start + 4,
+                                                lb.arrivals[start+4]));
+    check(lb.duplicates == 0, $sformatf("%0d duplicates at B", lb.duplicates));
+    check(lb.naks_received == 0, "the retimer NAKed the flit carrying the NAK");
+    read_counter(1, CNT_NAK_RCVD, value);
+    check(value == 1, $sformatf("NAK_RCVD of port B is %0d", value));
+    read_counter(1, CNT_TIMEOUTS, value);
+    check(value == 0, $sformatf("TIMEOUTS of port B is %0d", value));
+
+    // ACK: B holds its acknowledgment, names the middle of the retimer's ring in one corrected
+    // flit, and sends only CRC failures for longer than the replay timeout. The retimer must
+    // then replay exactly the flits after the one named.
+    lb.ack_freeze = 1'b1;
+    first = lb.expect_seq;
+    for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, 3);
+    while (!(lb.expect_seq == first + 4 * NUM_STACKS && lb.shown.ack == lb.expect_seq - 1))
+      @(posedge clk);
+    named = lb.expect_seq - 1;
+    mask = symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 1, 1) |
+        symbol_errors(0, 1, 4, 255) | symbol_errors(1, 1, 4, 255);
+    bad = 400;
+    u_nbr_b.inject(u_nbr_a.MATCH_NEW_ACK, 0, 1, '0, mask);
+    u_nbr_b.inject(u_nbr_a.MATCH_ANY, 0, bad, {2047'd0, 1'b1} << (8 * CRC_BYTE), '0);
+    dups = lb.duplicates;
+    start = u_nbr_b.injected_flits;
+    lb.ack_freeze = 1'b0;
+    while (u_nbr_b.injected_flits == start) @(posedge clk);
+    lb.ack_freeze = 1'b1;
+    for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, 3);
+    while (u_nbr_b.inject_queue.size() > 0) @(posedge clk);
+    for (longint seq = first; seq <= named; seq++)
+      check(lb.arrivals[seq] == 1, $sformatf("acknowledged seq %0d arrived %0d times at B", seq,
+                                              lb.arrivals[seq]));
+    check(lb.arrivals.exists(named + 1) && lb.arrivals[named+1] >= 2, $sformatf(
+          "seq %0d after the one acknowledged was not replayed", named + 1));
+    check(lb.duplicates - dups >= 4 * NUM_STACKS, $sformatf(
+          "%0d duplicates at B from the replay", lb.duplicates - dups));
+    $display("fix_ack: ACK named %0d, B saw %0d duplicates", named & 255, lb.duplicates - dups);
+    lb.ack_freeze = 1'b0;
+    drain();
+    read_counter(1, CNT_TIMEOUTS, value);
+    check(value >= 1, "port B replayed without its timer expiring");
+    check(exp_crc_fail[1] == longint'(bad), $sformatf("%0d CRC failures seen arriving at port B",
+                                                      exp_crc_fail[1]));
+    check_counts(1, 1'b1);
+    check_counts(0, 1'b1);
+  endtask
+
+  // a credit count from neighbor B arrives corrected, followed by CRC failures only
+  task automatic run_fix_credit();
+    longint held;
+    longint start;
+    int bad;
+    bit [2047:0] mask;
+    baseline_counts();
+    set_rates(0);
+    repeat (500) @(posedge clk);
+    lb.stall[1] = 1'b1;
+    la.add_payloads(1, longint'(lb.buffer_size[1]) + 8);
+    while (lb.committed[1] < longint'(lb.buffer_size[1])) @(posedge clk);
+    repeat (400) @(posedge clk);
+    held = lb.committed[1];
+    check(held == longint'(lb.buffer_size[1]), $sformatf("B committed %0d on stack 1 with %0d credits",
+                                                      held, lb.buffer_size[1]));
+    mask = symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 3, 3) |
+        symbol_errors(0, 1, 4, 255) | symbol_errors(1, 1, 4, 255);
+    bad = 100;
+    u_nbr_b.inject(u_nbr_a.MATCH_NEW_CREDIT, 1, 1, '0, mask);
+    u_nbr_b.inject(u_nbr_a.MATCH_ANY, 0, bad, {2047'd0, 1'b1} << (8 * CRC_BYTE), '0);
+    start = u_nbr_b.injected_flits;
+    lb.stall[1] = 1'b0;
+    while (u_nbr_b.injected_flits == start) @(posedge clk);
+    while (u_nbr_b.inject_queue.size() > 0) @(posedge clk);
+    check(lb.committed[1] == held + 8, $sformatf(
+          "B committed %0d on stack 1 while its only new credit was in the corrected flit",
+          lb.committed[1] - held));
+    drain();
+    check(exp_crc_fail[1] == longint'(bad), $sformatf("%0d CRC failures seen arriving at port B",
+                                                      exp_crc_fail[1]));
+    check_counts(1, 1'b1);
+    check_counts(0, 1'b1);
+  endtask
+
+  // patterns from a file, spread over payload flits of both neighbors
+  task automatic inject_file(input string file, input int stride);
+    bit [2047:0] patterns[32];
+    for (int k = 0; k < 32; k++) patterns[k] = '0;
+    $readmemh(file, patterns);
+    for (int k = 0; k < 16 * stride; k += stride) begin
+      check(patterns[k] != 0, $sformatf("pattern %0d of %s missing", k, file));
+      inject_wait((k / stride / 2) % 2, u_nbr_a.MATCH_PAYLOAD, 0, '0, patterns[k]);
+      wait_delivered(int'(sb.delivered_all()) + 20);
+      repeat (200) @(posedge clk);
+    end
+  endtask
+
+  // three symbol errors in one codeword: NAK and replay
+  task automatic run_fix_three();
+    baseline_counts();
+    set_rates(100);
+    repeat (500) @(posedge clk);
+    inject_file("dv/tests/cases/rs_three_errors.hex", 1);
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++) begin
+      check(exp_uncorrectable[p] == 8, $sformatf(
+            "decoder finds %0d uncorrectable flits at port %s", exp_uncorrectable[p],
+            port_name(p)));
+      check_counts(p, 1'b1);
+    end
+    check(la.naks_received == 8 && lb.naks_received == 8, $sformatf(
+          "neighbors received %0d and %0d NAKs", la.naks_received, lb.naks_received));
+  endtask
+
+  // errors that a two-error decoder turns into another codeword: the CRC must catch them
+  task automatic run_fix_miscorrect();
+    bit [2047:0] pairs[32];
+    bit [2047:0] change;
+    int symbols;
+    $readmemh("dv/tests/cases/rs_miscorrect.hex", pairs);
+    for (int k = 0; k < 32; k += 2)
+      check(flit_decode(pairs[k], change, symbols) == RS_FIXED && (pairs[k] ^ change) == pairs[k+1],
+            $sformatf("testbench decoder disagrees with reedsolo on pattern %0d", k / 2));
+    baseline_counts();
+    set_rates(100);
+    repeat (500) @(posedge clk);
+    for (int k = 0; k < 32; k += 2) begin
+      inject_wait((k / 4) % 2, u_nbr_a.MATCH_PAYLOAD, 0, '0, pairs[k]);
+      wait_delivered(int'(sb.delivered_all()) + 20);
+      repeat (200) @(posedge clk);
+    end
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++) begin
+      check(exp_crc_fail[p] == 8, $sformatf("decoder finds %0d miscorrections at port %s",
+                                            exp_crc_fail[p], port_name(p)));
+      check_counts(p, 1'b1);
+    end
+    check(la.naks_received == 8 && lb.naks_received == 8, $sformatf(
+          "neighbors received %0d and %0d NAKs", la.naks_received, lb.naks_received));
+  endtask
+
+  // bit error runs: start counting once both hops are up
+  task automatic watch_corrections();
+    baseline_counts();
+  endtask
+
+  task automatic check_corrections();
+    bit exact;
+    exact = u_nbr_a.retrains == 0 && u_nbr_b.retrains == 0;
+    if (!exact) $display("hops retrained, so lane counters also hold lane test words");
+    for (int p = 0; p < 2; p++) check_counts(p, exact);
+    check(exp_corrected[0] > 0, "no symbol error reached port A in a correctable flit");
+    for (int lane = 0; lane < 18; lane++)
+    if (u_ch_a_rx.lane_bit_errors[lane] > 0)
+      $display("channel a_rx lane %0d: %0d bit errors", lane, u_ch_a_rx.lane_bit_errors[lane]);
+  endtask
+
+  task automatic run_fix_group(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "fix_place": run_fix_place();
+      "fix_latency": run_fix_latency();
+      "fix_ack": run_fix_ack();
+      "fix_credit": run_fix_credit();
+      "fix_three": run_fix_three();
+      "fix_miscorrect": run_fix_miscorrect();
+      default: found = 1'b0;
+    endcase
+  endtask

@@ -220,6 +220,73 @@ module tb_nbr_phy #(
   int rx_lost_generation;
 
   // ------------------------------------------------------------------
+  // flit errors on chosen transmit flits
+  // ------------------------------------------------------------------
+  // A request waits at the head of the queue until a flit matches it, then covers that flit and
+  // the next count-1 flits. before_parity is added ahead of the RS parity (a CRC error the code
+  // cannot see), after_parity after it and before scrambling (symbol errors).
+  localparam int MATCH_ANY = 0;
+  localparam int MATCH_PAYLOAD = 1;
+  localparam int MATCH_NOP = 2;
+  localparam int MATCH_NEW_ACK = 3;
+  localparam int MATCH_NAK = 4;
+  localparam int MATCH_NEW_CREDIT = 5;
+
+  typedef struct {
+    int match;
+    int stack;
+    int count;
+    bit [2047:0] before_parity;
+    bit [2047:0] after_parity;
+  } inject_t;
+
+  inject_t inject_queue[$];
+  longint injected_flits = 0;
+  bit [2047:0] injected_last;
+  bit [7:0] sent_ack = 8'd255;
+  bit [7:0] sent_credit[4] = '{8'd0, 8'd0, 8'd0, 8'd0};
+
+  task automatic inject(input int match, input int stack, input int count,
+                        input bit [2047:0] before_parity, input bit [2047:0] after_parity);
+    inject_t entry;
+    entry.match = match;
+    entry.stack = stack;
+    entry.count = count;
+    entry.before_parity = before_parity;
+    entry.after_parity = after_parity;
+    inject_queue.push_back(entry);
+  endtask
+
+  function automatic bit inject_matches(input inject_t entry, input bit [31:0] header);
+    case (entry.match)
+      MATCH_PAYLOAD: return header[1:0] == TYPE_PAYLOAD;
+      MATCH_NOP: return header[1:0] == TYPE_NOP;
+      MATCH_NEW_ACK: return header[19:12] != sent_ack;
+      MATCH_NAK: return header[20];
+      MATCH_NEW_CREDIT:
+      return int'(header[22:21]) == entry.stack && header[30:23] != sent_credit[header[22:21]];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit [2047:0] seal_and_inject(input bit [2047:0] flit);
+    bit [2047:0] sealed;
+    bit hit;
+    hit = inject_queue.size() > 0 && inject_matches(inject_queue[0], flit[31:0]);
+    sent_ack = flit[19:12];
+    sent_credit[flit[22:21]] = flit[30:23];
+    if (!hit) return rs_fill(flit);
+    sealed = rs_fill(flit ^ inject_queue[0].before_parity) ^ inject_queue[0].after_parity;
+    // later flits of a run match whatever they are
+    inject_queue[0].match = MATCH_ANY;
+    inject_queue[0].count--;
+    if (inject_queue[0].count <= 0) void'(inject_queue.pop_front());
+    injected_flits++;
+    injected_last = sealed;
+    return sealed;
+  endfunction
+
+  // ------------------------------------------------------------------
   // test tasks
   // ------------------------------------------------------------------
   task automatic set_skip_interval(input int beats);
@@ -816,7 +883,7 @@ module tb_nbr_phy #(
       return beat;
     end
     if (tx_beat == 0) begin
-      tx_flit = rs_fill(link.next_tx_flit());
+      tx_flit = seal_and_inject(link.next_tx_flit());
       tx_flits++;
     end
     beat = tx_flit[512*tx_beat+:512];
