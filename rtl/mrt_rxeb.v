@@ -88,6 +88,20 @@ module mrt_rxeb #(
     end
   endfunction
 
+  function [MRT_EB_LAP_W-1:0] rxeb_lap_at;
+    input [EB_DEPTH*MRT_EB_LAP_W-1:0] laps;
+    input [RXEB_ADDR_W-1:0] addr;
+    integer slot;
+    begin
+      rxeb_lap_at = {MRT_EB_LAP_W{1'b0}};
+      for (slot = 0; slot < EB_DEPTH; slot = slot + 1) begin
+        if (addr == slot[RXEB_ADDR_W-1:0]) begin
+          rxeb_lap_at = laps[slot*MRT_EB_LAP_W+:MRT_EB_LAP_W];
+        end
+      end
+    end
+  endfunction
+
   // beat storage, written on rx_clk and read on clk
   reg  [            MRT_TAG_W-1:0] rxeb_mem_tag       [0:EB_DEPTH-1];
   reg  [           MRT_BEAT_W-1:0] rxeb_mem_data      [0:EB_DEPTH-1];
@@ -123,12 +137,13 @@ module mrt_rxeb #(
   // ---------------------------------------------------------------------
   // write side, rx_clk
   // ---------------------------------------------------------------------
-  reg  [  RXEB_PTR_W-1:0] rxeb_wr_ptr;
-  reg                     rxeb_wr_ovf_seen;
-  wire                    rxeb_wr_ovf_sync;
-  wire [ RXEB_ADDR_W-1:0] rxeb_wr_addr_s0;
-  wire [MRT_EB_LAP_W-1:0] rxeb_wr_lap_s0;
-  wire [  RXEB_PTR_W-1:0] rxeb_wr_ptr_next;
+  reg     [  RXEB_PTR_W-1:0] rxeb_wr_ptr;
+  reg                        rxeb_wr_ovf_seen;
+  wire                       rxeb_wr_ovf_sync;
+  wire    [ RXEB_ADDR_W-1:0] rxeb_wr_addr_s0;
+  wire    [MRT_EB_LAP_W-1:0] rxeb_wr_lap_s0;
+  wire    [  RXEB_PTR_W-1:0] rxeb_wr_ptr_next;
+  integer                    wr_slot;
 
   mrt_sync #(
       .WIDTH (1),
@@ -155,9 +170,13 @@ module mrt_rxeb #(
       rxeb_wr_overflow <= 1'b0;
     end else begin
       if (rxeb_wr_valid) begin
-        rxeb_wr_ptr <= rxeb_wr_ptr_next;
+        rxeb_wr_ptr  <= rxeb_wr_ptr_next;
         rxeb_wr_gray <= rxeb_wr_ptr_next ^ (rxeb_wr_ptr_next >> 1);
-        rxeb_mem_lap[rxeb_wr_addr_s0*MRT_EB_LAP_W+:MRT_EB_LAP_W] <= rxeb_wr_lap_s0;
+      end
+      for (wr_slot = 0; wr_slot < EB_DEPTH; wr_slot = wr_slot + 1) begin
+        if (rxeb_wr_valid && rxeb_wr_addr_s0 == wr_slot[RXEB_ADDR_W-1:0]) begin
+          rxeb_mem_lap[wr_slot*MRT_EB_LAP_W+:MRT_EB_LAP_W] <= rxeb_wr_lap_s0;
+        end
       end
       rxeb_wr_ovf_seen <= rxeb_wr_ovf_sync;
       rxeb_wr_overflow <= rxeb_wr_ovf_sync ^ rxeb_wr_ovf_seen;
@@ -218,8 +237,8 @@ module mrt_rxeb #(
   wire [  RXEB_PTR_W-1:0] rxeb_rd_next_ptr_s0;
   wire [ RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
   wire [ RXEB_ADDR_W-1:0] rxeb_rd_next_addr_s0;
-  wire [MRT_EB_LAP_W-1:0] rxeb_rd_head_lap_s0;
-  wire [MRT_EB_LAP_W-1:0] rxeb_rd_next_lap_s0;
+  wire [MRT_EB_LAP_W-1:0] rxeb_rd_head_lap_diff_s0;
+  wire [MRT_EB_LAP_W-1:0] rxeb_rd_next_lap_diff_s0;
   wire                    rxeb_rd_head_older_s0;
   wire                    rxeb_rd_head_same_s0;
   wire                    rxeb_rd_next_same_s0;
@@ -230,13 +249,15 @@ module mrt_rxeb #(
   assign rxeb_rd_next_ptr_s0 = rxeb_rd_ptr + RXEB_STEP_1;
   assign rxeb_rd_head_addr_s0 = rxeb_rd_ptr[RXEB_ADDR_W-1:0];
   assign rxeb_rd_next_addr_s0 = rxeb_rd_next_ptr_s0[RXEB_ADDR_W-1:0];
-  assign rxeb_rd_head_lap_s0 = rxeb_mem_lap[rxeb_rd_head_addr_s0*MRT_EB_LAP_W+:MRT_EB_LAP_W] -
-      rxeb_rd_ptr[RXEB_PTR_W-1:RXEB_ADDR_W];
-  assign rxeb_rd_next_lap_s0 = rxeb_mem_lap[rxeb_rd_next_addr_s0*MRT_EB_LAP_W+:MRT_EB_LAP_W] -
-      rxeb_rd_next_ptr_s0[RXEB_PTR_W-1:RXEB_ADDR_W];
-  assign rxeb_rd_head_older_s0 = (rxeb_rd_head_lap_s0 == RXEB_LAP_OLDER);
-  assign rxeb_rd_head_same_s0 = (rxeb_rd_head_lap_s0 == RXEB_LAP_SAME);
-  assign rxeb_rd_next_same_s0 = (rxeb_rd_next_lap_s0 == RXEB_LAP_SAME);
+  assign rxeb_rd_head_lap_diff_s0 = rxeb_lap_at(
+      rxeb_mem_lap, rxeb_rd_head_addr_s0
+  ) - rxeb_rd_ptr[RXEB_PTR_W-1:RXEB_ADDR_W];
+  assign rxeb_rd_next_lap_diff_s0 = rxeb_lap_at(
+      rxeb_mem_lap, rxeb_rd_next_addr_s0
+  ) - rxeb_rd_next_ptr_s0[RXEB_PTR_W-1:RXEB_ADDR_W];
+  assign rxeb_rd_head_older_s0 = (rxeb_rd_head_lap_diff_s0 == RXEB_LAP_OLDER);
+  assign rxeb_rd_head_same_s0 = (rxeb_rd_head_lap_diff_s0 == RXEB_LAP_SAME);
+  assign rxeb_rd_next_same_s0 = (rxeb_rd_next_lap_diff_s0 == RXEB_LAP_SAME);
   assign rxeb_rd_head_skip_s0 = rxeb_mem_tag[rxeb_rd_head_addr_s0][MRT_TAG_SKIP];
   assign rxeb_rd_slot_s0 = ~rxeb_rd_half_q | rxeb_rd_phase;
   assign rxeb_rd_go_s0 = rxeb_rd_run | rxeb_rd_at_start_s0;
