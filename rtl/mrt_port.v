@@ -506,6 +506,7 @@ module mrt_port #(
   wire                       sb_trn_rx_valid;
   wire [MRT_SB_CLIENT_W-1:0] sb_trn_rx_msg;
   wire                       trn_retrain_start;
+  wire                       trn_lane_loss;
   wire                       trn_fatal;
   wire [MRT_LINK_EVENTS-1:0] trn_err_event;
 
@@ -551,6 +552,7 @@ module mrt_port #(
       .trn_rx_lanes         (sts_rx_lanes),
       .trn_hop_clear        (trn_hop_clear),
       .trn_retrain_start    (trn_retrain_start),
+      .trn_lane_loss        (trn_lane_loss),
       .trn_link_down        (trn_link_down),
       .trn_fatal            (trn_fatal)
   );
@@ -634,20 +636,6 @@ module mrt_port #(
     trn_link_down
   };
 
-  // lane loss, the alignment loss level rising in ACTIVE
-  reg  port_align_lost_q;
-  wire port_lane_loss;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_align_lost_q <= 1'b0;
-    end else begin
-      port_align_lost_q <= rxln_align_lost;
-    end
-  end
-
-  assign port_lane_loss = rxln_align_lost & ~port_align_lost_q & trn_active;
-
   // first error of this cycle for the log
   reg                           err_valid_c;
   reg [  MRT_ERRLOG_CODE_W-1:0] err_code_c;
@@ -690,7 +678,7 @@ module mrt_port #(
       err_code_c = MRT_ERR_EB_OVERFLOW;
     end else if (rxeb_underflow) begin
       err_code_c = MRT_ERR_EB_UNDERFLOW;
-    end else if (port_lane_loss) begin
+    end else if (trn_lane_loss) begin
       err_code_c = MRT_ERR_LANE_LOSS;
     end else if (sb_err) begin
       err_code_c = MRT_ERR_SB_CRC;

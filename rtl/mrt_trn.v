@@ -43,6 +43,7 @@ module mrt_trn (
     trn_rx_lanes,
     trn_hop_clear,
     trn_retrain_start,
+    trn_lane_loss,
     trn_link_down,
     trn_fatal
 );
@@ -135,6 +136,7 @@ module mrt_trn (
   output wire [MRT_PHYS_LANES-1:0] trn_rx_lanes;
   output reg trn_hop_clear;
   output reg trn_retrain_start;
+  output reg trn_lane_loss;
   output reg trn_link_down;
   output reg trn_fatal;
 
@@ -351,6 +353,8 @@ module mrt_trn (
   reg  [MRT_IDLE_LIMIT_W-1:0] trn_idle_slots;
   reg  [    SLOT_CYCLE_W-1:0] trn_slot_cycle;
   reg                         trn_trigger_s1;
+  reg                         trn_lane_lost_s1;
+  wire                        trn_lane_lost;
   wire [       ERR_NEW_W-1:0] trn_err_new;
   wire [   MRT_ERR_LIMIT_W:0] trn_err_sum;
   wire                        trn_slot_end;
@@ -361,13 +365,15 @@ module mrt_trn (
       {1'b0, trn_err_event[2]};
   assign trn_err_sum = {1'b0, trn_err_count} + {7'd0, trn_err_new};
   assign trn_slot_end = (trn_slot_cycle == (trn_width8 ? 3'd7 : 3'd3));
+  assign trn_lane_lost = (|(trn_rx_used & ~trn_detect_s)) || rxln_align_lost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_err_count  <= 8'd0;
+      trn_err_count <= 8'd0;
       trn_idle_slots <= 16'd0;
       trn_slot_cycle <= 3'd0;
       trn_trigger_s1 <= 1'b0;
+      trn_lane_lost_s1 <= 1'b0;
     end else begin
       if (trn_enter_active) begin
         trn_err_count <= 8'd0;
@@ -394,7 +400,8 @@ module mrt_trn (
       trn_trigger_s1 <= trn_in_active && !trn_enter_detect && (
           ((csr_trn_err_limit != 8'd0) && (trn_err_count >= csr_trn_err_limit)) ||
           ((csr_trn_idle_limit != 16'd0) && (trn_idle_slots >= csr_trn_idle_limit)) ||
-          (|(trn_rx_used & ~trn_detect_s)) || rxln_align_lost || csr_trn_retrain);
+          trn_lane_lost || csr_trn_retrain);
+      trn_lane_lost_s1 <= trn_in_active && !trn_enter_detect && trn_lane_lost;
     end
   end
 
@@ -601,12 +608,14 @@ module mrt_trn (
     if (!rst_n) begin
       trn_hop_clear     <= 1'b0;
       trn_retrain_start <= 1'b0;
+      trn_lane_loss     <= 1'b0;
       trn_link_down     <= 1'b0;
       trn_fatal         <= 1'b0;
       trn_rx_test_start <= 1'b0;
     end else begin
       trn_hop_clear <= trn_lose_state || trn_fresh_now;
       trn_retrain_start <= trn_enter_detect && trn_kept_state;
+      trn_lane_loss <= trn_in_active && trn_lane_lost_s1;
       trn_link_down <= trn_lose_state || (trn_fresh_now && trn_kept_state);
       trn_fatal <= trn_fatal_now;
       trn_rx_test_start <= (trn_step == MRT_LS_LANE_TEST) && (trn_step_next == MRT_LS_LANE_TEST) &&

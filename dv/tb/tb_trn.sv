@@ -127,6 +127,7 @@ module tb_trn;
   logic [        17:0] rx_lanes     [SIDES];
   logic                hop_clear    [SIDES];
   logic                retrain_start[SIDES];
+  logic                lane_loss    [SIDES];
   logic                link_down    [SIDES];
   logic                fatal        [SIDES];
 
@@ -202,6 +203,7 @@ module tb_trn;
         .trn_rx_lanes         (rx_lanes[s]),
         .trn_hop_clear        (hop_clear[s]),
         .trn_retrain_start    (retrain_start[s]),
+        .trn_lane_loss        (lane_loss[s]),
         .trn_link_down        (link_down[s]),
         .trn_fatal            (fatal[s])
     );
@@ -324,6 +326,7 @@ module tb_trn;
   int            n_down        [SIDES] = '{0, 0};
   int            n_fatal       [SIDES] = '{0, 0};
   int            n_retrain     [SIDES] = '{0, 0};
+  int            n_lane_loss   [SIDES] = '{0, 0};
   int            n_up          [SIDES] = '{0, 0};
   int            n_detect_rx   [SIDES] = '{0, 0};
   int            n_down_rx     [SIDES] = '{0, 0};
@@ -346,6 +349,7 @@ module tb_trn;
       if (link_down[s]) n_down[s]++;
       if (fatal[s]) n_fatal[s]++;
       if (retrain_start[s]) n_retrain[s]++;
+      if (lane_loss[s]) n_lane_loss[s]++;
       if (state[s] == ST_RETRAIN) saw_retrain_st[s] = 1'b1;
       if (active[s] && !prev_active[s]) n_up[s]++;
       if (!active[s] && prev_active[s]) fall_cycle[s] = cycle;
@@ -661,9 +665,14 @@ module tb_trn;
         expect_retrain("idle limit B", 1, 1, 1, 1, 1);
         repeat (1000) @(posedge clk);
 
+        if (n_lane_loss[0] != 0 || n_lane_loss[1] != 0)
+          fail("lane loss reported for an error or idle retrain");
+
         // detect lost on a receive lane A uses, the link moves to a spare
         undetected[0][int'(rx_map[0][5*5+:5])] = 1'b1;
         expect_retrain("detect loss A", 0, 1, 1, 2, 2);
+        if (n_lane_loss[0] != 1 || n_lane_loss[1] != 0)
+          fail($sformatf("detect loss A: lane loss reported %0d %0d", n_lane_loss[0], n_lane_loss[1]));
         repeat (1000) @(posedge clk);
 
         // receive alignment lost on B
@@ -671,6 +680,9 @@ module tb_trn;
         @(posedge clk);
         force_align_lost[1] <= 1'b0;
         expect_retrain("alignment lost B", 1, 1, 1, 3, 3);
+        if (n_lane_loss[0] != 1 || n_lane_loss[1] != 1)
+          fail($sformatf("alignment lost B: lane loss reported %0d %0d", n_lane_loss[0],
+                         n_lane_loss[1]));
       end
 
       "fresh": begin
