@@ -1051,7 +1051,7 @@ module tb_fwd #(
         line = {line, $sformatf(" %s %0d", COUNTER_NAMES[i], counters[p][i])};
       $display("port %s counters:%s", port_name(p), line);
     end
-    if (test != "reset") begin
+    if (test != "reset" && !lp_state_cleared) begin
       check(la.clears == 1 && lb.clears == 1, "a hop lost its link-layer state");
       for (int p = 0; p < 2; p++) begin
         check(counters[p][CNT_PROTO_ERR] == 0, $sformatf(

@@ -39,6 +39,8 @@ class tb_nbr_link extends tb_nbr_link_base;
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
   bit sending;  // new payload allowed
+  bit lp_held;  // granted low power, so no new payload
+  longint lp_mark_sent;
   tb_refmodel sb;
 
   // sender
@@ -222,6 +224,19 @@ class tb_nbr_link extends tb_nbr_link_base;
     active = 1'b0;
   endfunction
 
+  // We may confirm only if nothing went out since the request and everything is acknowledged.
+  virtual function void lp_mark();
+    lp_mark_sent = sent_new;
+  endfunction
+
+  virtual function bit lp_quiet();
+    return sent_new == lp_mark_sent && unacked() == 0;
+  endfunction
+
+  virtual function void lp_hold(bit on);
+    lp_held = on;
+  endfunction
+
   // drop the n-th arrival (1 = first) of the payload flit with unwrapped sequence number seq
   function void drop_arrival_of(longint seq, int arrival);
     drop_seq.push_back(seq);
@@ -304,7 +319,7 @@ class tb_nbr_link extends tb_nbr_link_base;
 
   function int pick_stack();
     int s;
-    if (!sending || unacked() >= longint'(window) || gap_left > 0) return -1;
+    if (!sending || lp_held || unacked() >= longint'(window) || gap_left > 0) return -1;
     for (int k = 0; k < num_stacks; k++) begin
       s = (rr_stack + k) % num_stacks;
       if (pending[s] > 0 && (credit_used[s] < credit_limit[s] || credit_blind)) begin

@@ -4,7 +4,8 @@
 // (header, payload and CRC as given, parity filled by the neighbor). It calls rx_flit() for every
 // received flit, with good set when both RS syndromes are zero and the CRC is right. link_clear()
 // comes when a DETECT exchange clears the hop's link-layer state (either kept flag 0, or TRN_DOWN),
-// link_up() when the hop enters ACTIVE, and link_down() when an active hop leaves ACTIVE.
+// link_up() when the hop enters ACTIVE, and link_down() when an active hop leaves ACTIVE. The lp_
+// calls come from the low-power handshake.
 class tb_nbr_link_base;
 
   /* verilator lint_off UNUSEDSIGNAL */  // for messages of derived partners
@@ -51,5 +52,18 @@ class tb_nbr_link_base;
 
   virtual function void link_down();
   endfunction
+
+  // low-power handshake: mark the request, ask whether we may confirm, hold back new payload
+  virtual function void lp_mark();
+  endfunction
+
+  virtual function bit lp_quiet();
+    return 1'b1;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  virtual function void lp_hold(bit on);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endclass

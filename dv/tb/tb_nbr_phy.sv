@@ -51,6 +51,13 @@ module tb_nbr_phy #(
   localparam int TXP_SDS = 2;
   localparam int TXP_DATA = 3;
 
+  // low-power handshake, our side
+  localparam int LPP_NONE = 0;
+  localparam int LPP_ASKED = 1;
+  localparam int LPP_GRANTED = 2;
+  localparam int LPP_CONFIRMED = 3;
+  localparam int LPP_ABORTED = 4;
+
   // ------------------------------------------------------------------
   // knobs
   // ------------------------------------------------------------------
@@ -63,6 +70,8 @@ module tb_nbr_phy #(
   bit enabled;
   int sb_error_percent;
   int sb_error_next;
+  int lp_answer_delay;  // cycles from LP_GRANT to our answer
+  bit lp_confirm_forced;  // answer LP_CONFIRM even with payload sent or unacknowledged
 
   // ------------------------------------------------------------------
   // status for tests
@@ -104,6 +113,27 @@ module tb_nbr_phy #(
     realtime   at;
   } sb_entry_t;
   sb_entry_t sb_log[$];
+  sb_entry_t sb_tx_log[$];  // every message put on the wire, with its start time
+
+  // low power and reports
+  int lp_phase;
+  int lp_answer_timer;
+  bit lp_squelch;
+  int lp_requests;
+  int lp_grants;
+  int lp_declines;
+  int lp_cancels;
+  int lp_enters;
+  int lp_wakes_sent;
+  int lp_wakes_received;
+  int lp_detect_wakes;
+  int lp_confirms;
+  int lp_aborts;
+  int lp_unexpected;
+  longint rx_idle_words;
+  sb_entry_t err_rpt_log[$];
+  sb_entry_t irq_log[$];
+  bit irq_level;
 
   tb_nbr_link_base link;
 
@@ -116,6 +146,8 @@ module tb_nbr_phy #(
   longint idle_seen_good;
   bit retrain_request;
   bit sb_restart_request;
+  bit lp_request_asked;
+  bit lp_wake_asked;
 
   bit sent_kept;
   bit peer_detect_seen;
@@ -306,6 +338,23 @@ module tb_nbr_phy #(
     return n;
   endfunction
 
+  // low-power messages received of one kind
+  function automatic int lp_count(input bit [3:0] kind);
+    int n;
+    n = 0;
+    foreach (sb_log[i]) if (sb_log[i].opcode == SB_LP && sb_log[i].body[3:0] == kind) n++;
+    return n;
+  endfunction
+
+  // both are taken up by the state machine at its next clock
+  task automatic lp_request();
+    lp_request_asked = 1'b1;
+  endtask
+
+  task automatic lp_wake();
+    lp_wake_asked = 1'b1;
+  endtask
+
   // ------------------------------------------------------------------
   // knob defaults and plusargs
   // ------------------------------------------------------------------
@@ -322,8 +371,12 @@ module tb_nbr_phy #(
     enabled = 1'b1;
     sb_error_percent = 0;
     sb_error_next = 0;
+    lp_answer_delay = 0;
+    lp_confirm_forced = 1'b0;
     retrain_request = 1'b0;
     sb_restart_request = 1'b0;
+    lp_request_asked = 1'b0;
+    lp_wake_asked = 1'b0;
     reg_tag = 4'd0;
     for (int i = 0; i < 16; i++) begin
       cpl_done[i] = 1'b0;
@@ -425,6 +478,12 @@ module tb_nbr_phy #(
     sb_rx_count++;
     case (opcode)
       SB_TRN:  trn_receive(body);
+      SB_LP:   lp_receive(body[3:0]);
+      SB_ERR_RPT: err_rpt_log.push_back(entry);
+      SB_IRQ: begin
+        irq_log.push_back(entry);
+        irq_level = body[0];
+      end
       SB_REG_CPL: begin
         if (!cpl_pending[body[15:12]]) begin
           protocol_errors++;
@@ -562,6 +621,14 @@ module tb_nbr_phy #(
         sb_shift[flip] = ~sb_shift[flip];
       end
       sb_tx_count++;
+      begin
+        sb_entry_t sent;
+        sent.opcode = sb_shift[3:0];
+        sent.seq = sb_shift[7:4];
+        sent.body = sb_shift[55:8];
+        sent.at = $realtime;
+        sb_tx_log.push_back(sent);
+      end
       sb_busy  = 1'b1;
       sb_bit   = 0;
       sb_phase = 0;
@@ -645,6 +712,11 @@ module tb_nbr_phy #(
           retrains++;
           enter_detect();
         end
+        if (state == ST_LOW_POWER) begin
+          $display("%0t %s: TRN_DETECT with kept %0d in LOW_POWER", $realtime, NAME, body[4]);
+          lp_detect_wakes++;
+          leave_low_power();
+        end
       end
       TRN_LANES: begin
         peer_lanes_seen = 1'b1;
@@ -663,6 +735,94 @@ module tb_nbr_phy #(
     kept_state = 1'b0;
     clears++;
     link.link_clear();
+  endfunction
+
+  // ------------------------------------------------------------------
+  // low power
+  // ------------------------------------------------------------------
+  function automatic void lp_send(input bit [3:0] kind);
+    sb_new_q.push_back({44'd0, kind, SB_LP});
+  endfunction
+
+  function automatic void lp_unexpected_kind(input bit [3:0] kind);
+    lp_unexpected++;
+    protocol_errors++;
+    $display("ERROR %0t %s: LP kind %0d in state %0d, handshake phase %0d", $realtime, NAME, kind,
+             state, lp_phase);
+  endfunction
+
+  function automatic void enter_low_power();
+    leave_active();
+    state = ST_LOW_POWER;
+    step_timer = 0;
+    tx_phase = TXP_IDLE;
+    go_data = 1'b0;
+    rx_mode_cmd = RXM_OFF;
+    rx_generation++;
+    lp_phase = LPP_NONE;
+    lp_squelch = 1'b0;
+    lp_enters++;
+    $display("%0t %s: LOW_POWER", $realtime, NAME);
+  endfunction
+
+  // a wake retrains with our kept flag, so the link layer picks up where it stopped
+  function automatic void leave_low_power();
+    link.lp_hold(1'b0);
+    $display("%0t %s: leaving LOW_POWER", $realtime, NAME);
+    enter_detect();
+  endfunction
+
+  function automatic void lp_receive(input bit [3:0] kind);
+    case (kind)
+      LP_GRANT: begin
+        if (lp_phase != LPP_ASKED || state != ST_ACTIVE) lp_unexpected_kind(kind);
+        else begin
+          lp_grants++;
+          link.lp_hold(1'b1);
+          lp_phase = LPP_GRANTED;
+          lp_answer_timer = lp_answer_delay;
+        end
+      end
+      LP_DECLINE: begin
+        if (lp_phase != LPP_ASKED) lp_unexpected_kind(kind);
+        else begin
+          lp_declines++;
+          lp_phase = LPP_NONE;
+        end
+      end
+      LP_ENTER: begin
+        if (lp_phase != LPP_CONFIRMED || state != ST_ACTIVE) lp_unexpected_kind(kind);
+        else enter_low_power();
+      end
+      LP_CANCEL: begin
+        if (lp_phase != LPP_CONFIRMED && lp_phase != LPP_ABORTED) lp_unexpected_kind(kind);
+        else begin
+          lp_cancels++;
+          lp_phase = LPP_NONE;
+          lp_squelch = 1'b0;
+          link.lp_hold(1'b0);
+        end
+      end
+      LP_WAKE: begin
+        lp_wakes_received++;
+        if (state == ST_LOW_POWER) leave_low_power();
+      end
+      default: lp_unexpected_kind(kind);
+    endcase
+  endfunction
+
+  function automatic void lp_answer();
+    if (link.lp_quiet() || lp_confirm_forced) begin
+      lp_send(LP_CONFIRM);
+      lp_phase = LPP_CONFIRMED;
+      lp_confirms++;
+      // the retimer may drop to electrical idle before its LP_ENTER arrives
+      lp_squelch = 1'b1;
+    end else begin
+      lp_send(LP_ABORT);
+      lp_phase = LPP_ABORTED;
+      lp_aborts++;
+    end
   endfunction
 
   function automatic void width_and_maps();
@@ -714,6 +874,37 @@ module tb_nbr_phy #(
       clear_link_state();
       enter_down(DOWN_WAIT);
       return;
+    end
+
+    if (lp_request_asked) begin
+      lp_request_asked = 1'b0;
+      if (state != ST_ACTIVE || lp_phase != LPP_NONE) begin
+        protocol_errors++;
+        $display("ERROR %s: low-power request in state %0d, handshake phase %0d", NAME, state,
+                 lp_phase);
+      end else begin
+        link.lp_mark();
+        lp_send(LP_REQ);
+        lp_phase = LPP_ASKED;
+        lp_requests++;
+      end
+    end
+
+    if (lp_wake_asked) begin
+      lp_wake_asked = 1'b0;
+      if (state != ST_LOW_POWER) begin
+        protocol_errors++;
+        $display("ERROR %s: wake asked outside low power, state %0d", NAME, state);
+      end else begin
+        lp_send(LP_WAKE);
+        lp_wakes_sent++;
+        leave_low_power();
+      end
+    end
+
+    if (lp_phase == LPP_GRANTED) begin
+      if (lp_answer_timer > 0) lp_answer_timer--;
+      else lp_answer();
     end
 
     case (state)
@@ -797,7 +988,7 @@ module tb_nbr_phy #(
       default: ;
     endcase
 
-    if (state != ST_DOWN && state != ST_ACTIVE && step_timer >= STEP_LIMIT)
+    if (state != ST_DOWN && state != ST_ACTIVE && state != ST_LOW_POWER && step_timer >= STEP_LIMIT)
       fail_attempt("step timeout");
     retrain_request = 1'b0;
   endfunction
@@ -956,6 +1147,24 @@ module tb_nbr_phy #(
       sb_syncs = 0;
       sb_corrupted = 0;
       sb_log.delete();
+      sb_tx_log.delete();
+      lp_phase = LPP_NONE;
+      lp_answer_timer = 0;
+      lp_squelch = 1'b0;
+      lp_requests = 0;
+      lp_grants = 0;
+      lp_declines = 0;
+      lp_cancels = 0;
+      lp_enters = 0;
+      lp_wakes_sent = 0;
+      lp_wakes_received = 0;
+      lp_detect_wakes = 0;
+      lp_confirms = 0;
+      lp_aborts = 0;
+      lp_unexpected = 0;
+      err_rpt_log.delete();
+      irq_log.delete();
+      irq_level = 1'b0;
       tx_data <= '0;
       tx_idle <= '1;
       sb_tx_clk <= 1'b0;
@@ -1198,7 +1407,19 @@ module tb_nbr_phy #(
     end
   endfunction
 
+  function automatic bit idle_word();
+    for (int l = 0; l < (rx_width8_cmd ? 8 : 16); l++) if (logical_word(l) != '0) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic void data_step();
+    // Electrical idle from the retimer once we confirmed: drop the flit it cut short.
+    if (lp_squelch && idle_word()) begin
+      rx_idle_words++;
+      rx_beat_idx = 0;
+      rx_half = 1'b0;
+      return;
+    end
     if (!rx_width8_cmd) begin
       for (int l = 0; l < LOGICAL_LANES; l++) rx_beat[32*l+:32] = logical_word(l);
       beat_step(rx_beat);
@@ -1254,6 +1475,7 @@ module tb_nbr_phy #(
       rx_rs_bad = 0;
       rx_skips = 0;
       rx_skip_gap_max = 0;
+      rx_idle_words = 0;
     end else begin
       rx_bitpos += 32;
       for (int p = 0; p < LANES; p++) rx_hist[p] = {rx_data[32*p+:32], rx_hist[p][HIST_BITS-1:32]};

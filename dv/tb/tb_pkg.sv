@@ -51,6 +51,14 @@ package tb_pkg;
   localparam bit [3:0] TRN_LANES = 4'd1;
   localparam bit [3:0] TRN_ALIGNED = 4'd2;
   localparam bit [3:0] TRN_DOWN = 4'd3;
+  localparam bit [3:0] LP_REQ = 4'd0;
+  localparam bit [3:0] LP_GRANT = 4'd1;
+  localparam bit [3:0] LP_DECLINE = 4'd2;
+  localparam bit [3:0] LP_CONFIRM = 4'd3;
+  localparam bit [3:0] LP_ABORT = 4'd4;
+  localparam bit [3:0] LP_ENTER = 4'd5;
+  localparam bit [3:0] LP_CANCEL = 4'd6;
+  localparam bit [3:0] LP_WAKE = 4'd7;
 
   // training set word idx on physical transmit lane
   function automatic bit [31:0] ts_word(input int idx, input bit [7:0] lane);
