@@ -24,6 +24,7 @@ rtl/mrt_sfb_queue.v
 rtl/mrt_sfb_credit.v
 rtl/mrt_sfb.v
 rtl/mrt_lrx_crc.v
+rtl/mrt_lrx_fix.v
 rtl/mrt_lrx.v
 rtl/mrt_rply.v
 rtl/mrt_txs_drr.v

@@ -2,8 +2,10 @@
 // flit, accumulated beat by beat, and the per-flit verdict. Stage 1 reduces
 // each flit beat to its contribution to the eight syndromes with constant
 // XOR trees. Stage 2 folds that into the running syndromes (Horner over
-// 32-symbol beats) and, on the closing beat, registers the verdict and the
-// final syndromes, so the verdict leaves two cycles after the closing beat.
+// 32-symbol beats) and, on the closing beat, registers the verdict, so the
+// verdict leaves two cycles after the closing beat. A well-formed flit with
+// nonzero syndromes starts mrt_fdec_fix, whose result follows its verdict by
+// exactly FIX_LATENCY cycles.
 module mrt_fdec (
     clk,
     rst_n,
@@ -25,19 +27,19 @@ module mrt_fdec (
   /* verilator lint_on UNUSEDPARAM */
   `include "mrt_rs_tab.vh"
 
-  localparam SYM_W = 8;
-  localparam CODEWORDS = 2;
-  localparam SYNDROMES = 4;
+  localparam SYM_W = MRT_SYM_W;
+  localparam CODEWORDS = MRT_CODEWORDS;
+  localparam SYNDROMES = MRT_SYNDROMES;
   localparam SYMS_PER_BEAT = MRT_BEAT_BYTES / CODEWORDS;
   localparam CW_BEAT_W = SYMS_PER_BEAT * SYM_W;
-  localparam SYN_W = CODEWORDS * SYNDROMES * SYM_W;
+  localparam SYN_W = MRT_SYN_W;
   localparam GF_ORDER = 255;
   localparam [SYM_W-1:0] GF_POLY_LOW = 8'h1D;
-  localparam IDX_W = MRT_TAG_SKIP;
+  localparam IDX_W = MRT_BEAT_IDX_W;
   localparam [IDX_W-1:0] IDX_FIRST = 2'd0;
   localparam [IDX_W-1:0] IDX_CLOSE = 2'd3;
-  localparam FIX_COUNT_W = 3;
-  localparam FIX_W = 4 * SYM_W;
+  localparam FIX_COUNT_W = MRT_FIX_COUNT_W;
+  localparam FIX_W = MRT_FIX_W;
 
   input wire clk;
   input wire rst_n;
@@ -46,7 +48,7 @@ module mrt_fdec (
   input wire [MRT_BEAT_W-1:0] rxeb_rd_data;
   output reg fdec_verdict_valid;
   output reg fdec_clean;
-  output wire fdec_fixable;
+  output reg fdec_fixable;
   output reg [SYN_W-1:0] fdec_syndromes;
   output wire fdec_fix_valid;
   output wire [FIX_W-1:0] fdec_fix_bytes;
@@ -116,6 +118,27 @@ module mrt_fdec (
   reg              fdec_beat_s1;
   reg              fdec_first_s1;
   reg              fdec_close_s1;
+  reg              fdec_formed_s1;
+
+  // Framing as mrt_lrx sees it (beats 0, 1, 2 and 3 in a row without a skip
+  // beat), so only a flit that can be kept waits for a correction. Such
+  // flits close at least four beats apart.
+  reg  [IDX_W-1:0] fdec_frame_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdec_frame_run <= {IDX_W{1'b0}};
+    end else if (rxeb_rd_valid) begin
+      if (fdec_flit_beat && (fdec_beat_idx == IDX_FIRST)) begin
+        fdec_frame_run <= 2'd1;
+      end else if (fdec_flit_beat && (fdec_beat_idx != IDX_CLOSE) &&
+                   (fdec_beat_idx == fdec_frame_run)) begin
+        fdec_frame_run <= fdec_frame_run + 1'b1;
+      end else begin
+        fdec_frame_run <= {IDX_W{1'b0}};
+      end
+    end
+  end
 
   genvar cw, root, out_bit, sym;
   generate
@@ -137,14 +160,16 @@ module mrt_fdec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fdec_part_s1  <= {SYN_W{1'b0}};
-      fdec_beat_s1  <= 1'b0;
-      fdec_first_s1 <= 1'b0;
-      fdec_close_s1 <= 1'b0;
+      fdec_part_s1   <= {SYN_W{1'b0}};
+      fdec_beat_s1   <= 1'b0;
+      fdec_first_s1  <= 1'b0;
+      fdec_close_s1  <= 1'b0;
+      fdec_formed_s1 <= 1'b0;
     end else begin
-      fdec_beat_s1  <= fdec_flit_beat;
-      fdec_first_s1 <= fdec_flit_beat & (fdec_beat_idx == IDX_FIRST);
-      fdec_close_s1 <= fdec_flit_beat & (fdec_beat_idx == IDX_CLOSE);
+      fdec_beat_s1   <= fdec_flit_beat;
+      fdec_first_s1  <= fdec_flit_beat & (fdec_beat_idx == IDX_FIRST);
+      fdec_close_s1  <= fdec_flit_beat & (fdec_beat_idx == IDX_CLOSE);
+      fdec_formed_s1 <= (fdec_frame_run == IDX_CLOSE);
       if (fdec_flit_beat) fdec_part_s1 <= fdec_part;
     end
   end
@@ -183,21 +208,28 @@ module mrt_fdec (
     if (!rst_n) begin
       fdec_verdict_valid <= 1'b0;
       fdec_clean         <= 1'b0;
+      fdec_fixable       <= 1'b0;
       fdec_syndromes     <= {SYN_W{1'b0}};
     end else begin
       fdec_verdict_valid <= fdec_close_s1;
       if (fdec_close_s1) begin
         fdec_clean     <= ~|fdec_acc_next;
+        fdec_fixable   <= (|fdec_acc_next) & fdec_formed_s1;
         fdec_syndromes <= fdec_acc_next;
       end
     end
   end
 
-  // correction path not connected yet
-  assign fdec_fixable    = 1'b0;
-  assign fdec_fix_valid  = 1'b0;
-  assign fdec_fix_bytes  = {FIX_W{1'b0}};
-  assign fdec_fix_values = {FIX_W{1'b0}};
-  assign fdec_fix_count  = {FIX_COUNT_W{1'b0}};
+  // correction path
+  mrt_fdec_fix u_fix (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fdec_fix_start    (fdec_verdict_valid & fdec_fixable),
+      .fdec_fix_syndromes(fdec_syndromes),
+      .fdec_fix_valid    (fdec_fix_valid),
+      .fdec_fix_bytes    (fdec_fix_bytes),
+      .fdec_fix_values   (fdec_fix_values),
+      .fdec_fix_count    (fdec_fix_count)
+  );
 
 endmodule

@@ -21,15 +21,14 @@ module mrt_fdec_fix (
   /* verilator lint_on UNUSEDPARAM */
   `include "mrt_rs_tab.vh"
 
-  localparam SYM_W = 8;
-  localparam CODEWORDS = 2;
-  localparam SYNDROMES = 4;
-  localparam SYN_W = CODEWORDS * SYNDROMES * SYM_W;
+  localparam SYM_W = MRT_SYM_W;
+  localparam CODEWORDS = MRT_CODEWORDS;
+  localparam SYNDROMES = MRT_SYNDROMES;
+  localparam SYN_W = MRT_SYN_W;
   localparam [SYM_W-1:0] GF_POLY_LOW = 8'h1D;
   localparam [SYM_W-1:0] LOG_ONE_ALIAS = 8'd255;
-  localparam FIX_SLOTS = 4;
-  localparam FIX_W = FIX_SLOTS * SYM_W;
-  localparam FIX_COUNT_W = 3;
+  localparam FIX_W = MRT_FIX_W;
+  localparam FIX_COUNT_W = MRT_FIX_COUNT_W;
   localparam CW_COUNT_W = 2;
   localparam PAIR_W = 2 * SYM_W;
   localparam TAB_ENTRIES = 256;

@@ -1,9 +1,12 @@
 // Link receive of one port. We check the framing of every closing beat, run
-// the CRC beside mrt_fdec and, in the cycle of the RS verdict (two cycles
-// after the closing beat), decide the flit against the expected sequence
-// number E: commit, drop as duplicate, or drop with a NAK. The ACK sent back
-// follows the flits the sfb has written, and the ACK, NAK and credit fields of
-// every good flit go to this port's replay ring and transmit scheduler.
+// the CRC beside mrt_fdec and decide each flit against the expected sequence
+// number E: commit, drop as duplicate, or drop with a NAK. A clean flit is
+// decided in its verdict cycle, two cycles after the closing beat. A flit
+// that waits for its correction holds the flits behind it in a small queue,
+// so decisions stay in arrival order and the queue drains one per cycle. The
+// ACK sent back follows the flits the sfb has written, and the ACK, NAK and
+// credit fields of every good flit go to this port's replay ring and
+// transmit scheduler.
 module mrt_lrx (
     clk,
     rst_n,
@@ -15,9 +18,16 @@ module mrt_lrx (
     fdec_verdict_valid,
     fdec_clean,
     fdec_fixable,
+    fdec_fix_valid,
+    fdec_fix_bytes,
+    fdec_fix_values,
+    fdec_fix_count,
     lrx_commit_valid,
     lrx_commit_keep,
     lrx_commit_stack,
+    lrx_commit_fix,
+    lrx_commit_fix_bytes,
+    lrx_commit_fix_values,
     sfb_credit_ok,
     sfb_commit_done,
     lrx_ack_seq,
@@ -46,7 +56,10 @@ module mrt_lrx (
     lrx_err_credit,
     lrx_err_nop_seq,
     lrx_duplicate,
-    lrx_err_hdr
+    lrx_err_hdr,
+    lrx_corrected_count,
+    lrx_fix_lane_valid,
+    lrx_fix_lane
 );
 
   parameter NUM_STACKS = 4;
@@ -56,12 +69,17 @@ module mrt_lrx (
   `include "mrt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam IDX_W = MRT_TAG_SKIP;
+  localparam IDX_W = MRT_BEAT_IDX_W;
   localparam [IDX_W-1:0] IDX_FIRST = 2'd0;
   localparam [IDX_W-1:0] IDX_CLOSE = 2'd3;
   localparam [MRT_SEQ_W-1:0] ACK_AFTER_CLEAR = 8'hFF;
   localparam [MRT_MAX_STACKS-1:0] STACK_LEGAL = (1 << NUM_STACKS) - 1;
   localparam TIMER_W = MRT_REPLAY_TIMEOUT_W;
+  localparam CRC_W = MRT_CRC_W;
+  localparam PEND_SLOTS = MRT_LAND_SLOTS;
+  localparam PEND_SLOT_W = MRT_LAND_SLOT_W;
+  localparam PEND_PTR_W = PEND_SLOT_W + 1;
+  localparam [PEND_PTR_W-1:0] PEND_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -76,14 +94,19 @@ module mrt_lrx (
   // verdict
   input wire fdec_verdict_valid;
   input wire fdec_clean;
-  /* verilator lint_off UNUSEDSIGNAL */  // correction path not connected, unclean is uncorrectable
   input wire fdec_fixable;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire fdec_fix_valid;
+  input wire [MRT_FIX_W-1:0] fdec_fix_bytes;
+  input wire [MRT_FIX_W-1:0] fdec_fix_values;
+  input wire [MRT_FIX_COUNT_W-1:0] fdec_fix_count;
 
   // sfb
   output wire lrx_commit_valid;
   output wire lrx_commit_keep;
   output wire [MRT_STACK_W-1:0] lrx_commit_stack;
+  output wire lrx_commit_fix;
+  output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
+  output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
   input wire [NUM_STACKS-1:0] sfb_credit_ok;
   input wire sfb_commit_done;
 
@@ -117,6 +140,9 @@ module mrt_lrx (
   output reg lrx_err_nop_seq;
   output reg lrx_duplicate;
   output reg [MRT_HDR_W-1:0] lrx_err_hdr;
+  output reg [MRT_FIX_COUNT_W-1:0] lrx_corrected_count;
+  output wire lrx_fix_lane_valid;
+  output wire [MRT_BEAT_LANE_W-1:0] lrx_fix_lane;
 
   // beat decode
   wire             lrx_flit_beat;
@@ -176,16 +202,18 @@ module mrt_lrx (
   end
 
   // CRC, in step with the verdict
-  wire lrx_crc_ok_s2;
+  wire             lrx_crc_ok_s2;
+  wire [CRC_W-1:0] lrx_crc_diff_s2;
 
   mrt_lrx_crc u_crc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lrx_crc_beat (lrx_flit_beat),
-      .lrx_crc_first(lrx_first),
-      .lrx_crc_close(lrx_close),
-      .lrx_crc_data (rxeb_rd_data),
-      .lrx_crc_ok_s2(lrx_crc_ok_s2)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lrx_crc_beat   (lrx_flit_beat),
+      .lrx_crc_first  (lrx_first),
+      .lrx_crc_close  (lrx_close),
+      .lrx_crc_data   (rxeb_rd_data),
+      .lrx_crc_ok_s2  (lrx_crc_ok_s2),
+      .lrx_crc_diff_s2(lrx_crc_diff_s2)
   );
 
   // closing beat to the decision
@@ -224,22 +252,156 @@ module mrt_lrx (
     end
   end
 
-  // header fields
-  wire [   MRT_HDR_TYPE_W-1:0] lrx_type_s2;
-  wire [      MRT_STACK_W-1:0] lrx_stack_s2;
-  wire [        MRT_SEQ_W-1:0] lrx_seq_s2;
-  wire [        MRT_SEQ_W-1:0] lrx_ack_field_s2;
-  wire                         lrx_nak_field_s2;
-  wire [      MRT_STACK_W-1:0] lrx_cr_stack_s2;
-  wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_count_s2;
+  // pending flits, in arrival order
+  // A flit waits here while a correction ahead of it (or its own) is not
+  // done. Every entry still has its undecided landing slot in the sfb, so the
+  // queue is as deep as the landing ring.
+  reg  [ PEND_PTR_W-1:0] lrx_pend_wr;
+  reg  [ PEND_PTR_W-1:0] lrx_pend_rd;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_formed;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_cut;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_clean;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_wait;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_crc_ok;
+  reg  [  MRT_HDR_W-1:0] lrx_pend_hdr     [0:PEND_SLOTS-1];
+  reg  [      CRC_W-1:0] lrx_pend_diff    [0:PEND_SLOTS-1];
 
-  assign lrx_type_s2      = lrx_hdr_s2[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W];
-  assign lrx_stack_s2     = lrx_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
-  assign lrx_seq_s2       = lrx_hdr_s2[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W];
-  assign lrx_ack_field_s2 = lrx_hdr_s2[MRT_HDR_ACK_LSB+:MRT_HDR_ACK_W];
-  assign lrx_nak_field_s2 = lrx_hdr_s2[MRT_HDR_NAK_BIT];
-  assign lrx_cr_stack_s2  = lrx_hdr_s2[MRT_HDR_CRSTACK_LSB+:MRT_HDR_CRSTACK_W];
-  assign lrx_cr_count_s2  = lrx_hdr_s2[MRT_HDR_CRCOUNT_LSB+:MRT_HDR_CRCOUNT_W];
+  wire [PEND_SLOT_W-1:0] lrx_head_slot;
+  wire                   lrx_head_valid;
+  wire                   lrx_head_wait;
+  wire                   lrx_head_ready;
+  wire                   lrx_new_clean_s2;
+  wire                   lrx_new_wait_s2;
+  wire                   lrx_push_s2;
+  wire                   lrx_pop;
+
+  assign lrx_head_slot = lrx_pend_rd[PEND_SLOT_W-1:0];
+  assign lrx_head_valid = lrx_pend_wr != lrx_pend_rd;
+  assign lrx_head_wait = lrx_pend_wait[lrx_head_slot];
+  assign lrx_new_clean_s2 = fdec_verdict_valid & fdec_clean;
+  assign lrx_new_wait_s2 = fdec_verdict_valid & fdec_fixable;
+
+  // correction check of the waiting head
+  wire                       lrx_fix_done_s11;
+  wire                       lrx_fix_rs_ok_s11;
+  wire                       lrx_fix_crc_ok_s11;
+  wire [      MRT_HDR_W-1:0] lrx_fix_hdr_s11;
+  wire [      MRT_FIX_W-1:0] lrx_fix_bytes_s11;
+  wire [      MRT_FIX_W-1:0] lrx_fix_values_s11;
+  wire [MRT_FIX_COUNT_W-1:0] lrx_fix_count_s11;
+  wire                       lrx_fix_accept;
+
+  mrt_lrx_fix u_fix (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fdec_fix_valid    (fdec_fix_valid),
+      .fdec_fix_bytes    (fdec_fix_bytes),
+      .fdec_fix_values   (fdec_fix_values),
+      .fdec_fix_count    (fdec_fix_count),
+      .lrx_fix_hdr       (lrx_pend_hdr[lrx_head_slot]),
+      .lrx_fix_diff      (lrx_pend_diff[lrx_head_slot]),
+      .lrx_fix_done_s11  (lrx_fix_done_s11),
+      .lrx_fix_rs_ok_s11 (lrx_fix_rs_ok_s11),
+      .lrx_fix_crc_ok_s11(lrx_fix_crc_ok_s11),
+      .lrx_fix_hdr_s11   (lrx_fix_hdr_s11),
+      .lrx_fix_bytes_s11 (lrx_fix_bytes_s11),
+      .lrx_fix_values_s11(lrx_fix_values_s11),
+      .lrx_fix_count_s11 (lrx_fix_count_s11),
+      .lrx_fix_accept    (lrx_fix_accept),
+      .lrx_fix_lane_valid(lrx_fix_lane_valid),
+      .lrx_fix_lane      (lrx_fix_lane)
+  );
+
+  // The result of a waiting head comes exactly nine cycles after its
+  // verdict, and every flit ahead of it is decided by then.
+  assign lrx_head_ready = lrx_head_valid & (~lrx_head_wait | lrx_fix_done_s11);
+  assign lrx_pop = lrx_head_ready;
+  assign lrx_push_s2 = lrx_close_s2 & (lrx_head_valid | lrx_new_wait_s2);
+
+  integer pend_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_pend_wr     <= {PEND_PTR_W{1'b0}};
+      lrx_pend_rd     <= {PEND_PTR_W{1'b0}};
+      lrx_pend_formed <= {PEND_SLOTS{1'b0}};
+      lrx_pend_cut    <= {PEND_SLOTS{1'b0}};
+      lrx_pend_clean  <= {PEND_SLOTS{1'b0}};
+      lrx_pend_wait   <= {PEND_SLOTS{1'b0}};
+      lrx_pend_crc_ok <= {PEND_SLOTS{1'b0}};
+    end else begin
+      if (lrx_push_s2) begin
+        lrx_pend_wr <= lrx_pend_wr + PEND_ONE;
+        lrx_pend_formed[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_formed_s2;
+        lrx_pend_cut[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_cut_s2;
+        lrx_pend_clean[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_clean_s2;
+        lrx_pend_wait[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_wait_s2;
+        lrx_pend_crc_ok[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_crc_ok_s2;
+      end
+      if (lrx_pop) lrx_pend_rd <= lrx_pend_rd + PEND_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (pend_slot = 0; pend_slot < PEND_SLOTS; pend_slot = pend_slot + 1) begin
+      if (lrx_push_s2 && (lrx_pend_wr[PEND_SLOT_W-1:0] == pend_slot[PEND_SLOT_W-1:0])) begin
+        lrx_pend_hdr[pend_slot]  <= lrx_hdr_s2;
+        lrx_pend_diff[pend_slot] <= lrx_crc_diff_s2;
+      end
+    end
+  end
+
+  // flit to decide: the queue head, or a clean flit arriving with the queue empty
+  reg                 lrx_close_dec;
+  reg                 lrx_formed_dec;
+  reg                 lrx_cut_dec;
+  reg                 lrx_rs_ok_dec;
+  reg                 lrx_crc_ok_dec;
+  reg                 lrx_fixed_dec;
+  reg [MRT_HDR_W-1:0] lrx_hdr_dec;
+
+  always @* begin
+    if (lrx_head_valid) begin
+      lrx_close_dec  = lrx_head_ready;
+      lrx_formed_dec = lrx_pend_formed[lrx_head_slot];
+      lrx_cut_dec    = lrx_pend_cut[lrx_head_slot];
+      lrx_fixed_dec  = lrx_head_wait;
+      if (lrx_head_wait) begin
+        lrx_rs_ok_dec  = lrx_fix_rs_ok_s11;
+        lrx_crc_ok_dec = lrx_fix_crc_ok_s11;
+        lrx_hdr_dec    = lrx_fix_hdr_s11;
+      end else begin
+        lrx_rs_ok_dec  = lrx_pend_clean[lrx_head_slot];
+        lrx_crc_ok_dec = lrx_pend_crc_ok[lrx_head_slot];
+        lrx_hdr_dec    = lrx_pend_hdr[lrx_head_slot];
+      end
+    end else begin
+      lrx_close_dec  = lrx_close_s2 & ~lrx_new_wait_s2;
+      lrx_formed_dec = lrx_formed_s2;
+      lrx_cut_dec    = lrx_cut_s2;
+      lrx_fixed_dec  = 1'b0;
+      lrx_rs_ok_dec  = lrx_new_clean_s2;
+      lrx_crc_ok_dec = lrx_crc_ok_s2;
+      lrx_hdr_dec    = lrx_hdr_s2;
+    end
+  end
+
+  // header fields
+  wire [   MRT_HDR_TYPE_W-1:0] lrx_type_dec;
+  wire [      MRT_STACK_W-1:0] lrx_stack_dec;
+  wire [        MRT_SEQ_W-1:0] lrx_seq_dec;
+  wire [        MRT_SEQ_W-1:0] lrx_ack_field_dec;
+  wire                         lrx_nak_field_dec;
+  wire [      MRT_STACK_W-1:0] lrx_cr_stack_dec;
+  wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_count_dec;
+
+  assign lrx_type_dec      = lrx_hdr_dec[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W];
+  assign lrx_stack_dec     = lrx_hdr_dec[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+  assign lrx_seq_dec       = lrx_hdr_dec[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W];
+  assign lrx_ack_field_dec = lrx_hdr_dec[MRT_HDR_ACK_LSB+:MRT_HDR_ACK_W];
+  assign lrx_nak_field_dec = lrx_hdr_dec[MRT_HDR_NAK_BIT];
+  assign lrx_cr_stack_dec  = lrx_hdr_dec[MRT_HDR_CRSTACK_LSB+:MRT_HDR_CRSTACK_W];
+  assign lrx_cr_count_dec  = lrx_hdr_dec[MRT_HDR_CRCOUNT_LSB+:MRT_HDR_CRCOUNT_W];
 
   // per-stack state, padded to four stacks
   reg  [                       MRT_SEQ_W-1:0] lrx_expected;
@@ -258,93 +420,101 @@ module mrt_lrx (
   endgenerate
 
   // decision
-  wire                         lrx_decide_s2;
-  wire                         lrx_good_s2;
-  wire                         lrx_known_s2;
-  wire                         lrx_nop_s2;
-  wire                         lrx_payload_s2;
-  wire                         lrx_stack_ok_s2;
-  wire [        MRT_SEQ_W-1:0] lrx_dist_s2;
-  wire                         lrx_dist_zero_s2;
-  wire                         lrx_dist_ahead_s2;
-  wire                         lrx_dist_behind_s2;
-  wire                         lrx_use_fields_s2;
-  wire                         lrx_new_s2;
-  wire                         lrx_keep_s2;
-  wire                         lrx_malformed_s2;
-  wire                         lrx_uncorrectable_s2;
-  wire                         lrx_crc_fail_s2;
-  wire                         lrx_type_bad_s2;
-  wire                         lrx_stack_bad_s2;
-  wire                         lrx_gap_s2;
-  wire                         lrx_duplicate_s2;
-  wire                         lrx_nop_behind_s2;
-  wire                         lrx_no_credit_s2;
-  wire                         lrx_nak_event_s2;
-  wire                         lrx_nak_clear_s2;
-  wire                         lrx_cr_stack_ok_s2;
-  wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_step_s2;
-  wire                         lrx_cr_news_s2;
-  wire                         lrx_cr_bad_s2;
+  wire                         lrx_decide_dec;
+  wire                         lrx_good_dec;
+  wire                         lrx_known_dec;
+  wire                         lrx_nop_dec;
+  wire                         lrx_payload_dec;
+  wire                         lrx_stack_ok_dec;
+  wire [        MRT_SEQ_W-1:0] lrx_dist_dec;
+  wire                         lrx_dist_zero_dec;
+  wire                         lrx_dist_ahead_dec;
+  wire                         lrx_dist_behind_dec;
+  wire                         lrx_use_fields_dec;
+  wire                         lrx_new_dec;
+  wire                         lrx_keep_dec;
+  wire                         lrx_malformed_dec;
+  wire                         lrx_uncorrectable_dec;
+  wire                         lrx_crc_fail_dec;
+  wire                         lrx_type_bad_dec;
+  wire                         lrx_stack_bad_dec;
+  wire                         lrx_gap_dec;
+  wire                         lrx_duplicate_dec;
+  wire                         lrx_nop_behind_dec;
+  wire                         lrx_no_credit_dec;
+  wire                         lrx_nak_event_dec;
+  wire                         lrx_nak_clear_dec;
+  wire                         lrx_cr_stack_ok_dec;
+  wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_step_dec;
+  wire                         lrx_cr_news_dec;
+  wire                         lrx_cr_bad_dec;
 
-  assign lrx_decide_s2 = lrx_close_s2 & lrx_enable & ~lrx_cut_s2;
-  assign lrx_good_s2 = lrx_formed_s2 & fdec_verdict_valid & fdec_clean & lrx_crc_ok_s2;
-  assign lrx_nop_s2 = (lrx_type_s2 == MRT_TYPE_NOP);
-  assign lrx_payload_s2 = (lrx_type_s2 == MRT_TYPE_PAYLOAD);
-  assign lrx_known_s2 = lrx_nop_s2 | lrx_payload_s2;
-  assign lrx_stack_ok_s2 = STACK_LEGAL[lrx_stack_s2];
+  assign lrx_decide_dec = lrx_close_dec & lrx_enable & ~lrx_cut_dec;
+  assign lrx_good_dec = lrx_formed_dec & lrx_rs_ok_dec & lrx_crc_ok_dec;
+  assign lrx_nop_dec = (lrx_type_dec == MRT_TYPE_NOP);
+  assign lrx_payload_dec = (lrx_type_dec == MRT_TYPE_PAYLOAD);
+  assign lrx_known_dec = lrx_nop_dec | lrx_payload_dec;
+  assign lrx_stack_ok_dec = STACK_LEGAL[lrx_stack_dec];
 
-  assign lrx_dist_s2 = lrx_seq_s2 - lrx_expected;
-  assign lrx_dist_zero_s2 = (lrx_dist_s2 == {MRT_SEQ_W{1'b0}});
-  assign lrx_dist_behind_s2 = lrx_dist_s2[MRT_SEQ_W-1];
-  assign lrx_dist_ahead_s2 = ~lrx_dist_zero_s2 & ~lrx_dist_behind_s2;
+  assign lrx_dist_dec = lrx_seq_dec - lrx_expected;
+  assign lrx_dist_zero_dec = (lrx_dist_dec == {MRT_SEQ_W{1'b0}});
+  assign lrx_dist_behind_dec = lrx_dist_dec[MRT_SEQ_W-1];
+  assign lrx_dist_ahead_dec = ~lrx_dist_zero_dec & ~lrx_dist_behind_dec;
 
   // A payload flit with a legal stack is judged by its sequence number. A
   // NOP needs no stack, and its stack field is not looked at.
-  assign lrx_use_fields_s2 = lrx_decide_s2 & lrx_good_s2 & lrx_known_s2;
-  assign lrx_new_s2 = lrx_use_fields_s2 & lrx_payload_s2 & lrx_stack_ok_s2 & lrx_dist_zero_s2;
-  assign lrx_keep_s2 = lrx_new_s2 & lrx_credit_ok_all[lrx_stack_s2];
+  assign lrx_use_fields_dec = lrx_decide_dec & lrx_good_dec & lrx_known_dec;
+  assign lrx_new_dec = lrx_use_fields_dec & lrx_payload_dec & lrx_stack_ok_dec & lrx_dist_zero_dec;
+  assign lrx_keep_dec = lrx_new_dec & lrx_credit_ok_all[lrx_stack_dec];
 
-  assign lrx_malformed_s2 = lrx_decide_s2 & ~lrx_formed_s2;
-  assign lrx_uncorrectable_s2 = lrx_decide_s2 & lrx_formed_s2 & ~(fdec_verdict_valid & fdec_clean);
-  assign lrx_crc_fail_s2 = lrx_decide_s2 & lrx_formed_s2 & fdec_verdict_valid & fdec_clean & ~lrx_crc_ok_s2;
-  assign lrx_type_bad_s2 = lrx_decide_s2 & lrx_good_s2 & ~lrx_known_s2;
-  assign lrx_stack_bad_s2 = lrx_use_fields_s2 & lrx_payload_s2 & ~lrx_stack_ok_s2;
-  assign lrx_gap_s2 = lrx_use_fields_s2 & (lrx_nop_s2 | lrx_stack_ok_s2) & lrx_dist_ahead_s2;
-  assign lrx_duplicate_s2 = lrx_use_fields_s2 & lrx_payload_s2 & lrx_stack_ok_s2 & lrx_dist_behind_s2;
-  assign lrx_nop_behind_s2 = lrx_use_fields_s2 & lrx_nop_s2 & lrx_dist_behind_s2;
-  assign lrx_no_credit_s2 = lrx_new_s2 & ~lrx_credit_ok_all[lrx_stack_s2];
+  assign lrx_malformed_dec = lrx_decide_dec & ~lrx_formed_dec;
+  assign lrx_uncorrectable_dec = lrx_decide_dec & lrx_formed_dec & ~lrx_rs_ok_dec;
+  assign lrx_crc_fail_dec = lrx_decide_dec & lrx_formed_dec & lrx_rs_ok_dec & ~lrx_crc_ok_dec;
+  assign lrx_type_bad_dec = lrx_decide_dec & lrx_good_dec & ~lrx_known_dec;
+  assign lrx_stack_bad_dec = lrx_use_fields_dec & lrx_payload_dec & ~lrx_stack_ok_dec;
+  assign lrx_gap_dec = lrx_use_fields_dec & (lrx_nop_dec | lrx_stack_ok_dec) & lrx_dist_ahead_dec;
+  assign lrx_duplicate_dec = lrx_use_fields_dec & lrx_payload_dec & lrx_stack_ok_dec & lrx_dist_behind_dec;
+  assign lrx_nop_behind_dec = lrx_use_fields_dec & lrx_nop_dec & lrx_dist_behind_dec;
+  assign lrx_no_credit_dec = lrx_new_dec & ~lrx_credit_ok_all[lrx_stack_dec];
 
-  assign lrx_nak_event_s2 = lrx_malformed_s2 | lrx_uncorrectable_s2 | lrx_crc_fail_s2 |
-      lrx_type_bad_s2 | lrx_stack_bad_s2 | lrx_gap_s2 | lrx_no_credit_s2;
-  assign lrx_nak_clear_s2 = lrx_keep_s2 | (lrx_use_fields_s2 & lrx_nop_s2 & lrx_dist_zero_s2);
+  assign lrx_nak_event_dec = lrx_malformed_dec | lrx_uncorrectable_dec | lrx_crc_fail_dec |
+      lrx_type_bad_dec | lrx_stack_bad_dec | lrx_gap_dec | lrx_no_credit_dec;
+  assign lrx_nak_clear_dec = lrx_keep_dec | (lrx_use_fields_dec & lrx_nop_dec & lrx_dist_zero_dec);
 
   // credit field, taken only when 1 to 127 ahead of the count held
-  assign lrx_cr_stack_ok_s2 = STACK_LEGAL[lrx_cr_stack_s2];
-  assign lrx_cr_step_s2 = lrx_cr_count_s2 - lrx_cr_held[MRT_HDR_CRCOUNT_W*lrx_cr_stack_s2+:MRT_HDR_CRCOUNT_W];
-  assign lrx_cr_news_s2 = lrx_use_fields_s2 & lrx_cr_stack_ok_s2 &
-      (lrx_cr_step_s2 != {MRT_HDR_CRCOUNT_W{1'b0}}) & ~lrx_cr_step_s2[MRT_HDR_CRCOUNT_W-1];
-  assign lrx_cr_bad_s2 = lrx_use_fields_s2 & (~lrx_cr_stack_ok_s2 | lrx_cr_step_s2[MRT_HDR_CRCOUNT_W-1]);
+  assign lrx_cr_stack_ok_dec = STACK_LEGAL[lrx_cr_stack_dec];
+  assign lrx_cr_step_dec = lrx_cr_count_dec - lrx_cr_held[MRT_HDR_CRCOUNT_W*lrx_cr_stack_dec+:MRT_HDR_CRCOUNT_W];
+  assign lrx_cr_news_dec = lrx_use_fields_dec & lrx_cr_stack_ok_dec &
+      (lrx_cr_step_dec != {MRT_HDR_CRCOUNT_W{1'b0}}) & ~lrx_cr_step_dec[MRT_HDR_CRCOUNT_W-1];
+  assign lrx_cr_bad_dec = lrx_use_fields_dec & (~lrx_cr_stack_ok_dec | lrx_cr_step_dec[MRT_HDR_CRCOUNT_W-1]);
 
-  // decision outputs, in the verdict cycle
-  assign lrx_commit_valid = lrx_close_s2;
-  assign lrx_commit_keep = lrx_keep_s2;
-  assign lrx_commit_stack = lrx_stack_s2;
+  // decision outputs
+  // A corrected flit is patched in its landing slot at its own decision,
+  // whether it is kept or not.
+  assign lrx_commit_valid = lrx_close_dec;
+  assign lrx_commit_keep = lrx_keep_dec;
+  assign lrx_commit_stack = lrx_stack_dec;
+  assign lrx_commit_fix = lrx_close_dec & lrx_fixed_dec & lrx_rs_ok_dec;
+  assign lrx_commit_fix_bytes = lrx_fix_bytes_s11;
+  assign lrx_commit_fix_values = lrx_fix_values_s11;
 
-  assign lrx_rxack_valid = lrx_use_fields_s2;
-  assign lrx_rxack_seq = lrx_ack_field_s2;
-  assign lrx_rxack_nak = lrx_nak_field_s2;
+  // symbols count as corrected once the CRC agrees
+  assign lrx_fix_accept = lrx_decide_dec & lrx_fixed_dec & lrx_good_dec;
 
-  assign lrx_cr_valid = lrx_cr_news_s2;
-  assign lrx_cr_stack = lrx_cr_stack_s2;
-  assign lrx_cr_count = lrx_cr_count_s2;
+  assign lrx_rxack_valid = lrx_use_fields_dec;
+  assign lrx_rxack_seq = lrx_ack_field_dec;
+  assign lrx_rxack_nak = lrx_nak_field_dec;
+
+  assign lrx_cr_valid = lrx_cr_news_dec;
+  assign lrx_cr_stack = lrx_cr_stack_dec;
+  assign lrx_cr_count = lrx_cr_count_dec;
 
   // expected sequence number and ACK
   // The ACK moves one flit per sfb_commit_done and never past E-1, so a
   // stray done after lrx_clear cannot acknowledge a flit not yet received.
   wire lrx_ack_step;
 
-  assign lrx_ack_step = sfb_commit_done & ((lrx_ack_seq + 1'b1 != lrx_expected) | lrx_keep_s2);
+  assign lrx_ack_step = sfb_commit_done & ((lrx_ack_seq + 1'b1 != lrx_expected) | lrx_keep_dec);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,7 +524,7 @@ module mrt_lrx (
       lrx_expected <= {MRT_SEQ_W{1'b0}};
       lrx_ack_seq  <= ACK_AFTER_CLEAR;
     end else begin
-      if (lrx_keep_s2) lrx_expected <= lrx_expected + 1'b1;
+      if (lrx_keep_dec) lrx_expected <= lrx_expected + 1'b1;
       if (lrx_ack_step) lrx_ack_seq <= lrx_ack_seq + 1'b1;
     end
   end
@@ -366,7 +536,7 @@ module mrt_lrx (
         reg [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_count_held;
         wire lrx_cr_take;
 
-        assign lrx_cr_take = lrx_cr_news_s2 & (lrx_cr_stack_s2 == stack);
+        assign lrx_cr_take = lrx_cr_news_dec & (lrx_cr_stack_dec == stack);
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -374,7 +544,7 @@ module mrt_lrx (
           end else if (lrx_clear) begin
             lrx_cr_count_held <= {MRT_HDR_CRCOUNT_W{1'b0}};
           end else if (lrx_cr_take) begin
-            lrx_cr_count_held <= lrx_cr_count_s2;
+            lrx_cr_count_held <= lrx_cr_count_dec;
           end
         end
 
@@ -396,20 +566,20 @@ module mrt_lrx (
       lrx_nak_state <= 1'b0;
       lrx_nak_req   <= 1'b0;
     end else begin
-      if (lrx_nak_clear_s2) begin
+      if (lrx_nak_clear_dec) begin
         lrx_nak_state <= 1'b0;
-      end else if (lrx_nak_event_s2) begin
+      end else if (lrx_nak_event_dec) begin
         lrx_nak_state <= 1'b1;
       end
-      lrx_nak_req <= (lrx_nak_event_s2 & ~lrx_nak_state) | (lrx_nak_req & ~txs_nak_sent);
+      lrx_nak_req <= (lrx_nak_event_dec & ~lrx_nak_state) | (lrx_nak_req & ~txs_nak_sent);
     end
   end
 
   // events
-  wire lrx_any_error_s2;
+  wire lrx_any_error_dec;
 
-  assign lrx_any_error_s2 = lrx_uncorrectable_s2 | lrx_crc_fail_s2 | lrx_gap_s2 |
-      lrx_no_credit_s2 | lrx_type_bad_s2 | lrx_stack_bad_s2 | lrx_cr_bad_s2 | lrx_nop_behind_s2;
+  assign lrx_any_error_dec = lrx_uncorrectable_dec | lrx_crc_fail_dec | lrx_gap_dec |
+      lrx_no_credit_dec | lrx_type_bad_dec | lrx_stack_bad_dec | lrx_cr_bad_dec | lrx_nop_behind_dec;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,20 +596,22 @@ module mrt_lrx (
       lrx_err_nop_seq       <= 1'b0;
       lrx_duplicate         <= 1'b0;
       lrx_err_hdr           <= {MRT_HDR_W{1'b0}};
+      lrx_corrected_count   <= {MRT_FIX_COUNT_W{1'b0}};
     end else begin
-      lrx_good_flit         <= lrx_use_fields_s2;
-      lrx_progress          <= lrx_keep_s2;
+      lrx_good_flit         <= lrx_use_fields_dec;
+      lrx_progress          <= lrx_keep_dec;
       lrx_nak_sent          <= txs_nak_sent;
-      lrx_err_crc           <= lrx_crc_fail_s2;
-      lrx_err_uncorrectable <= lrx_uncorrectable_s2;
-      lrx_err_gap           <= lrx_gap_s2;
-      lrx_err_no_credit     <= lrx_no_credit_s2;
-      lrx_err_type          <= lrx_type_bad_s2;
-      lrx_err_stack         <= lrx_stack_bad_s2;
-      lrx_err_credit        <= lrx_cr_bad_s2;
-      lrx_err_nop_seq       <= lrx_nop_behind_s2;
-      lrx_duplicate         <= lrx_duplicate_s2;
-      if (lrx_any_error_s2 | lrx_duplicate_s2) lrx_err_hdr <= lrx_hdr_s2;
+      lrx_err_crc           <= lrx_crc_fail_dec;
+      lrx_err_uncorrectable <= lrx_uncorrectable_dec;
+      lrx_err_gap           <= lrx_gap_dec;
+      lrx_err_no_credit     <= lrx_no_credit_dec;
+      lrx_err_type          <= lrx_type_bad_dec;
+      lrx_err_stack         <= lrx_stack_bad_dec;
+      lrx_err_credit        <= lrx_cr_bad_dec;
+      lrx_err_nop_seq       <= lrx_nop_behind_dec;
+      lrx_duplicate         <= lrx_duplicate_dec;
+      lrx_corrected_count   <= lrx_fix_accept ? lrx_fix_count_s11 : {MRT_FIX_COUNT_W{1'b0}};
+      if (lrx_any_error_dec | lrx_duplicate_dec) lrx_err_hdr <= lrx_hdr_dec;
     end
   end
 

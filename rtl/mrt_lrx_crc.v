@@ -2,7 +2,8 @@
 // to its contribution with zero start state (512 bits for beats 0 to 2, the
 // 416 bits up to the CRC field for beat 3). Stage 2 folds it into the running
 // remainder and, on the closing beat, compares the result with the received
-// CRC, so lrx_crc_ok_s2 is valid two cycles after the closing beat.
+// CRC, so lrx_crc_ok_s2 is valid two cycles after the closing beat. The
+// difference of the two goes out as well, for the check of a corrected flit.
 module mrt_lrx_crc (
     clk,
     rst_n,
@@ -10,7 +11,8 @@ module mrt_lrx_crc (
     lrx_crc_first,
     lrx_crc_close,
     lrx_crc_data,
-    lrx_crc_ok_s2
+    lrx_crc_ok_s2,
+    lrx_crc_diff_s2
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
@@ -24,8 +26,9 @@ module mrt_lrx_crc (
   input wire lrx_crc_close;
   input wire [MRT_BEAT_W-1:0] lrx_crc_data;
   output reg lrx_crc_ok_s2;
+  output reg [MRT_CRC_W-1:0] lrx_crc_diff_s2;
 
-  localparam CRC_W = 32;
+  localparam CRC_W = MRT_CRC_W;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam FULL_BITS = MRT_BEAT_W;
@@ -170,14 +173,18 @@ module mrt_lrx_crc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lrx_crc_acc_s2 <= {CRC_W{1'b0}};
-      lrx_crc_ok_s2  <= 1'b0;
+      lrx_crc_acc_s2  <= {CRC_W{1'b0}};
+      lrx_crc_ok_s2   <= 1'b0;
+      lrx_crc_diff_s2 <= {CRC_W{1'b0}};
     end else begin
       if (lrx_crc_beat_s1) begin
         lrx_crc_acc_s2 <= lrx_crc_part_s1 ^
             (lrx_crc_first_s1 ? FIRST_STATE : crc_state_full(lrx_crc_acc_s2));
       end
-      if (lrx_crc_close_s1) lrx_crc_ok_s2 <= (lrx_crc_final == lrx_crc_rx_s1);
+      if (lrx_crc_close_s1) begin
+        lrx_crc_ok_s2   <= (lrx_crc_final == lrx_crc_rx_s1);
+        lrx_crc_diff_s2 <= lrx_crc_final ^ lrx_crc_rx_s1;
+      end
     end
   end
 

@@ -27,6 +27,9 @@ module mrt_port #(
     lrx_commit_valid,
     lrx_commit_keep,
     lrx_commit_stack,
+    lrx_commit_fix,
+    lrx_commit_fix_bytes,
+    lrx_commit_fix_values,
     rxbuf_credit_ok,
     rxbuf_commit_done,
     rxbuf_cr_count,
@@ -76,6 +79,8 @@ module mrt_port #(
     sts_rx_lanes,
     sts_tx_lanes,
     evt_hop,
+    evt_corrected,
+    evt_lane_fix,
     evt_lane_add,
     evt_lane_errors,
     evt_irq,
@@ -110,6 +115,9 @@ module mrt_port #(
   output wire lrx_commit_valid;
   output wire lrx_commit_keep;
   output wire [MRT_STACK_W-1:0] lrx_commit_stack;
+  output wire lrx_commit_fix;
+  output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
+  output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
   input wire [NUM_STACKS-1:0] rxbuf_credit_ok;
   input wire rxbuf_commit_done;
   input wire [NUM_STACKS*MRT_SEQ_W-1:0] rxbuf_cr_count;
@@ -162,6 +170,8 @@ module mrt_port #(
   output wire [MRT_PHYS_LANES-1:0] sts_rx_lanes;
   output wire [MRT_PHYS_LANES-1:0] sts_tx_lanes;
   output wire [MRT_HOP_COUNTERS-1:0] evt_hop;
+  output wire [MRT_CORRECTED_W-1:0] evt_corrected;
+  output reg [MRT_PHYS_LANES-1:0] evt_lane_fix;
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire [6:0] evt_irq;
@@ -243,17 +253,17 @@ module mrt_port #(
       .rxeb_fill         (sts_eb_fill)
   );
 
-  // syndromes and verdict
-  wire        fdec_verdict_valid;
-  wire        fdec_clean;
-  wire        fdec_fixable;
-  /* verilator lint_off UNUSEDSIGNAL */  // correction path not connected yet
-  wire [63:0] fdec_syndromes;
-  wire        fdec_fix_valid;
-  wire [31:0] fdec_fix_bytes;
-  wire [31:0] fdec_fix_values;
-  wire [ 2:0] fdec_fix_count;
+  // syndromes, verdict and correction
+  wire                       fdec_verdict_valid;
+  wire                       fdec_clean;
+  wire                       fdec_fixable;
+  /* verilator lint_off UNUSEDSIGNAL */  // the correction path takes them inside mrt_fdec
+  wire [      MRT_SYN_W-1:0] fdec_syndromes;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                       fdec_fix_valid;
+  wire [      MRT_FIX_W-1:0] fdec_fix_bytes;
+  wire [      MRT_FIX_W-1:0] fdec_fix_values;
+  wire [MRT_FIX_COUNT_W-1:0] fdec_fix_count;
 
   mrt_fdec u_fdec (
       .clk               (clk),
@@ -297,6 +307,8 @@ module mrt_port #(
   wire                         lrx_err_nop_seq;
   wire                         lrx_duplicate;
   wire [        MRT_HDR_W-1:0] lrx_err_hdr;
+  wire                         lrx_fix_lane_valid;
+  wire [  MRT_BEAT_LANE_W-1:0] lrx_fix_lane;
   wire                         rply_outstanding;
   wire                         rply_progress;
 
@@ -313,9 +325,16 @@ module mrt_port #(
       .fdec_verdict_valid   (fdec_verdict_valid),
       .fdec_clean           (fdec_clean),
       .fdec_fixable         (fdec_fixable),
+      .fdec_fix_valid       (fdec_fix_valid),
+      .fdec_fix_bytes       (fdec_fix_bytes),
+      .fdec_fix_values      (fdec_fix_values),
+      .fdec_fix_count       (fdec_fix_count),
       .lrx_commit_valid     (lrx_commit_valid),
       .lrx_commit_keep      (lrx_commit_keep),
       .lrx_commit_stack     (lrx_commit_stack),
+      .lrx_commit_fix       (lrx_commit_fix),
+      .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
+      .lrx_commit_fix_values(lrx_commit_fix_values),
       .sfb_credit_ok        (rxbuf_credit_ok),
       .sfb_commit_done      (rxbuf_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),
@@ -344,7 +363,10 @@ module mrt_port #(
       .lrx_err_credit       (lrx_err_credit),
       .lrx_err_nop_seq      (lrx_err_nop_seq),
       .lrx_duplicate        (lrx_duplicate),
-      .lrx_err_hdr          (lrx_err_hdr)
+      .lrx_err_hdr          (lrx_err_hdr),
+      .lrx_corrected_count  (evt_corrected),
+      .lrx_fix_lane_valid   (lrx_fix_lane_valid),
+      .lrx_fix_lane         (lrx_fix_lane)
   );
 
   // replay ring
@@ -620,6 +642,22 @@ module mrt_port #(
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;
+
+  // corrected symbol to its physical receive lane
+  // At 8 lanes beat lanes L and L + 8 share logical lane L.
+  wire [MRT_BEAT_LANE_W-1:0] port_fix_logical;
+  wire [ MRT_LANE_IDX_W-1:0] port_fix_phys;
+
+  assign port_fix_logical = trn_rx_width8 ? {1'b0, lrx_fix_lane[MRT_BEAT_LANE_W-2:0]} : lrx_fix_lane;
+  assign port_fix_phys = trn_rx_map[MRT_LANE_IDX_W*port_fix_logical+:MRT_LANE_IDX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_lane_fix <= {MRT_PHYS_LANES{1'b0}};
+    end else begin
+      evt_lane_fix <= {{(MRT_PHYS_LANES - 1) {1'b0}}, lrx_fix_lane_valid} << port_fix_phys;
+    end
+  end
 
   // interrupt events: link down, retrain, protocol, flit error, elastic buffer, fatal, sideband
   assign evt_irq = {

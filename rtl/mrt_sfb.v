@@ -1,6 +1,7 @@
 // Store-and-forward buffer of one direction. Received flits land in flop
 // slots, and the ones mrt_lrx keeps get an entry, are copied into the RAM and
-// queue up on their stack for mrt_txs. The single-port RAM writes a beat pair
+// queue up on their stack for mrt_txs. A corrected flit is patched in its
+// landing slot at its decision. The single-port RAM writes a beat pair
 // in even cycles and reads one in odd cycles, so one flit goes in and one
 // comes out every four cycles. A read of an entry whose copy is not written
 // yet is served from its landing slot with the same timing.
@@ -16,6 +17,9 @@ module mrt_sfb #(
     lrx_commit_valid,
     lrx_commit_keep,
     lrx_commit_stack,
+    lrx_commit_fix,
+    lrx_commit_fix_bytes,
+    lrx_commit_fix_values,
     sfb_credit_ok,
     sfb_commit_done,
     sfb_q_valid,
@@ -48,20 +52,20 @@ module mrt_sfb #(
 
   localparam ENTRY_W = $clog2(SFB_DEPTH);
   localparam COUNT_W = $clog2(SFB_DEPTH + 1);
-  localparam CAP_W = 8;
-  localparam IDX_W = MRT_TAG_SKIP;
+  localparam CAP_W = MRT_POOL_CAP_W;
+  localparam IDX_W = MRT_BEAT_IDX_W;
   localparam WORD_W = 2 * MRT_BEAT_W;
   localparam RAM_DEPTH = 2 * SFB_DEPTH;
   localparam [31:0] DEPTH_VALUE = SFB_DEPTH;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH_VALUE[COUNT_W-1:0];
   localparam [IDX_W-1:0] IDX_ONE = 1;
 
-  // Back-to-back flits with the 11-cycle correction shadow hold a slot for
-  // at most 26 cycles (first beat, decision 14 cycles after the closing beat,
-  // copy written 4 cycles later, landing read protection 4 more), which is 7
-  // slots. We keep one spare.
-  localparam LAND_SLOTS = 8;
-  localparam SLOT_W = 3;
+  // Back-to-back flits behind a correction hold a slot for at most 26 cycles
+  // (first beat, decision at most 11 cycles after the closing beat, copy
+  // written up to 8 cycles later behind the copies the wait held back,
+  // landing read protection 4 more), which is 7 slots. We keep one spare.
+  localparam LAND_SLOTS = MRT_LAND_SLOTS;
+  localparam SLOT_W = MRT_LAND_SLOT_W;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +75,9 @@ module mrt_sfb #(
   input wire lrx_commit_valid;
   input wire lrx_commit_keep;
   input wire [MRT_STACK_W-1:0] lrx_commit_stack;
+  input wire lrx_commit_fix;
+  input wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
+  input wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
   output wire [NUM_STACKS-1:0] sfb_credit_ok;
   output wire sfb_commit_done;
   output wire [NUM_STACKS-1:0] sfb_q_valid;
@@ -158,36 +165,39 @@ module mrt_sfb #(
       .LAND_SLOTS(LAND_SLOTS),
       .SLOT_W    (SLOT_W)
   ) u_land (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rxeb_rd_valid     (rxeb_rd_valid),
-      .rxeb_rd_tag       (rxeb_rd_tag),
-      .rxeb_rd_data      (rxeb_rd_data),
-      .lrx_commit_valid  (lrx_commit_valid),
-      .sfb_keep_s0       (sfb_keep_s0),
-      .sfb_alloc_entry_s0(sfb_alloc_entry_s0),
-      .sfb_alloc_stack_s0(lrx_commit_stack),
-      .sfb_byp_allow_s0  (sfb_byp_allow_s0),
-      .sfb_phase_odd     (sfb_phase_odd),
-      .sfb_ram_wr_en     (sfb_ram_wr_en),
-      .sfb_ram_wr_addr   (sfb_ram_wr_addr),
-      .sfb_ram_wr_data   (sfb_ram_wr_data),
-      .sfb_commit_done   (sfb_commit_done),
-      .sfb_find_entry    (txs_rd_entry),
-      .sfb_find_hit      (sfb_find_hit),
-      .sfb_find_slot     (sfb_find_slot),
-      .sfb_free_valid    (sfb_rel_valid),
-      .sfb_free_entry    (sfb_rel_entry),
-      .sfb_land_rd_busy  (sfb_land_rd_busy),
-      .sfb_land_rd_slot  (sfb_rd_slot_s1),
-      .sfb_land_rd_idx   (sfb_rd_beat),
-      .sfb_land_rd_beat  (sfb_land_rd_beat),
-      .sfb_byp_valid     (sfb_byp_valid),
-      .sfb_byp_stack     (sfb_byp_stack),
-      .sfb_byp_entry     (sfb_byp_entry),
-      .sfb_byp_flit      (sfb_byp_flit),
-      .sfb_land_kept     (sfb_land_kept),
-      .sfb_land_overflow (sfb_land_overflow)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rxeb_rd_valid        (rxeb_rd_valid),
+      .rxeb_rd_tag          (rxeb_rd_tag),
+      .rxeb_rd_data         (rxeb_rd_data),
+      .lrx_commit_valid     (lrx_commit_valid),
+      .lrx_commit_fix       (lrx_commit_fix),
+      .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
+      .lrx_commit_fix_values(lrx_commit_fix_values),
+      .sfb_keep_s0          (sfb_keep_s0),
+      .sfb_alloc_entry_s0   (sfb_alloc_entry_s0),
+      .sfb_alloc_stack_s0   (lrx_commit_stack),
+      .sfb_byp_allow_s0     (sfb_byp_allow_s0),
+      .sfb_phase_odd        (sfb_phase_odd),
+      .sfb_ram_wr_en        (sfb_ram_wr_en),
+      .sfb_ram_wr_addr      (sfb_ram_wr_addr),
+      .sfb_ram_wr_data      (sfb_ram_wr_data),
+      .sfb_commit_done      (sfb_commit_done),
+      .sfb_find_entry       (txs_rd_entry),
+      .sfb_find_hit         (sfb_find_hit),
+      .sfb_find_slot        (sfb_find_slot),
+      .sfb_free_valid       (sfb_rel_valid),
+      .sfb_free_entry       (sfb_rel_entry),
+      .sfb_land_rd_busy     (sfb_land_rd_busy),
+      .sfb_land_rd_slot     (sfb_rd_slot_s1),
+      .sfb_land_rd_idx      (sfb_rd_beat),
+      .sfb_land_rd_beat     (sfb_land_rd_beat),
+      .sfb_byp_valid        (sfb_byp_valid),
+      .sfb_byp_stack        (sfb_byp_stack),
+      .sfb_byp_entry        (sfb_byp_entry),
+      .sfb_byp_flit         (sfb_byp_flit),
+      .sfb_land_kept        (sfb_land_kept),
+      .sfb_land_overflow    (sfb_land_overflow)
   );
 
   // free list and stack queues

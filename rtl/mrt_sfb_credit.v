@@ -28,7 +28,7 @@ module mrt_sfb_credit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CR_W = MRT_SEQ_W;
-  localparam CAP_W = 8;
+  localparam CAP_W = MRT_POOL_CAP_W;
   localparam POOL = SFB_DEPTH - MRT_RESERVED_PER_STACK * NUM_STACKS;
   localparam [COUNT_W-1:0] RESERVE = MRT_RESERVED_PER_STACK;
   localparam [31:0] POOL_VALUE = POOL;

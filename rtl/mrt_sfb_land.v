@@ -1,9 +1,10 @@
 // Landing storage of the store-and-forward buffer. Every received flit lands
 // beat by beat in the next slot of a ring of flop slots and waits there for
-// its commit decision. Kept flits are copied into the RAM as two beat pairs in
-// even cycles, in decision order, and slots are released in ring order once
-// the copy is written and neither a landing read nor the bypass still uses
-// them.
+// its commit decision. A corrected flit has its error values XORed into its
+// slot at its decision, ahead of any use. Kept flits are copied into the RAM
+// as two beat pairs in even cycles, in decision order, and slots are released
+// in ring order once the copy is written and neither a landing read nor the
+// bypass still uses them.
 module mrt_sfb_land #(
     parameter ENTRY_W = 6,
     parameter LAND_SLOTS = 8,
@@ -15,6 +16,9 @@ module mrt_sfb_land #(
     rxeb_rd_tag,
     rxeb_rd_data,
     lrx_commit_valid,
+    lrx_commit_fix,
+    lrx_commit_fix_bytes,
+    lrx_commit_fix_values,
     sfb_keep_s0,
     sfb_alloc_entry_s0,
     sfb_alloc_stack_s0,
@@ -46,7 +50,9 @@ module mrt_sfb_land #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PTR_W = SLOT_W + 1;
-  localparam IDX_W = MRT_TAG_SKIP;
+  localparam IDX_W = MRT_BEAT_IDX_W;
+  localparam SYM_W = MRT_SYM_W;
+  localparam POS_W = MRT_BYTE_IDX_W;
   localparam WORD_W = 2 * MRT_BEAT_W;
   localparam [IDX_W-1:0] IDX_CLOSE = 2'd3;
   localparam [PTR_W-1:0] PTR_ONE = 1;
@@ -60,6 +66,9 @@ module mrt_sfb_land #(
   input wire [MRT_TAG_W-1:0] rxeb_rd_tag;
   input wire [MRT_BEAT_W-1:0] rxeb_rd_data;
   input wire lrx_commit_valid;
+  input wire lrx_commit_fix;
+  input wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
+  input wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
   input wire sfb_keep_s0;
   input wire [ENTRY_W-1:0] sfb_alloc_entry_s0;
   input wire [MRT_STACK_W-1:0] sfb_alloc_stack_s0;
@@ -125,9 +134,40 @@ module mrt_sfb_land #(
   assign sfb_close = sfb_beat_write & (sfb_beat_idx == IDX_CLOSE);
   assign sfb_land_overflow = sfb_flit_beat & sfb_land_full;
 
+  // error pattern of a corrected flit
+  wire [MRT_FLIT_W-1:0] sfb_fix_mask;
+
+  genvar flit_byte;
+  generate
+    for (flit_byte = 0; flit_byte < MRT_FLIT_BYTES; flit_byte = flit_byte + 1) begin : g_mask
+      reg [SYM_W-1:0] sfb_fix_byte;
+      integer fix_slot;
+
+      always @* begin
+        sfb_fix_byte = {SYM_W{1'b0}};
+        for (fix_slot = 0; fix_slot < MRT_FIX_SLOTS; fix_slot = fix_slot + 1) begin
+          if (lrx_commit_fix_bytes[POS_W*fix_slot+:POS_W] == flit_byte) begin
+            sfb_fix_byte = sfb_fix_byte | lrx_commit_fix_values[SYM_W*fix_slot+:SYM_W];
+          end
+        end
+      end
+
+      assign sfb_fix_mask[SYM_W*flit_byte+:SYM_W] = sfb_fix_byte;
+    end
+  endgenerate
+
+  // The beat write and the patch never meet in one slot, because the slot
+  // being decided is full and the fill slot is a later one.
+  integer land_slot;
+
   always @(posedge clk) begin
-    if (sfb_beat_write) begin
-      sfb_land_data[sfb_fill_slot][sfb_beat_idx*MRT_BEAT_W+:MRT_BEAT_W] <= rxeb_rd_data;
+    for (land_slot = 0; land_slot < LAND_SLOTS; land_slot = land_slot + 1) begin
+      if (sfb_beat_write && (sfb_fill_slot == land_slot[SLOT_W-1:0])) begin
+        sfb_land_data[land_slot][sfb_beat_idx*MRT_BEAT_W+:MRT_BEAT_W] <= rxeb_rd_data;
+      end
+      if (lrx_commit_fix && (sfb_dec_slot == land_slot[SLOT_W-1:0])) begin
+        sfb_land_data[land_slot] <= sfb_land_data[land_slot] ^ sfb_fix_mask;
+      end
     end
   end
 

@@ -18,12 +18,25 @@ module mrt_lrx_chk #(
     input logic                  lrx_nak_state,
     input logic                  txs_nak_sent,
     input logic [           7:0] lrx_expected,
-    input logic [           7:0] lrx_seq_s2
+    input logic [           7:0] lrx_seq_dec,
+    input logic                  fdec_fixable,
+    input logic                  fdec_fix_valid,
+    input logic                  lrx_head_valid,
+    input logic                  lrx_head_wait,
+    input logic [           3:0] lrx_pend_wr,
+    input logic [           3:0] lrx_pend_rd,
+    input logic                  lrx_push_s2,
+    input logic                  lrx_fix_accept,
+    input logic [           2:0] lrx_lane_left
 );
 
   localparam int TAG_SKIP = 2;
   localparam logic [1:0] IDX_CLOSE = 2'd3;
   localparam int PENDING_W = 9;
+  localparam int PEND_SLOTS = 8;
+  localparam int CLEAN_DELAY = 2;
+  localparam int FIX_DELAY = 11;
+  localparam int AGE_W = 5;
 
   logic closing;
   assign closing = rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && (rxeb_rd_tag[1:0] == IDX_CLOSE);
@@ -40,18 +53,61 @@ module mrt_lrx_chk #(
     else pending <= pending + PENDING_W'(lrx_commit_keep) - PENDING_W'(done_counts);
   end
 
-  // one decision per closing beat, in the verdict cycle
-  a_decision_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n) closing |-> ##2 lrx_commit_valid)
-  else $error("mrt_lrx: closing beat without a commit decision two cycles later");
+  // Closing beats waiting for their decision, with the age of the oldest.
+  // Ages are kept as arrival cycles in a small ring, in arrival order.
+  logic [3:0] close_count;
+  logic [AGE_W-1:0] oldest_age;
+  int unsigned clock_count;
+  int unsigned close_cycle[$];
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_count <= 0;
+      close_cycle.delete();
+    end else begin
+      clock_count <= clock_count + 1;
+      if (lrx_commit_valid && close_cycle.size() != 0) close_cycle.pop_front();
+      if (closing) close_cycle.push_back(clock_count);
+    end
+  end
+
+  always_comb begin
+    close_count = 4'(close_cycle.size());
+    oldest_age  = (close_cycle.size() == 0) ? '0 : AGE_W'(clock_count - close_cycle[0]);
+  end
+
+  // one decision per closing beat, in arrival order, within the correction delay
   a_decision_has_close :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_valid |-> $past(closing, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_valid |-> close_count != 0)
   else $error("mrt_lrx: commit decision without a closing beat");
 
-  a_verdict_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) fdec_verdict_valid |-> lrx_commit_valid)
-  else $error("mrt_lrx: fdec verdict out of step with the closing beats");
+  a_clean_fast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_valid |-> oldest_age >= AGE_W'(CLEAN_DELAY))
+  else $error("mrt_lrx: decision earlier than the verdict");
+
+  a_decision_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_age <= AGE_W'(FIX_DELAY))
+  else $error("mrt_lrx: a flit waited longer than the correction delay");
+
+  a_clean_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fdec_verdict_valid && !fdec_fixable && !lrx_head_valid |-> lrx_commit_valid)
+  else $error("mrt_lrx: clean flit with nothing ahead not decided at its verdict");
+
+  // pending queue and correction results
+  a_pend_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_push_s2 |-> 4'(lrx_pend_wr - lrx_pend_rd) < 4'(PEND_SLOTS) || lrx_commit_valid)
+  else $error("mrt_lrx: pending queue overflow");
+
+  a_fix_meets_waiting_head :
+  assert property (@(posedge clk) disable iff (!rst_n) fdec_fix_valid |-> lrx_head_valid && lrx_head_wait)
+  else $error("mrt_lrx: correction result does not meet a waiting flit at the queue head");
+
+  a_fix_lanes_free :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_fix_accept |-> lrx_lane_left == '0)
+  else $error("mrt_lrx: corrected symbols of the previous flit still being counted");
 
   // keep only with a credit, and only the expected sequence number
   a_keep_is_decision :
@@ -67,7 +123,7 @@ module mrt_lrx_chk #(
   else $error("mrt_lrx: commit without a credit");
 
   a_keep_is_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_keep |-> lrx_seq_s2 == lrx_expected)
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_commit_keep |-> lrx_seq_dec == lrx_expected)
   else $error("mrt_lrx: committed sequence number is not E");
 
   a_expected_steps :
@@ -142,5 +198,14 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_nak_state     (lrx_nak_state),
     .txs_nak_sent      (txs_nak_sent),
     .lrx_expected      (lrx_expected),
-    .lrx_seq_s2        (lrx_seq_s2)
+    .lrx_seq_dec       (lrx_seq_dec),
+    .fdec_fixable      (fdec_fixable),
+    .fdec_fix_valid    (fdec_fix_valid),
+    .lrx_head_valid    (lrx_head_valid),
+    .lrx_head_wait     (lrx_head_wait),
+    .lrx_pend_wr       (lrx_pend_wr),
+    .lrx_pend_rd       (lrx_pend_rd),
+    .lrx_push_s2       (lrx_push_s2),
+    .lrx_fix_accept    (lrx_fix_accept),
+    .lrx_lane_left     (u_fix.lrx_lane_left)
 );

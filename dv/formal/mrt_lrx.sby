@@ -16,11 +16,12 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . mrt_lrx_crc.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+read_slang -DFORMAL -I . mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 prep -flatten -top mrt_lrx_fv
 
 [files]
 ../../rtl/mrt_lrx_crc.v
+../../rtl/mrt_lrx_fix.v
 ../../rtl/mrt_lrx.v
 ../../rtl/include/mrt_defs.vh
 ../../rtl/include/mrt_regs.vh

@@ -103,9 +103,16 @@ module mrt_lrx_fv #(
       .fdec_verdict_valid   (fv_close_s2),
       .fdec_clean           (fv_clean),
       .fdec_fixable         (1'b0),
+      .fdec_fix_valid       (1'b0),
+      .fdec_fix_bytes       (32'd0),
+      .fdec_fix_values      (32'd0),
+      .fdec_fix_count       (3'd0),
       .lrx_commit_valid     (lrx_commit_valid),
       .lrx_commit_keep      (lrx_commit_keep),
       .lrx_commit_stack     (lrx_commit_stack),
+      .lrx_commit_fix       (),
+      .lrx_commit_fix_bytes (),
+      .lrx_commit_fix_values(),
       .sfb_credit_ok        (sfb_credit_ok),
       .sfb_commit_done      (sfb_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),
@@ -134,7 +141,10 @@ module mrt_lrx_fv #(
       .lrx_err_credit       (),
       .lrx_err_nop_seq      (),
       .lrx_duplicate        (),
-      .lrx_err_hdr          ()
+      .lrx_err_hdr          (),
+      .lrx_corrected_count  (),
+      .lrx_fix_lane_valid   (),
+      .lrx_fix_lane         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -173,8 +183,10 @@ module mrt_lrx_fv #(
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
-      // one decision per closing beat, two cycles on
+      // one decision per closing beat, two cycles on, since no flit here
+      // waits for a correction and the pending queue stays empty
       assert (lrx_commit_valid == fv_close_s2);
+      assert (u_dut.lrx_pend_wr == u_dut.lrx_pend_rd);
 
       // commits in order: the committed flit is E, and E is the reference
       assert (!lrx_commit_keep || fv_seq_s2 == fv_expected);

@@ -44,8 +44,14 @@ module tb_fdec;
   // dut
   logic clk;
   /* verilator lint_off SYNCASYNCNET */  // the bound checkers sample rst_n in disable iff
-  logic rst_n = 1'b0;
+  logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
+
+  // a falling edge, so every asynchronous reset takes effect before the first clock
+  initial begin
+    rst_n = 1'b1;
+    #0.25 rst_n = 1'b0;
+  end
   logic rxeb_rd_valid = 1'b0;
   logic [2:0] rxeb_rd_tag = '0;
   logic [BEAT_W-1:0] rxeb_rd_data = '0;
@@ -74,25 +80,16 @@ module tb_fdec;
       .fdec_fix_count    (fdec_fix_count)
   );
 
-  // correction path, fed from the verdict as it will be inside mrt_fdec
-  logic        fix_start;
+  // correction results as mrt_fdec hands them on
   logic        fix_valid;
   logic [31:0] fix_bytes;
   logic [31:0] fix_values;
   logic [ 2:0] fix_count;
 
-  assign fix_start = fdec_verdict_valid & ~fdec_clean;
-
-  mrt_fdec_fix u_fix (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fdec_fix_start    (fix_start),
-      .fdec_fix_syndromes(fdec_syndromes),
-      .fdec_fix_valid    (fix_valid),
-      .fdec_fix_bytes    (fix_bytes),
-      .fdec_fix_values   (fix_values),
-      .fdec_fix_count    (fix_count)
-  );
+  assign fix_valid  = fdec_fix_valid;
+  assign fix_bytes  = fdec_fix_bytes;
+  assign fix_values = fdec_fix_values;
+  assign fix_count  = fdec_fix_count;
 
   initial begin
     clk = 1'b0;
@@ -266,6 +263,7 @@ module tb_fdec;
   int fixes;
   int fixes_ok;
   int checked_fixes;
+  int region_fixes;
 
   function automatic string kind_name(input int kind);
     case (kind)
@@ -281,8 +279,20 @@ module tb_fdec;
   // verdict monitor
   logic closing;
   logic [1:0] closing_delay;
+  bit formed_delay[2];
+  int frame_seen;
 
   assign closing = rxeb_rd_valid && !rxeb_rd_tag[2] && (rxeb_rd_tag[1:0] == 2'd3);
+
+  // A closing beat is well formed when beats 0, 1 and 2 came right before it
+  // among the delivered beats. Only such a flit may wait for a correction.
+  function automatic int next_frame(input int seen);
+    if (!rxeb_rd_valid) return seen;
+    if (rxeb_rd_tag[2]) return 0;
+    if (rxeb_rd_tag[1:0] == 2'd0) return 1;
+    if (int'(rxeb_rd_tag[1:0]) == seen && seen != 3) return seen + 1;
+    return 0;
+  endfunction
 
   task automatic check_verdict();
     expect_t want;
@@ -294,7 +304,9 @@ module tb_fdec;
     end
     want  = expected.pop_front();
     label = $sformatf("%s %0d", kind_name(want.kind), want.index);
-    if (fdec_fixable !== 1'b0) fail("fdec_fixable set before the correction path is connected");
+    if (fdec_fixable !== (fdec_clean === 1'b0 && formed_delay[1])) begin
+      fail($sformatf("%s fixable %b with clean %b", label, fdec_fixable, fdec_clean));
+    end
     if (want.check_value) begin
       checked_values++;
       if (fdec_syndromes !== want.syndromes) begin
@@ -304,7 +316,7 @@ module tb_fdec;
         fail($sformatf("%s clean %b, expected %b", label, fdec_clean, want.want_clean));
       end
     end
-    if (fdec_clean === 1'b0) begin
+    if (fdec_fixable === 1'b1) begin
       want.start_cycle = cycle;
       fix_expected.push_back(want);
     end
@@ -358,7 +370,10 @@ module tb_fdec;
     fixes = 0;
     fixes_ok = 0;
     checked_fixes = 0;
+    region_fixes = 0;
     closing_delay = '0;
+    formed_delay = '{0, 0};
+    frame_seen = 0;
     forever begin
       @(posedge clk);
       cycle++;
@@ -369,19 +384,22 @@ module tb_fdec;
 
       if (!rst_n) begin
         closing_delay = '0;
+        frame_seen = 0;
         if (fdec_verdict_valid !== 1'b0 || fix_valid !== 1'b0) fail("output pulse during reset");
       end else begin
         if (fdec_verdict_valid !== closing_delay[1]) begin
           fail("verdict not two cycles after a closing beat");
         end
-        closing_delay = {closing_delay[0], closing};
         if (fix_valid === 1'b1) check_fix();
         if (fdec_verdict_valid === 1'b1) check_verdict();
+        formed_delay[1] = formed_delay[0];
+        formed_delay[0] = closing && frame_seen == 3;
+        closing_delay = {closing_delay[0], closing};
+        frame_seen = next_frame(frame_seen);
       end
 
-      if (fdec_fix_valid !== 1'b0 || fdec_fix_count !== '0 || fdec_fix_bytes !== '0 ||
-          fdec_fix_values !== '0) begin
-        fail("mrt_fdec correction outputs not idle");
+      if (fix_valid !== 1'b1 && (fix_count !== '0 || fix_bytes !== '0 || fix_values !== '0)) begin
+        fail("mrt_fdec correction outputs not idle between results");
       end
     end
   end
@@ -509,6 +527,36 @@ module tb_fdec;
     end
   endtask
 
+  // One or two symbol errors per codeword inside one region of the flit:
+  // header, payload, CRC or parity bytes. The errors are known, so the
+  // expected correction is the good vector itself.
+  localparam int REGIONS = 4;
+  int region_first[REGIONS] = '{0, 4, 244, 248};
+  int region_last[REGIONS] = '{3, 243, 247, 255};
+
+  function automatic int region_pick(input int region, input int cw, input int avoid);
+    int span = (region_last[region] - region_first[region] + 1) / CODEWORDS;
+    int position;
+    do begin
+      position = region_first[region] + CODEWORDS * below(span);
+      position += (position % CODEWORDS == cw) ? 0 : 1;
+    end while (position == avoid);
+    return position;
+  endfunction
+
+  task automatic send_region(input int item, input int region, input int per_codeword);
+    logic [FLIT_W-1:0] flit;
+    int index = below(VECTORS);
+    flit = good_flits[index];
+    for (int cw = 0; cw < CODEWORDS; cw++) begin
+      int first = region_pick(region, cw, -1);
+      flit[8*first+:8] ^= 8'(1 + below(255));
+      if (per_codeword == 2) flit[8*region_pick(region, cw, first)+:8] ^= 8'(1 + below(255));
+    end
+    region_fixes++;
+    send_checked(KIND_CORRUPT, item, flit, good_flits[index], TRUTH_FIXABLE, 1'b1);
+  endtask
+
   task automatic wait_drained();
     drive_idle();
     while (expected.size() != 0 || fix_expected.size() != 0) drive_idle();
@@ -593,6 +641,15 @@ module tb_fdec;
       send_checked(KIND_ERR, index, err_flits[index], sent_flits[index], vector_truth(index), 1'b1);
     end
 
+    // every region, one and two errors per codeword, back to back
+    for (int region = 0; region < REGIONS; region++) begin
+      for (int per_codeword = 1; per_codeword <= MAX_ERRORS; per_codeword++) begin
+        for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+          send_region(repeat_index, region, per_codeword);
+        end
+      end
+    end
+
     // random mix
     for (int item = 0; item < flits; item++) begin
       if (reset_every > 0 && item % reset_every == reset_every - 1) pulse_reset();
@@ -607,6 +664,7 @@ module tb_fdec;
     end
     if (checked_values < 2 * VECTORS) fail("too few verdicts checked");
     if (fixes_ok == 0) fail("no flit was corrected");
+    if (region_fixes != REGIONS * MAX_ERRORS * 4) fail("region sweep incomplete");
 
     if (errors != 0) begin
       $display("FAIL tb_fdec seed %0d: %0d errors", seed, errors);

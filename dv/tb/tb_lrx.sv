@@ -62,6 +62,9 @@ module tb_lrx;
   int skip_pct = 10;
   int crc_pct = 0;
   int unclean_pct = 0;
+  int fix_pct = 0;
+  int miscorrect_pct = 0;
+  int hdr_fix_pct = 30;
   int malformed_pct = 0;
   int lose_pct = 0;
   int dup_pct = 0;
@@ -91,6 +94,11 @@ module tb_lrx;
   logic [BEAT_W-1:0] rxeb_rd_data = '0;
   logic fdec_verdict_valid = 1'b0;
   logic fdec_clean = 1'b0;
+  logic fdec_fixable = 1'b0;
+  logic fdec_fix_valid = 1'b0;
+  logic [31:0] fdec_fix_bytes = '0;
+  logic [31:0] fdec_fix_values = '0;
+  logic [2:0] fdec_fix_count = '0;
   logic [NUM_STACKS-1:0] sfb_credit_ok = '0;
   logic sfb_commit_done = 1'b0;
   logic txs_nak_sent = 1'b0;
@@ -101,6 +109,12 @@ module tb_lrx;
   logic lrx_commit_valid;
   logic lrx_commit_keep;
   logic [1:0] lrx_commit_stack;
+  logic lrx_commit_fix;
+  logic [31:0] lrx_commit_fix_bytes;
+  logic [31:0] lrx_commit_fix_values;
+  logic [2:0] lrx_corrected_count;
+  logic lrx_fix_lane_valid;
+  logic [3:0] lrx_fix_lane;
   logic [7:0] lrx_ack_seq;
   logic lrx_nak_req;
   logic lrx_nak_state;
@@ -137,10 +151,17 @@ module tb_lrx;
       .rxeb_rd_data         (rxeb_rd_data),
       .fdec_verdict_valid   (fdec_verdict_valid),
       .fdec_clean           (fdec_clean),
-      .fdec_fixable         (1'b0),
+      .fdec_fixable         (fdec_fixable),
+      .fdec_fix_valid       (fdec_fix_valid),
+      .fdec_fix_bytes       (fdec_fix_bytes),
+      .fdec_fix_values      (fdec_fix_values),
+      .fdec_fix_count       (fdec_fix_count),
       .lrx_commit_valid     (lrx_commit_valid),
       .lrx_commit_keep      (lrx_commit_keep),
       .lrx_commit_stack     (lrx_commit_stack),
+      .lrx_commit_fix       (lrx_commit_fix),
+      .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
+      .lrx_commit_fix_values(lrx_commit_fix_values),
       .sfb_credit_ok        (sfb_credit_ok),
       .sfb_commit_done      (sfb_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),
@@ -169,7 +190,10 @@ module tb_lrx;
       .lrx_err_credit       (lrx_err_credit),
       .lrx_err_nop_seq      (lrx_err_nop_seq),
       .lrx_duplicate        (lrx_duplicate),
-      .lrx_err_hdr          (lrx_err_hdr)
+      .lrx_err_hdr          (lrx_err_hdr),
+      .lrx_corrected_count  (lrx_corrected_count),
+      .lrx_fix_lane_valid   (lrx_fix_lane_valid),
+      .lrx_fix_lane         (lrx_fix_lane)
   );
 
   initial begin
@@ -232,10 +256,20 @@ module tb_lrx;
   // ---------------------------------------------------------------------
   // sender: builds flits, follows NAKs like a go-back-N neighbor
   // ---------------------------------------------------------------------
+  // fix_kind of a closing beat: what the RS stub reports for its flit
+  localparam int FIX_NONE = 0;
+  localparam int FIX_UNCORRECTABLE = 1;
+  localparam int FIX_TRUE = 2;
+  localparam int FIX_WRONG = 3;
+
   typedef struct {
     logic [2:0] tag;
     logic [BEAT_W-1:0] data;
     bit unclean;
+    int fix_kind;
+    int fix_count;
+    logic [31:0] fix_bytes;
+    logic [31:0] fix_values;
   } beat_t;
 
   beat_t beat_queue[$];
@@ -276,17 +310,94 @@ module tb_lrx;
     beat.tag = {1'b1, 2'(below(4))};
     beat.data = {(BEAT_W / 32) {SKIP_WORD}};
     beat.unclean = 0;
+    beat.fix_kind = FIX_NONE;
     beat_queue.push_back(beat);
   endfunction
 
+  // Symbol errors for a corrected flit: up to two per codeword, each in the
+  // header, payload, CRC or parity bytes. The stub reports them as found, or
+  // with one value changed on a byte the CRC covers (a miscorrection).
+  int region_first[4] = '{0, 4, 244, 248};
+  int region_last[4] = '{3, 243, 247, 255};
+  int fixes_made = 0;
+  int miscorrections_made = 0;
+  int hdr_fixes_made = 0;
+
+  function automatic int pick_position(input int cw, input bit header);
+    int region = header ? 0 : below(4);
+    int span = (region_last[region] - region_first[region] + 1) / 2;
+    return region_first[region] + 2 * below(span) + cw;
+  endfunction
+
+  function automatic void add_errors(inout logic [FLIT_W-1:0] flit, output beat_t close,
+                                     input bit wrong);
+    int count = 0;
+    bit covered = 0;
+    int covered_slot = 0;
+    close.fix_bytes  = '0;
+    close.fix_values = '0;
+    for (int cw = 0; cw < 2; cw++) begin
+      int errors = below(3);
+      int first = -1;
+      if (cw == 1 && count == 0 && errors == 0) errors = 1;
+      for (int error = 0; error < errors; error++) begin
+        int position;
+        logic [7:0] value = 8'(1 + below(255));
+        do position = pick_position(cw, count == 0 && chance(hdr_fix_pct)); while (position == first);
+        first = position;
+        if (position < 4) hdr_fixes_made++;
+        flit[8*position+:8] ^= value;
+        close.fix_bytes[8*count+:8] = 8'(position);
+        close.fix_values[8*count+:8] = value;
+        if (position < CRC_BYTE + 4 && !covered) begin
+          covered = 1;
+          covered_slot = count;
+        end
+        count++;
+      end
+    end
+    close.fix_count = count;
+    close.fix_kind  = FIX_TRUE;
+    fixes_made++;
+    if (wrong) begin
+      if (!covered) begin
+        // move the first symbol onto a byte the CRC covers
+        logic [7:0] position = 8'(pick_position(int'(close.fix_bytes[0]) % 2, 0) % (CRC_BYTE + 4));
+        for (int slot = 1; slot < count; slot++)
+          if (close.fix_bytes[8*slot+:8] == position) position = position ^ 8'd2;
+        close.fix_bytes[7:0] = position;
+        covered_slot = 0;
+      end else begin
+        close.fix_values[8*covered_slot+:8] ^= 8'(1 + below(255));
+        if (close.fix_values[8*covered_slot+:8] == 0) close.fix_values[8*covered_slot+:8] = 8'h5A;
+      end
+      close.fix_kind = FIX_WRONG;
+      miscorrections_made++;
+    end
+  endfunction
+
   function automatic void push_flit(input logic [FLIT_W-1:0] flit, input bit unclean,
-                                    input int malformed);
+                                    input int malformed, input int fix = FIX_NONE);
     beat_t beats[$];
+    beat_t close;
+    logic [FLIT_W-1:0] sent = flit;
+    close.fix_kind = FIX_NONE;
+    close.fix_count = 0;
+    close.fix_bytes = '0;
+    close.fix_values = '0;
+    if (fix != FIX_NONE) add_errors(sent, close, fix == FIX_WRONG);
     for (int index = 0; index < BEATS; index++) begin
       beat_t beat;
       beat.tag = {1'b0, 2'(index)};
-      beat.data = flit[BEAT_W*index+:BEAT_W];
+      beat.data = sent[BEAT_W*index+:BEAT_W];
       beat.unclean = (index == BEATS - 1) ? unclean : 1'b0;
+      beat.fix_kind = FIX_NONE;
+      if (index == BEATS - 1 && fix != FIX_NONE) begin
+        beat.fix_kind = close.fix_kind;
+        beat.fix_count = close.fix_count;
+        beat.fix_bytes = close.fix_bytes;
+        beat.fix_values = close.fix_values;
+      end
       beats.push_back(beat);
     end
     case (malformed)
@@ -296,6 +407,7 @@ module tb_lrx;
         skip.tag = {1'b1, 2'(below(4))};
         skip.data = {(BEAT_W / 32) {SKIP_WORD}};
         skip.unclean = 0;
+        skip.fix_kind = FIX_NONE;
         beats.insert(1 + below(3), skip);
       end
       MAL_DROP_CLOSE: beats.delete(3);
@@ -390,8 +502,11 @@ module tb_lrx;
     if (chance(malformed_pct)) malformed = below(MAL_KINDS);
     begin
       logic [FLIT_W-1:0] flit = body(hdr);
-      if (chance(crc_pct)) flit[below(8*(CRC_BYTE+4))] ^= 1'b1;
-      push_flit(flit, chance(unclean_pct), malformed);
+      int fix = FIX_NONE;
+      bit unclean = chance(unclean_pct);
+      if (!unclean && chance(fix_pct)) fix = chance(miscorrect_pct) ? FIX_WRONG : FIX_TRUE;
+      if (fix == FIX_NONE && chance(crc_pct)) flit[below(8*(CRC_BYTE+4))] ^= 1'b1;
+      push_flit(flit, unclean, malformed, fix);
     end
   endtask
 
@@ -417,10 +532,16 @@ module tb_lrx;
   // ---------------------------------------------------------------------
   typedef struct {
     int due;
+    int verdict_at;
     bit formed;
     bit cut;
     bit crc_good;
     bit clean;
+    bit wait_fix;
+    bit rs_ok;
+    int fix_count;
+    logic [31:0] fix_bytes;
+    logic [31:0] fix_values;
     logic [31:0] hdr;
   } record_t;
 
@@ -432,6 +553,11 @@ module tb_lrx;
 
   record_t records[$];
   history_t history[$];
+  int last_due = 0;
+  int exp_lanes[$];
+  logic [2:0] exp_corrected = '0;
+  int corrected_flits = 0;
+  int miscorrected_flits = 0;
   bit started = 0;
   logic [7:0] ref_expected = 0;
   logic [7:0] ref_ack = 8'hFF;
@@ -462,21 +588,39 @@ module tb_lrx;
     if (valid && !beat.tag[2] && beat.tag[1:0] == 2'd3) begin
       record_t record;
       logic [FLIT_W-1:0] flit;
-      record.due = when + 2;
+      record.verdict_at = when + 2;
       record.formed = (history.size() == 3);
       record.cut = !started;
       for (int index = 0; index < 3 && record.formed; index++) begin
         if (!history[index].flit || history[index].index != 2'(index)) record.formed = 0;
       end
-      record.clean = !beat.unclean;
+      record.clean = !beat.unclean && beat.fix_kind == FIX_NONE;
       record.crc_good = 0;
       record.hdr = 'x;
+      record.fix_count = 0;
+      record.fix_bytes = '0;
+      record.fix_values = '0;
+      // only a well-formed flit with errors waits for the RS result
+      record.wait_fix = record.formed && !record.clean;
+      record.rs_ok = record.clean;
+      if (record.wait_fix && beat.fix_kind != FIX_NONE) begin
+        record.rs_ok = 1;
+        record.fix_count = beat.fix_count;
+        record.fix_bytes = beat.fix_bytes;
+        record.fix_values = beat.fix_values;
+      end
       if (record.formed) begin
         for (int index = 0; index < 3; index++) flit[BEAT_W*index+:BEAT_W] = history[index].data;
         flit[BEAT_W*3+:BEAT_W] = beat.data;
+        for (int slot = 0; slot < record.fix_count; slot++)
+          flit[8*record.fix_bytes[8*slot+:8]+:8] ^= record.fix_values[8*slot+:8];
         record.crc_good = (ref_crc(flit) == flit[8*CRC_BYTE+:32]);
         record.hdr = flit[31:0];
       end
+      // decided in arrival order, a waiting flit nine cycles after its verdict
+      record.due = record.verdict_at + (record.wait_fix ? 9 : 0);
+      if (last_due >= record.due) record.due = last_due + 1;
+      last_due = record.due;
       records.push_back(record);
     end
     if (!enable) begin
@@ -511,7 +655,7 @@ module tb_lrx;
     // a flit whose beat 0 came before the active period is not decided
     if (lrx_enable && !record.cut) begin
       if (!record.formed) nak = 1;
-      else if (!(fdec_verdict_valid && record.clean)) begin
+      else if (!record.rs_ok) begin
         nak = 1;
         events[EV_UNCORR] = 1;
       end else if (!record.crc_good) begin
@@ -552,6 +696,22 @@ module tb_lrx;
       end
     end
 
+    if (record.formed && record.wait_fix && lrx_enable && !record.cut && record.rs_ok) begin
+      if (record.crc_good) corrected_flits++;
+      else miscorrected_flits++;
+    end
+    if (lrx_commit_fix !== (record.wait_fix && record.rs_ok))
+      fail($sformatf("commit_fix %0b, expected %0b", lrx_commit_fix, record.wait_fix && record.rs_ok));
+    if (lrx_commit_fix === 1'b1 && (lrx_commit_fix_bytes !== record.fix_bytes ||
+                                    lrx_commit_fix_values !== record.fix_values))
+      fail("commit_fix pattern differs from the RS result");
+    exp_corrected = '0;
+    if (lrx_enable && !record.cut && record.wait_fix && record.rs_ok && record.crc_good &&
+        record.formed) begin
+      exp_corrected = 3'(record.fix_count);
+      for (int slot = 0; slot < record.fix_count; slot++)
+        exp_lanes.push_back(int'(record.fix_bytes[8*slot+:8] % 64) / 4);
+    end
     if (lrx_commit_keep !== keep)
       fail($sformatf("keep %0b, expected %0b (hdr %08h)", lrx_commit_keep, keep, record.hdr));
     if (keep && lrx_commit_stack !== stack) fail("commit stack");
@@ -600,6 +760,13 @@ module tb_lrx;
       lrx_good_flit
     };
     if (seen !== exp_events) fail($sformatf("events %b, expected %b", seen, exp_events));
+    if (lrx_corrected_count !== exp_corrected)
+      fail($sformatf("corrected count %0d, expected %0d", lrx_corrected_count, exp_corrected));
+    exp_corrected = '0;
+    if (lrx_fix_lane_valid === 1'b1) begin
+      if (exp_lanes.size() == 0) fail("corrected lane pulse with nothing corrected");
+      else if (int'(lrx_fix_lane) != exp_lanes.pop_front()) fail("corrected symbol on the wrong lane");
+    end
     if ((exp_events & EV_ERROR_MASK) != 0 && lrx_err_hdr !== exp_hdr) fail("error header");
     for (int index = 0; index < EVENTS; index++) event_count[index] += int'(seen[index]);
     exp_events = '0;
@@ -622,7 +789,6 @@ module tb_lrx;
     end else if (lrx_commit_valid || lrx_rxack_valid || lrx_cr_valid) begin
       fail("decision without a closing beat");
     end
-    if (fdec_verdict_valid !== lrx_commit_valid) fail("stub verdict out of step");
 
     // NAK request: raised above, dropped by the send
     if (txs_nak_sent) begin
@@ -705,6 +871,7 @@ module tb_lrx;
       beat.tag = 3'(next_rand());
       for (int word = 0; word < BEAT_W / 32; word++) beat.data[32*word+:32] = next_rand();
       beat.unclean = 0;
+      beat.fix_kind = FIX_NONE;
     end
     // the hop turns active in the middle of the first flit
     if (cut_index >= 0) begin
@@ -720,10 +887,22 @@ module tb_lrx;
     // verdict stub
     fdec_verdict_valid <= 1'b0;
     fdec_clean <= 1'b0;
+    fdec_fixable <= 1'b0;
+    fdec_fix_valid <= 1'b0;
+    fdec_fix_count <= '0;
+    fdec_fix_bytes <= '0;
+    fdec_fix_values <= '0;
     foreach (records[index]) begin
-      if (records[index].due == next) begin
+      if (records[index].verdict_at == next) begin
         fdec_verdict_valid <= 1'b1;
         fdec_clean <= records[index].clean;
+        fdec_fixable <= records[index].wait_fix;
+      end
+      if (records[index].wait_fix && records[index].verdict_at + 8 == next) begin
+        fdec_fix_valid  <= 1'b1;
+        fdec_fix_count  <= 3'(records[index].fix_count);
+        fdec_fix_bytes  <= records[index].fix_bytes;
+        fdec_fix_values <= records[index].fix_values;
       end
     end
 
@@ -902,6 +1081,9 @@ module tb_lrx;
     void'($value$plusargs("skip_pct=%d", skip_pct));
     void'($value$plusargs("crc_pct=%d", crc_pct));
     void'($value$plusargs("unclean_pct=%d", unclean_pct));
+    void'($value$plusargs("fix_pct=%d", fix_pct));
+    void'($value$plusargs("miscorrect_pct=%d", miscorrect_pct));
+    void'($value$plusargs("hdr_fix_pct=%d", hdr_fix_pct));
     void'($value$plusargs("malformed_pct=%d", malformed_pct));
     void'($value$plusargs("lose_pct=%d", lose_pct));
     void'($value$plusargs("dup_pct=%d", dup_pct));
@@ -988,6 +1170,7 @@ module tb_lrx;
     running = 0;
 
     if (records.size() != 0) fail("closing beats left without a decision");
+    if (exp_lanes.size() != 0) fail("corrected symbols never reached their lanes");
     report();
   end
 
@@ -997,6 +1180,11 @@ module tb_lrx;
       counts = {counts, $sformatf(" %s=%0d", ev_names[index], event_count[index])};
     $display("flits %0d, commits %0d, wraps %0d, NAKs %0d, timeouts %0d,%s", flits_made,
              keep_count, wraps, nak_count, timeout_count, counts);
+    $display("corrected flits %0d (%0d with a header byte), miscorrections caught %0d",
+             corrected_flits, hdr_fixes_made, miscorrected_flits);
+    if ($test$plusargs("need_fix") && corrected_flits == 0) fail("no corrected flit decided");
+    if ($test$plusargs("need_miscorrect") && miscorrected_flits == 0)
+      fail("no miscorrection decided");
 
     // each case must have reached what it is about
     if (test == "idle_nak") begin

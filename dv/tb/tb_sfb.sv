@@ -142,6 +142,9 @@ module tb_sfb;
   logic                          lrx_commit_valid = 1'b0;
   logic                          lrx_commit_keep = 1'b0;
   logic [                   1:0] lrx_commit_stack = '0;
+  logic                          lrx_commit_fix = 1'b0;
+  logic [                  31:0] lrx_commit_fix_bytes = '0;
+  logic [                  31:0] lrx_commit_fix_values = '0;
   logic [        NUM_STACKS-1:0] sfb_credit_ok;
   logic                          sfb_commit_done;
   logic [        NUM_STACKS-1:0] sfb_q_valid;
@@ -178,6 +181,9 @@ module tb_sfb;
       .lrx_commit_valid(lrx_commit_valid),
       .lrx_commit_keep (lrx_commit_keep),
       .lrx_commit_stack(lrx_commit_stack),
+      .lrx_commit_fix  (lrx_commit_fix),
+      .lrx_commit_fix_bytes(lrx_commit_fix_bytes),
+      .lrx_commit_fix_values(lrx_commit_fix_values),
       .sfb_credit_ok   (sfb_credit_ok),
       .sfb_commit_done (sfb_commit_done),
       .sfb_q_valid     (sfb_q_valid),
@@ -227,6 +233,11 @@ module tb_sfb;
   bit tx_keep = 0;
   int tx_stack = 0;
   logic [FLIT_W-1:0] tx_data;
+  logic [FLIT_W-1:0] tx_wire;
+  bit tx_late = 0;
+  bit tx_fix = 0;
+  logic [31:0] tx_fix_bytes;
+  logic [31:0] tx_fix_values;
   bit pause = 0;
   int replay_stack[$];
   logic [FLIT_W-1:0] replay_data[$];
@@ -236,6 +247,11 @@ module tb_sfb;
   bit dec_keep[$];
   int dec_stack[$];
   logic [FLIT_W-1:0] dec_data[$];
+  bit dec_fix[$];
+  logic [31:0] dec_fix_bytes[$];
+  logic [31:0] dec_fix_values[$];
+  int fixes_sent = 0;
+  int land_peak = 0;
   longint done_times[$];
   int kept_total = 0;
   int kept_since[NUM_STACKS];
@@ -460,6 +476,13 @@ module tb_sfb;
 
     if (sfb_dropped) dropped_count++;
 
+    // landing slots in use, the one filling included
+    begin
+      int in_use;
+      in_use = int'(4'(u_sfb.u_land.sfb_fill_ptr - u_sfb.u_land.sfb_rel_ptr)) + (tx_busy ? 1 : 0);
+      if (in_use > land_peak) land_peak = in_use;
+    end
+
     // credits: grants seen on the counts, occupancy from commits and frees
     owned_sum = 0;
     grants = 0;
@@ -507,6 +530,9 @@ module tb_sfb;
     txs_q_pop = 1'b0;
     rply_free_valid = 1'b0;
     lrx_commit_valid = 1'b0;
+    lrx_commit_fix = 1'b0;
+    lrx_commit_fix_bytes = rand32();
+    lrx_commit_fix_values = rand32();
     rxeb_rd_valid = 1'b0;
     txs_rd_valid = 1'b0;
     sfb_clear = 1'b0;
@@ -567,6 +593,12 @@ module tb_sfb;
       lrx_commit_valid = 1'b1;
       lrx_commit_keep  = dec_keep[0];
       lrx_commit_stack = dec_stack[0][1:0];
+      if (dec_fix[0]) begin
+        lrx_commit_fix = 1'b1;
+        lrx_commit_fix_bytes = dec_fix_bytes[0];
+        lrx_commit_fix_values = dec_fix_values[0];
+        fixes_sent++;
+      end
       if (dec_keep[0]) begin
         s = dec_stack[0];
         if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
@@ -587,6 +619,9 @@ module tb_sfb;
       void'(dec_keep.pop_front());
       void'(dec_stack.pop_front());
       void'(dec_data.pop_front());
+      void'(dec_fix.pop_front());
+      void'(dec_fix_bytes.pop_front());
+      void'(dec_fix_values.pop_front());
     end
 
     // link events
@@ -632,16 +667,19 @@ module tb_sfb;
     if (tx_malformed && tx_beat == 2) tx_beat = 3;
     rxeb_rd_valid = 1'b1;
     rxeb_rd_tag   = {1'b0, 2'(tx_beat)};
-    rxeb_rd_data  = tx_data[tx_beat*BEAT_W+:BEAT_W];
+    rxeb_rd_data  = tx_wire[tx_beat*BEAT_W+:BEAT_W];
     if (tx_beat == 3) begin
       tx_busy = 0;
-      lag = chance(late_pct) ? DECIDE_DELAY + SHADOW : DECIDE_DELAY;
+      lag = tx_late ? DECIDE_DELAY + SHADOW : DECIDE_DELAY;
       due = cycle + longint'(lag);
       if (dec_due.size() != 0 && due <= dec_due[$]) due = dec_due[$] + 1;
       dec_due.push_back(due);
       dec_keep.push_back(tx_keep);
       dec_stack.push_back(tx_stack);
       dec_data.push_back(tx_data);
+      dec_fix.push_back(tx_fix);
+      dec_fix_bytes.push_back(tx_fix_bytes);
+      dec_fix_values.push_back(tx_fix_values);
     end else begin
       tx_beat++;
     end
@@ -687,6 +725,34 @@ module tb_sfb;
       end
     end else if (chance(bad_pct)) begin
       tx_malformed = 1;
+    end
+    make_errors();
+  endtask
+
+  // A late flit arrives with up to four bytes in error anywhere in the flit
+  // and is decided after the correction delay with their error values. The
+  // flit committed and read back must be the one sent.
+  task automatic make_errors();
+    int count;
+    tx_wire = tx_data;
+    tx_late = chance(late_pct);
+    tx_fix = tx_late && !tx_malformed && chance(80);
+    tx_fix_bytes = '0;
+    tx_fix_values = '0;
+    if (!tx_fix) return;
+    count = 1 + rand_range(3);
+    for (int slot = 0; slot < count; slot++) begin
+      logic [7:0] position;
+      bit clash;
+      do begin
+        position = 8'(rand32());
+        clash = 0;
+        for (int other = 0; other < slot; other++)
+          if (tx_fix_bytes[8*other+:8] == position) clash = 1;
+      end while (clash);
+      tx_fix_bytes[8*slot+:8] = position;
+      tx_fix_values[8*slot+:8] = 8'(1 + rand_range(254));
+      tx_wire[8*position+:8] ^= tx_fix_values[8*slot+:8];
     end
   endtask
 
@@ -769,11 +835,12 @@ module tb_sfb;
     if (popped_total != freed_total) fail("popped and freed entries differ");
     if (flush_at > 0 && !flush_done) fail("flush never ran");
     if (clear_at > 0 && !clear_done) fail("clear never ran");
+    if (late_pct > 0 && fixes_sent == 0) fail("no corrected flit was committed");
     if (errors == 0) begin
       $display(
-          "PASS tb_sfb: %0d flits sent, %0d kept, %0d popped, %0d bypass offers, %0d taken, %0d landing reads, NUM_STACKS %0d, SFB_DEPTH %0d, seed %0d",
-          payload_sent, kept_total, popped_total, byp_offers, byp_taken, land_reads, NUM_STACKS,
-          SFB_DEPTH, seed);
+          "PASS tb_sfb: %0d flits sent, %0d kept, %0d corrected, %0d popped, %0d bypass offers, %0d taken, %0d landing reads, landing peak %0d slots, NUM_STACKS %0d, SFB_DEPTH %0d, seed %0d",
+          payload_sent, kept_total, fixes_sent, popped_total, byp_offers, byp_taken, land_reads,
+          land_peak, NUM_STACKS, SFB_DEPTH, seed);
       $finish;
     end else begin
       $fatal(1, "FAIL tb_sfb: %0d errors", errors);

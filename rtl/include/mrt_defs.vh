@@ -26,6 +26,24 @@ localparam MRT_PARITY_BYTE = 248;
 localparam MRT_CRC_BEAT3_LSB = 416;
 localparam MRT_PARITY_BEAT3_LSB = 448;
 
+// RS check, correction and CRC widths
+localparam MRT_SYM_W = 8;
+localparam MRT_CODEWORDS = 2;
+localparam MRT_SYNDROMES = 4;
+localparam MRT_SYN_W = 64;
+localparam MRT_FIX_SLOTS = 4;
+localparam MRT_FIX_W = 32;
+localparam MRT_FIX_COUNT_W = 3;
+localparam MRT_BYTE_IDX_W = 8;
+localparam MRT_BEAT_IDX_W = 2;
+localparam MRT_BEAT_LANE_W = 4;
+localparam MRT_CRC_W = 32;
+
+// landing ring of the store-and-forward buffer
+localparam MRT_LAND_SLOTS = 8;
+localparam MRT_LAND_SLOT_W = 3;
+localparam MRT_POOL_CAP_W = 8;
+
 // hop header fields (bits of the 32-bit header, bytes 0 to 3)
 localparam MRT_HDR_W = 32;
 localparam MRT_HDR_TYPE_LSB = 0;
