@@ -95,25 +95,25 @@ module mrt_sfb_land #(
   output wire sfb_land_overflow;
 
   // ring pointers: fill, decide, write, release (oldest first: rel, wrt, dec, fill)
-  reg  [     PTR_W-1:0] sfb_fill_ptr;
-  reg  [     PTR_W-1:0] sfb_dec_ptr;
-  reg  [     PTR_W-1:0] sfb_wrt_ptr;
-  reg  [     PTR_W-1:0] sfb_rel_ptr;
-  reg                   sfb_wr_word;
+  reg  [                PTR_W-1:0] sfb_fill_ptr;
+  reg  [                PTR_W-1:0] sfb_dec_ptr;
+  reg  [                PTR_W-1:0] sfb_wrt_ptr;
+  reg  [                PTR_W-1:0] sfb_rel_ptr;
+  reg                              sfb_wr_word;
 
   // slot state
-  reg  [MRT_FLIT_W-1:0] sfb_land_data [0:LAND_SLOTS-1];
-  reg  [   ENTRY_W-1:0] sfb_slot_entry[0:LAND_SLOTS-1];
-  reg  [LAND_SLOTS-1:0] sfb_slot_keep;
-  reg  [LAND_SLOTS-1:0] sfb_slot_pend;
+  wire [LAND_SLOTS*MRT_FLIT_W-1:0] sfb_land_data;
+  reg  [              ENTRY_W-1:0] sfb_slot_entry[0:LAND_SLOTS-1];
+  reg  [           LAND_SLOTS-1:0] sfb_slot_keep;
+  reg  [           LAND_SLOTS-1:0] sfb_slot_pend;
 
-  reg  [BYP_HOLD_W-1:0] sfb_byp_hold;
-  reg  [    SLOT_W-1:0] sfb_byp_slot;
+  reg  [           BYP_HOLD_W-1:0] sfb_byp_hold;
+  reg  [               SLOT_W-1:0] sfb_byp_slot;
 
-  wire [    SLOT_W-1:0] sfb_fill_slot;
-  wire [    SLOT_W-1:0] sfb_dec_slot;
-  wire [    SLOT_W-1:0] sfb_wrt_slot;
-  wire [    SLOT_W-1:0] sfb_rel_slot;
+  wire [               SLOT_W-1:0] sfb_fill_slot;
+  wire [               SLOT_W-1:0] sfb_dec_slot;
+  wire [               SLOT_W-1:0] sfb_wrt_slot;
+  wire [               SLOT_W-1:0] sfb_rel_slot;
 
   assign sfb_fill_slot = sfb_fill_ptr[SLOT_W-1:0];
   assign sfb_dec_slot  = sfb_dec_ptr[SLOT_W-1:0];
@@ -156,20 +156,34 @@ module mrt_sfb_land #(
     end
   endgenerate
 
-  // The beat write and the patch never meet in one slot, because the slot
-  // being decided is full and the fill slot is a later one.
-  integer land_slot;
+  // One register per slot, so the storage stays flops. The beat write and
+  // the patch never meet in one slot, because the slot being decided is full
+  // and the fill slot is a later one.
+  genvar land_slot;
+  generate
+    for (land_slot = 0; land_slot < LAND_SLOTS; land_slot = land_slot + 1) begin : g_slot
+      localparam [SLOT_W-1:0] SLOT_ID = land_slot;
+      reg [MRT_FLIT_W-1:0] sfb_slot_data;
 
-  always @(posedge clk) begin
-    for (land_slot = 0; land_slot < LAND_SLOTS; land_slot = land_slot + 1) begin
-      if (sfb_beat_write && (sfb_fill_slot == land_slot[SLOT_W-1:0])) begin
-        sfb_land_data[land_slot][sfb_beat_idx*MRT_BEAT_W+:MRT_BEAT_W] <= rxeb_rd_data;
+      always @(posedge clk) begin
+        if (sfb_beat_write && (sfb_fill_slot == SLOT_ID)) begin
+          sfb_slot_data[sfb_beat_idx*MRT_BEAT_W+:MRT_BEAT_W] <= rxeb_rd_data;
+        end
+        if (lrx_commit_fix && (sfb_dec_slot == SLOT_ID)) begin
+          sfb_slot_data <= sfb_slot_data ^ sfb_fix_mask;
+        end
       end
-      if (lrx_commit_fix && (sfb_dec_slot == land_slot[SLOT_W-1:0])) begin
-        sfb_land_data[land_slot] <= sfb_land_data[land_slot] ^ sfb_fix_mask;
-      end
+
+      assign sfb_land_data[MRT_FLIT_W*land_slot+:MRT_FLIT_W] = sfb_slot_data;
     end
-  end
+  endgenerate
+
+  // slot read muxes: RAM copy, landing read and bypass
+  wire [MRT_FLIT_W-1:0] sfb_wrt_flit;
+  wire [MRT_FLIT_W-1:0] sfb_rd_flit;
+
+  assign sfb_wrt_flit = sfb_land_data[MRT_FLIT_W*sfb_wrt_slot+:MRT_FLIT_W];
+  assign sfb_rd_flit  = sfb_land_data[MRT_FLIT_W*sfb_land_rd_slot+:MRT_FLIT_W];
 
   // RAM copy of the oldest decided slot
   wire sfb_wrt_ready;
@@ -183,7 +197,7 @@ module mrt_sfb_land #(
   assign sfb_ram_wr_en = sfb_wrt_ready & sfb_wrt_keep & ~sfb_phase_odd;
   assign sfb_wrt_done = sfb_ram_wr_en & sfb_wr_word;
   assign sfb_ram_wr_addr = {sfb_slot_entry[sfb_wrt_slot], sfb_wr_word};
-  assign sfb_ram_wr_data = sfb_land_data[sfb_wrt_slot][sfb_wr_word*WORD_W+:WORD_W];
+  assign sfb_ram_wr_data = sfb_wrt_flit[sfb_wr_word*WORD_W+:WORD_W];
 
   // release, blocked while a landing read or the bypass still shows the slot
   wire sfb_rel_block;
@@ -252,7 +266,7 @@ module mrt_sfb_land #(
 
   assign sfb_find_hit = |sfb_find_match;
 
-  assign sfb_land_rd_beat = sfb_land_data[sfb_land_rd_slot][sfb_land_rd_idx*MRT_BEAT_W+:MRT_BEAT_W];
+  assign sfb_land_rd_beat = sfb_rd_flit[sfb_land_rd_idx*MRT_BEAT_W+:MRT_BEAT_W];
 
   // bypass, one flit on offer at a time
   wire sfb_byp_start;
@@ -279,6 +293,6 @@ module mrt_sfb_land #(
     end
   end
 
-  assign sfb_byp_flit = sfb_land_data[sfb_byp_slot];
+  assign sfb_byp_flit = sfb_land_data[MRT_FLIT_W*sfb_byp_slot+:MRT_FLIT_W];
 
 endmodule
