@@ -122,6 +122,7 @@
   real baseline[2];
   real last_error[2];
   real bad_arrivals[2][$];
+  longint channel_base[2][18];
 
   // NAKs the retimer sent, each matched to a bad flit that arrived before it
   longint naks_out[2];
@@ -147,6 +148,10 @@
     return fix_deskew[port].route[fix_in[port].lane_of[logical]];
   endfunction
 
+  function automatic longint channel_errors(int port, int lane);
+    return (port == 0) ? u_ch_a_rx.lane_bit_errors[lane] : u_ch_b_rx.lane_bit_errors[lane];
+  endfunction
+
   function automatic void fix_reset_expect(int port);
     exp_corrected[port] = 0;
     amb_corrected[port] = 0;
@@ -157,6 +162,9 @@
       exp_lane[port][lane] = 0;
       amb_lane[port][lane] = 0;
     end
+    naks_out[port] = 0;
+    bad_arrivals[port].delete();
+    for (int lane = 0; lane < 18; lane++) channel_base[port][lane] = channel_errors(port, lane);
     baseline[port] = $realtime;
   endfunction
 
@@ -342,7 +350,6 @@
       fix_deskew[p] = new();
       fix_reset_expect(p);
       last_error[p] = -1.0e9;
-      naks_out[p] = 0;
       naks_unexplained[p] = 0;
       corrected_payload_in[p] = 0;
       corrected_payload_out[p] = 0;
@@ -432,6 +439,12 @@
     for (int lane = 0; lane < 18; lane++) begin
       if (lanes[lane] != 0 || exp_lane[port][lane] != 0)
         line = {line, $sformatf(" %0d:%0d/%0d", lane, lanes[lane], exp_lane[port][lane])};
+      // in the bit error runs every corrected symbol needs a channel error on its lane
+      if (test == "errors")
+        check(exp_lane[port][lane] <= channel_errors(port, lane) - channel_base[port][lane],
+            $sformatf("testbench places %0d corrected symbols on lane %0d of port %s, which had %0d bit errors",
+                      exp_lane[port][lane], lane, port_name(port),
+                      channel_errors(port, lane) - channel_base[port][lane]));
       if (exact_lanes)
         check(lanes[lane] >= exp_lane[port][lane] &&
                   lanes[lane] <= exp_lane[port][lane] + amb_lane[port][lane], $sformatf(
@@ -474,7 +487,7 @@
           phases[c%4] = 1'b1;
         end
       end
-      $display("latency %s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
+      $display("correction path latency, %0s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
                names[k], fix_count[k], fix_worst[k], popcount18({14'd0, phases}), line);
       if (fix_check_latency && (k == 0 || k == LAT_CORRECTED))
         check(phases == 4'hF, $sformatf(
