@@ -29,8 +29,8 @@ Top level and ports
 
 ``mrt_top`` holds two instances of ``mrt_port`` (``u_port_a`` and
 ``u_port_b``), the two store-and-forward buffers (``u_sfb_ab`` and
-``u_sfb_ba``), the register block ``mrt_csr`` and the three reset
-synchronizers. ``mrt_port`` contains everything that belongs to one hop:
+``u_sfb_ba``), the register block ``mrt_csr``, the low-power coordinator
+``mrt_lpc`` and the three reset synchronizers. ``mrt_port`` contains everything that belongs to one hop:
 ``mrt_rxln``, ``mrt_rxeb``, ``mrt_fdec``, ``mrt_lrx``, ``mrt_rply``,
 ``mrt_txs``, ``mrt_ftx``, ``mrt_trn`` and ``mrt_sb``.
 
@@ -51,9 +51,7 @@ fatal, CRC, uncorrectable, gap, no credit, unknown type, bad stack, ACK
 window, credit window, NOP sequence, elastic buffer overflow, underflow,
 sideband CRC.
 
-Not yet built at the top level: low power (``cfg_lp_en``, ``cfg_lp_timeout``
-and ``cfg_wake`` are unused, LP_STATUS reads 0, ``sfb_empty`` and
-``port_idle`` are left open) and the correction path, so the CORRECTED
+Not yet built at the top level: the correction path, so the CORRECTED
 counter and the corrected-symbol part of the lane counters are tied to 0.
 
 Units
@@ -80,6 +78,8 @@ mrt_trn   per port  clk    link state machine, training handshakes, retrain
 mrt_sb    per port  clk    sideband physical layer and message transport
 mrt_csr   one       clk    APB4, sideband register access, registers, counters,
                            irq
+mrt_lpc   one       clk    low-power handshake with both neighbors, sleep and
+                           wake of both ports
 ========= ========= ====== ======================================================
 
 mrt_rxln
@@ -269,8 +269,26 @@ ALIGN into ACTIVE with TRN messages, and retrains or takes the hop down on the
 triggers it watches while active. Every step has a 65,536-cycle timeout and a
 failed attempt waits 4,096 cycles in DOWN. ``mrt_trn_lanes`` reduces the lane
 test to the good-lane mask and builds the transmit and receive maps in three
-registered steps. LOW_POWER is not entered yet, and LP messages that
-``mrt_sb`` delivers to ``mrt_trn`` are not acted on.
+registered steps. ``lpc_trn_sleep`` takes an ACTIVE port to LOW_POWER,
+where every lane idles, and ``lpc_trn_wake`` or a TRN_DETECT held from the
+neighbor starts DETECT from there with the kept flag set.
+
+mrt_lpc
+~~~~~~~
+
+``mrt_lpc`` sits in ``mrt_top`` between the ports. LP messages reach it from
+each port's ``mrt_sb`` through the training client, and its replies go back
+the same way ahead of any TRN message, so a neighbor always hears LP_WAKE
+before the TRN_DETECT of the wake. It holds the first LP_REQ with a timer in
+units of 16 cycles and declines it on the timeout or on a payload commit from
+that neighbor. The quiet check (both ``sfb_empty``, both ``port_idle``, both
+ports ACTIVE) is registered once, which is safe because a request or an
+answer always follows the last commit by a sideband round trip. After the
+grant it collects one answer per neighbor, treats a hop clear as an abort,
+checks again and then pulses ``lpc_sleep`` to both ports or sends
+LP_CANCEL. In low power it wakes both ports on LP_WAKE, CTRL.WAKE or a port
+that left LOW_POWER on its own. LP_ENTER can still be waiting for its port
+when a wake comes, so LP_WAKE is owed in a flag of its own and follows it.
 
 mrt_sb
 ~~~~~~

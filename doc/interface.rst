@@ -423,6 +423,45 @@ an LP_WAKE message from either neighbor, or a write of CTRL.WAKE,
 wakes both hops. The retimer sends LP_WAKE to both neighbors and both hops
 retrain with the kept flag set.
 
+The handshake has these further rules.
+
+* A waiting request is declined LP_CFG.TIMEOUT x 16 cycles after it was
+  received, so a TIMEOUT of 0 declines a lone request at once. The payload
+  flit that declines it is a new payload flit committed from that neighbor.
+  NOPs, duplicates and dropped flits do not count.
+* If the waiting neighbor's payload flit or the timeout comes in the cycle
+  of the other neighbor's request, the waiting request is declined and the
+  new one waits alone.
+* No retrain runs when both ports are in ACTIVE. A hop in any other state,
+  DOWN included, fails the check.
+* Clearing CTRL.LP_EN declines a waiting request at once. After a grant it
+  makes the check that follows both answers fail, so LP_CANCEL goes out. It
+  does not wake a retimer that is already in low power.
+* There is no timeout on the answers. A hop whose link-layer state is
+  cleared after the grant (link down, or a neighbor that comes back without
+  kept state) counts as an LP_ABORT from its neighbor.
+* An LP message that the current step does not expect is ignored. This
+  covers a repeated LP_REQ, an LP_REQ after the grant or in low power, an
+  LP_CONFIRM or LP_ABORT outside a grant or a second answer, and LP_WAKE or
+  CTRL.WAKE outside low power.
+* Every lane is in electrical idle (x_tx_idle all ones) before the LP_ENTER
+  message has finished on the sideband.
+* In LOW_POWER a TRN_DETECT from a neighbor wakes its hop. A hop that leaves
+  LOW_POWER on its own (TRN_DETECT, TRN_DOWN or CTRL.x_EN cleared) wakes the
+  other one, and LP_WAKE is sent to both neighbors as for any wake.
+* After LP_WAKE or CTRL.WAKE, LP_WAKE goes out on each sideband ahead of
+  that port's TRN_DETECT. A hop that left LOW_POWER on its own may send its
+  TRN_DETECT first. The wake is a retrain of each hop. STATUS reads RETRAIN until ACTIVE, RETRAINS
+  and the retrain interrupt bit count it, and it counts toward
+  RETRAIN_LIMIT like any DETECT entered with kept state.
+* A reset of x_rx_rst_n in LOW_POWER clears the receive front end and leaves
+  the hop in low power. The hop trains as usual at the next wake. rst_n in
+  LOW_POWER clears everything, as at any other time, and no LP_WAKE is sent.
+
+LP_STATUS shows a request as pending from the cycle after it is received
+until LP_GRANT or LP_DECLINE is decided, and shows low power from the entry
+decision until the wake.
+
 Hop link protocol
 -----------------
 

@@ -20,10 +20,6 @@ failing.
        replayed instead. The CORRECTED counter and the lane counters' share of
        corrected symbols stay 0, and the 36-cycle limit for a corrected flit
        (DR-1) is not measured.
-   * - Low power not built
-     - LP messages reach mrt_trn and are ignored, LP_STATUS reads 0, and
-       CTRL.LP_EN, CTRL.WAKE and LP_CFG have no effect. The rules (DR-6, R-2)
-       are in the specification and checked in the hop model only.
    * - Elastic buffer depth 4 at 300 ppm
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4. Depths 8 and 16 hold at both signs (DR-9).
@@ -53,4 +49,6 @@ failing.
    * - Counterexamples of the models as directed tests
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
-       tb_txs NAK sweeps); the low-power ones wait for low power.
+       tb_txs NAK sweeps). The low-power ones (both request orders, the flit
+       in flight at the grant) run against mrt_lpc alone in tb_lpc and have
+       no top-level run in the suite yet.

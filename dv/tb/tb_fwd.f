@@ -8,6 +8,7 @@ dv/chk/mrt_csr_sbq_chk.sv
 dv/chk/mrt_fdec_chk.sv
 dv/chk/mrt_fdec_fix_chk.sv
 dv/chk/mrt_ftx_chk.sv
+dv/chk/mrt_lpc_chk.sv
 dv/chk/mrt_lrx_chk.sv
 dv/chk/mrt_rply_chk.sv
 dv/chk/mrt_rxeb_chk.sv
