@@ -29,6 +29,8 @@ module tb_channel #(
   int burst_period;
   int burst_lanes;
   int burst_bits;
+  bit [17:0] garbage;  // by receive lane, random data with detect still up
+  real lane_rate[LANES];  // extra bit error rate of one receive lane
 
   // statistics
   longint bit_errors;
@@ -40,16 +42,21 @@ module tb_channel #(
   longint error_gap;
   int burst_left[LANES];
   int burst_timer;
+  longint lane_gap[LANES];
 
   assign rx_detect = ~dead;
 
   // geometric gap to the next bit error
-  function automatic longint draw_gap();
+  function automatic longint draw_gap_at(input real rate);
     real uniform;
-    if (bit_error_rate <= 0.0) return 64'h7FFF_FFFF_FFFF_FFFF;
-    if (bit_error_rate >= 1.0) return 0;
+    if (rate <= 0.0) return 64'h7FFF_FFFF_FFFF_FFFF;
+    if (rate >= 1.0) return 0;
     uniform = (real'(prng(rng)) + 1.0) / 4294967296.0;
-    return longint'($floor($ln(uniform) / $ln(1.0 - bit_error_rate)));
+    return longint'($floor($ln(uniform) / $ln(1.0 - rate)));
+  endfunction
+
+  function automatic longint draw_gap();
+    return draw_gap_at(bit_error_rate);
   endfunction
 
   // setup tasks
@@ -100,6 +107,16 @@ module tb_channel #(
     error_gap = draw_gap();
   endtask
 
+  // lane faults that can come and go in mid-traffic
+  task automatic set_garbage(input bit [17:0] mask);
+    garbage = mask;
+  endtask
+
+  task automatic set_lane_error_rate(input int lane, input real rate);
+    lane_rate[lane] = rate;
+    lane_gap[lane]  = draw_gap_at(rate);
+  endtask
+
   // corrupt every bit with probability one half for the given time on consecutive receive lanes
   task automatic burst(input int first_lane, input int lanes, input int bits);
     for (int k = 0; k < lanes; k++) burst_left[(first_lane+k)%LANES] = bits;
@@ -128,8 +145,11 @@ module tb_channel #(
       history[lane] = '0;
       burst_left[lane] = 0;
       lane_bit_errors[lane] = 0;
+      lane_rate[lane] = 0.0;
+      lane_gap[lane] = draw_gap_at(0.0);
     end
     dead = '0;
+    garbage = '0;
     dead_mode = 0;
     bit_error_rate = 0.0;
     error_gap = draw_gap();
@@ -185,6 +205,21 @@ module tb_channel #(
           default: lane_word = prng(rng);
         endcase
         word[LANE_BITS*lane+:LANE_BITS] = lane_word;
+      end
+    end
+
+    // garbage lanes and marginal lanes
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (garbage[lane]) word[LANE_BITS*lane+:LANE_BITS] = prng(rng);
+      if (lane_rate[lane] > 0.0) begin
+        position = lane_gap[lane];
+        while (position < longint'(LANE_BITS)) begin
+          word[LANE_BITS*lane+int'(position)] = ~word[LANE_BITS*lane+int'(position)];
+          bit_errors++;
+          lane_bit_errors[lane]++;
+          position = position + 1 + draw_gap_at(lane_rate[lane]);
+        end
+        lane_gap[lane] = position - longint'(LANE_BITS);
       end
     end
 

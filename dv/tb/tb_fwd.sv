@@ -482,7 +482,7 @@ module tb_fwd #(
     bit [7:0] seq;
     if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
       out_bad[port]++;
-      if (out_bad[port] <= 4)
+      if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
         check(1'b0, $sformatf(
               "port %s sent a flit with wrong %s (header %h)",
               port_name(
@@ -1051,7 +1051,7 @@ module tb_fwd #(
         line = {line, $sformatf(" %s %0d", COUNTER_NAMES[i], counters[p][i])};
       $display("port %s counters:%s", port_name(p), line);
     end
-    if (test != "reset") begin
+    if (test != "reset" && !retrain_clears_hop(test)) begin
       check(la.clears == 1 && lb.clears == 1, "a hop lost its link-layer state");
       for (int p = 0; p < 2; p++) begin
         check(counters[p][CNT_PROTO_ERR] == 0, $sformatf(

@@ -205,7 +205,12 @@ class tb_nbr_link extends tb_nbr_link_base;
 
   virtual function void link_clear();
     clears++;
-    if (sb != null) sb.link_cleared(port);
+    if (sb != null) begin
+      foreach (replay_flit[k])
+      sb.mark_lossy(port, int'(replay_flit[k][8*tb_refmodel::TAG_STACK_BYTE+:8]),
+                    int'(replay_flit[k][8*tb_refmodel::TAG_INDEX_BYTE+:32]));
+      sb.link_cleared(port);
+    end
     clear_state();
   endfunction
 

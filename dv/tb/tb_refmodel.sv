@@ -183,12 +183,21 @@ class tb_refmodel;
     for (int s = 0; s < 4; s++) foreach (expected[p][s][k]) expected[p][s][k].lossy = 1'b1;
   endfunction
 
+  // A hop that lost its state may lose every flit on its way toward that hop, and of the flits
+  // its neighbor sent only those the neighbor had not seen acknowledged (marked by mark_lossy).
   function void link_cleared(int port);
-    lose_outstanding();
+    for (int s = 0; s < 4; s++) foreach (expected[1-port][s][k]) expected[1-port][s][k].lossy = 1'b1;
     for (int s = 0; s < 4; s++) begin
+      // The flush frees at most what was granted toward the hop, and the new count starts at 0.
       granted[port][s] = 0;
-      acked[port][s]   = 0;
+      acked[1-port][s] = 0;
+      acked[port][s] = granted[1-port][s];
     end
+  endfunction
+
+  function void mark_lossy(int port, int stack, int index);
+    foreach (expected[port][stack][k])
+    if (expected[port][stack][k].index == index) expected[port][stack][k].lossy = 1'b1;
   endfunction
 
   function longint outstanding(int port, int stack);
