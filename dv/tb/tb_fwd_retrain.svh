@@ -417,6 +417,7 @@ task automatic run_trigger(input string kind);
             completed,
             prdata
             ));
+      @(negedge clk);
       psel = 1'b0;
       penable = 1'b0;
     end
