@@ -372,6 +372,10 @@ module tb_fwd #(
   endtask
 
   // counters are cleared on read, so the tests read them once at the end
+  task automatic read_counter(input int port, input int index, output bit [31:0] value);
+    apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * index), value);
+  endtask
+
   task automatic read_counters(input int port, output bit [31:0] values[COUNTERS]);
     for (int i = 0; i < COUNTERS; i++)
       apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * i), values[i]);

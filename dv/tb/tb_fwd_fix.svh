@@ -372,9 +372,6 @@
   // ------------------------------------------------------------------------------------------
   // counters
   // ------------------------------------------------------------------------------------------
-  task automatic read_counter(input int port, input int index, output bit [31:0] value);
-    apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * index), value);
-  endtask
 
   task automatic read_lanes(input int port, output bit [31:0] values[18]);
     for (int lane = 0; lane < 18; lane++)

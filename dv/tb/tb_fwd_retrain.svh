@@ -202,9 +202,6 @@ endtask
 // ------------------------------------------------------------------------------------------
 // register helpers
 // ------------------------------------------------------------------------------------------
-task automatic read_counter(input int port, input int index, output bit [31:0] value);
-  apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * index), value);
-endtask
 
 // clears the interrupt status, the error log and the counters a test looks at
 task automatic retrain_prepare(input int port);
