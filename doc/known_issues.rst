@@ -53,4 +53,28 @@ failing.
    * - Counterexamples of the models as directed tests
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
-       tb_txs NAK sweeps); the low-power ones wait for low power.
+       lp_nop, tb_txs NAK sweeps). The flit in flight at the low-power grant
+       is tested in a changed form (next row).
+   * - Flit in flight at the low-power grant
+     - A sideband message takes 256 cycles and a flit crosses a hop in about
+       30, so a neighbor that keeps the confirmation rule cannot have a flit
+       still in flight when the grant is decided. tb_fwd lp_flit_at_grant
+       therefore has neighbor A send the flit just after the decision and
+       confirm anyway, with B holding its acknowledgment, which gives the
+       retimer the model's state at its second check.
+   * - Same-cycle order of register requests
+     - The ports do not show the cycle in which a sideband register request
+       is served. tb_fwd sb_concurrent sweeps an APB access over 57 cycle
+       offsets against a request from neighbor A and checks that every offset
+       gives one order, the same for a write pair and for either read, with
+       both orders seen. A before B is checked with both sidebands sampled in
+       the same cycle. The APB-first rule within one cycle rests on the
+       assertion in mrt_csr_chk.
+   * - Low-power answers are not timed
+     - The specification gives no latency for LP_GRANT, LP_DECLINE (other
+       than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
+       tests wait up to 20,000 cycles for each answer.
+   * - Front end reset in LOW_POWER
+     - The reset table says a reset of x_rx_rst_n retrains the hop, while the
+       retrain triggers apply in ACTIVE only. tb_fwd lp_reset_a_rx and
+       lp_reset_b_rx expect the retimer to stay in LOW_POWER until a wake.

@@ -246,8 +246,8 @@
     drain();
   endtask
 
-  // APB access that must complete in its first access cycle, with the setup phase in the
-  // clock cycle that follows the call
+  // APB access that must complete in its first access cycle. The setup phase is the clock cycle
+  // in which the task is called, so the caller must not be at a rising edge.
   task automatic lp_apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                         output bit [31:0] rdata, output bit err);
     psel = 1'b1;
@@ -276,21 +276,28 @@
   // ------------------------------------------------------------------------------------------
 
   // first asks, its request must stay pending with NOPs flowing, then the other asks and both
-  // hops must go to LOW_POWER
+  // hops must go to LOW_POWER. First 2 has both ask in the same cycle.
   task automatic lp_enter(input int first);
     int second;
     longint good;
-    second = 1 - first;
     lp_mark_counts();
-    lp_ask(first);
-    lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
-    good = lp_rx_good(first);
-    repeat (2000) @(posedge clk);
-    check(lp_rx_good(first) > good + 200, "NOPs stopped while the request was pending");
-    check(lp_new_any(first) == 0, "the first request was answered before the second came");
-    lp_expect_reg(LP_REG_STATUS, (first == 0) ? LP_A_PENDING : LP_B_PENDING, "while pending");
-
-    lp_ask(second);
+    if (first == 2) begin
+      @(posedge clk);
+      lp_ask(0);
+      lp_ask(1);
+      first  = 0;
+      second = 1;
+    end else begin
+      second = 1 - first;
+      lp_ask(first);
+      lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
+      good = lp_rx_good(first);
+      repeat (2000) @(posedge clk);
+      check(lp_rx_good(first) > good + 200, "NOPs stopped while the request was pending");
+      check(lp_new_any(first) == 0, "the first request was answered before the second came");
+      lp_expect_reg(LP_REG_STATUS, (first == 0) ? LP_A_PENDING : LP_B_PENDING, "while pending");
+      lp_ask(second);
+    end
     lp_await(first, LP_ENTER, 1);
     lp_await(second, LP_ENTER, 1);
     lp_watch_idle = 1'b1;
@@ -304,22 +311,44 @@
     $display("%0t both hops in LOW_POWER, %s asked first", $realtime, port_name(first));
   endtask
 
-  // source 0 and 1 are the neighbors, 2 is a write of CTRL.WAKE
+  // source 0 and 1 are the neighbors, 2 is an APB write of CTRL.WAKE, 3 both neighbors at once,
+  // 4 a sideband write of CTRL.WAKE from B
   task automatic lp_wake(input int source);
     int clears[2];
+    int ups[2];
+    string names[5];
+    bit err;
+    names = '{"neighbor A", "neighbor B", "CTRL.WAKE", "both neighbors", "CTRL.WAKE by sideband"};
     clears = '{la.clears, lb.clears};
+    ups = '{u_nbr_a.link_ups, u_nbr_b.link_ups};
     lp_mark_counts();
     lp_watch_idle = 1'b0;
     case (source)
       0: u_nbr_a.lp_wake();
       1: u_nbr_b.lp_wake();
-      default: apb_write(LP_REG_CTRL, LP_CTRL_WAKE);
+      2: apb_write(LP_REG_CTRL, LP_CTRL_WAKE);
+      4: begin
+        u_nbr_b.reg_write(LP_REG_CTRL, LP_CTRL_WAKE, err);
+        check(!err, "sideband write of CTRL.WAKE answered with an error");
+      end
+      default: begin
+        @(posedge clk);
+        u_nbr_a.lp_wake();
+        u_nbr_b.lp_wake();
+      end
     endcase
     wait_active();
     lp_await(0, LP_WAKE, 1);
     lp_await(1, LP_WAKE, 1);
-    $display("%0t both hops ACTIVE after a wake from %s", $realtime,
-             (source == 2) ? "CTRL.WAKE" : port_name(source));
+    $display("%0t both hops ACTIVE after a wake from %s", $realtime, names[source]);
+    repeat (2000) @(posedge clk);
+    for (int p = 0; p < 2; p++)
+    check(lp_new(p, LP_WAKE) == 1 && lp_new_any(p) == 1, $sformatf(
+          "neighbor %s received %0d LP_WAKE and %0d LP messages in all for one wake", port_name(
+          p), lp_new(p, LP_WAKE), lp_new_any(p)));
+    check(u_nbr_a.link_ups == ups[0] + 1 && u_nbr_b.link_ups == ups[1] + 1, $sformatf(
+          "link-ups after one wake: %0d at A, %0d at B", u_nbr_a.link_ups - ups[0],
+          u_nbr_b.link_ups - ups[1]));
     check(u_nbr_a.last_peer_kept && u_nbr_b.last_peer_kept, "retimer trained with kept 0 after a wake");
     check(la.clears == clears[0] && lb.clears == clears[1], "a wake cleared link-layer state");
     lp_expect_reg(LP_REG_CTRL, LP_CTRL_ENABLED, "after the wake");
@@ -333,11 +362,35 @@
 
   // both orders, ending in low power
   task automatic run_lp_order(input int first);
+    int retrains[2];
+    bit [31:0] status[2];
+    bit err[2];
     apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
     lp_traffic(flits);
+
+    // CTRL.WAKE outside LOW_POWER does nothing
+    retrains = '{u_nbr_a.retrains, u_nbr_b.retrains};
+    lp_mark_counts();
+    apb_write(LP_REG_CTRL, LP_CTRL_WAKE);
+    repeat (2000) @(posedge clk);
+    check(lp_new_any(0) == 0 && lp_new_any(1) == 0, "LP message after CTRL.WAKE while ACTIVE");
+    check(u_nbr_a.retrains == retrains[0] && u_nbr_b.retrains == retrains[1] &&
+          u_nbr_a.state == ST_ACTIVE && u_nbr_b.state == ST_ACTIVE,
+          "CTRL.WAKE while ACTIVE disturbed a hop");
+    lp_expect_reg(LP_REG_CTRL, LP_CTRL_ENABLED, "after CTRL.WAKE");
+
     lp_enter(first);
     repeat (5000) @(posedge clk);
     lp_check_low_power("5000 cycles after entry");
+
+    // the sidebands stay up
+    fork
+      u_nbr_a.reg_read(LP_REG_STATUS, status[0], err[0]);
+      u_nbr_b.reg_read(LP_REG_STATUS, status[1], err[1]);
+    join
+    check(status[0] == LP_LOW_POWER && status[1] == LP_LOW_POWER && !err[0] && !err[1], $sformatf(
+          "LP_STATUS read over the sidebands in LOW_POWER as 0x%08h and 0x%08h", status[0],
+          status[1]));
     lp_watch_idle = 1'b0;
   endtask
 
@@ -370,6 +423,11 @@
     check(lp_new_any(first) == 1, "more than the decline reached the requester");
     check(lp_new_any(1 - first) == 0, "the other neighbor received an LP message");
     lp_wait_status(0, "after the decline");
+
+    // the declined request is gone, so the other one is now the first
+    apb_write(LP_REG_CFG, LP_CFG_DEFAULT);
+    lp_enter(1 - first);
+    lp_wake(2);
     lp_traffic(flits / 4);
   endtask
 
@@ -382,8 +440,17 @@
     lp_mark_counts();
     lp_ask(first);
     lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
+
+    // payload from the neighbor that has not asked declines nothing
+    delivered = 0;
+    for (int s = 0; s < NUM_STACKS; s++) delivered += sb.delivered[1-first][s];
+    links[1-first].add_payloads(0, 20);
+    wait_delivered_from(1 - first, int'(delivered) + 20);
     repeat (500) @(posedge clk);
-    check(lp_new_any(first) == 0, "the request was answered before the payload flit");
+    check(lp_new_any(0) == 0 && lp_new_any(1) == 0, "LP message after payload from the other side");
+    lp_expect_reg(LP_REG_STATUS, (first == 0) ? LP_A_PENDING : LP_B_PENDING,
+                  "after payload from the other side");
+
     delivered = sb.delivered[first][1];
     links[first].add_payloads(1, 1);
     lp_await(first, LP_DECLINE, 1);
@@ -496,6 +563,7 @@
     drain();
   endtask
 
+  // a second low-power period follows, woken by both neighbors at once
   task automatic run_lp_wake(input int source);
     apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
     lp_traffic(flits);
@@ -503,6 +571,61 @@
     repeat (3000) @(posedge clk);
     lp_wake(source);
     lp_traffic(flits);
+    lp_enter((source == 1) ? 1 : 0);
+    lp_wake(3);
+    lp_traffic(flits / 2);
+    lp_expect_reg(LP_REG_ERRLOG_CODE, 0, "after clean low-power periods");
+    lp_expect_reg(LP_REG_IRQ_STATUS, 0, "after clean low-power periods");
+  endtask
+
+  // LP_EN cleared while a request is pending, then the other neighbor asks
+  task automatic run_lp_en_cleared(input int first);
+    apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
+    apb_write(LP_REG_CFG, LP_CFG_LONGEST);
+    lp_traffic(flits);
+    lp_mark_counts();
+    lp_ask(first);
+    lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
+    apb_write(LP_REG_CTRL, LP_CTRL_DEFAULT);
+    lp_ask(1 - first);
+    lp_await(0, LP_DECLINE, 1);
+    lp_await(1, LP_DECLINE, 1);
+    repeat (2000) @(posedge clk);
+    check(lp_new_any(0) == 1 && lp_new_any(1) == 1, "LP messages besides one decline each");
+    lp_expect_reg(LP_REG_STATUS, 0, "after LP_EN was cleared");
+    lp_traffic(flits / 4);
+  endtask
+
+  // A's request is pending when a front end reset retrains hop A, and B asks during the retrain
+  task automatic run_lp_retrain();
+    bit [31:0] value;
+    int waited;
+    apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
+    lp_traffic(flits);
+    lp_mark_counts();
+    lp_ask(0);
+    lp_wait_status(LP_A_PENDING, "with A pending");
+    @(negedge a_rx_clk);
+    a_rx_rst_n = 1'b0;
+    repeat (10) @(negedge a_rx_clk);
+    a_rx_rst_n = 1'b1;
+    waited = 0;
+    do begin
+      apb_read(LP_REG_A_STATUS, value);
+      waited += 4;
+    end while (value[3:0] != 4'(ST_RETRAIN) && waited < LP_ANSWER_WAIT);
+    check(value[3:0] == 4'(ST_RETRAIN), $sformatf("A_STATUS 0x%08h after the front end reset", value));
+    lp_ask(1);
+    lp_await(0, LP_DECLINE, 1);
+    lp_await(1, LP_DECLINE, 1);
+    check(lp_new(0, LP_GRANT) == 0 && lp_new(1, LP_GRANT) == 0, "granted during a retrain");
+    wait_active();
+    lp_check_active("after the retrain");
+    lp_wait_status(0, "after the decline");
+    lp_traffic(flits / 2);
+    lp_enter(1);
+    lp_wake(2);
+    lp_traffic(flits / 2);
   endtask
 
   // kind 0 rst_n, 1 a_rx_rst_n, 2 b_rx_rst_n
@@ -828,6 +951,7 @@
           end
         end
         repeat (offset) @(posedge clk);
+        @(negedge clk);
         lp_apb(kind != SB_KIND_APB_READ, LP_REG_CFG, apb_value, apb_data, apb_err);
       end
     join
@@ -967,7 +1091,7 @@
     string side;
     int first;
     if (!$value$plusargs("lp_first=%s", side)) side = "a";
-    first = (side == "b") ? 1 : 0;
+    first = (side == "b") ? 1 : (side == "both") ? 2 : 0;
     found = 1'b1;
     case (name)
       "lp_order": run_lp_order(first);
@@ -980,10 +1104,13 @@
       "lp_wake_a": run_lp_wake(0);
       "lp_wake_b": run_lp_wake(1);
       "lp_wake_reg": run_lp_wake(2);
+      "lp_wake_sb": run_lp_wake(4);
       "lp_reset": run_lp_reset(0);
       "lp_reset_a_rx": run_lp_reset(1);
       "lp_reset_b_rx": run_lp_reset(2);
       "lp_disabled": run_lp_disabled();
+      "lp_en_cleared": run_lp_en_cleared(first);
+      "lp_retrain": run_lp_retrain();
       "sb_reports": run_sb_reports();
       "sb_concurrent": run_sb_concurrent();
       "sb_counter_race": run_sb_counter_race();
