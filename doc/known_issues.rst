@@ -20,10 +20,6 @@ failing.
        replayed instead. The CORRECTED counter and the lane counters' share of
        corrected symbols stay 0, and the 36-cycle limit for a corrected flit
        (DR-1) is not measured.
-   * - Low power not built
-     - LP messages reach mrt_trn and are ignored, LP_STATUS reads 0, and
-       CTRL.LP_EN, CTRL.WAKE and LP_CFG have no effect. The rules (DR-6, R-2)
-       are in the specification and checked in the hop model only.
    * - Elastic buffer depth 4 at 300 ppm
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4. Depths 8 and 16 hold at both signs (DR-9).
@@ -53,8 +49,9 @@ failing.
    * - Counterexamples of the models as directed tests
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
-       lp_nop, tb_txs NAK sweeps). The flit in flight at the low-power grant
-       is tested in a changed form (next row).
+       lp_nop, tb_txs NAK sweeps). The low-power ones also run against mrt_lpc
+       alone in tb_lpc, and at the top level in tb_fwd lp_order_a, lp_order_b
+       and lp_flit_at_grant, the last in a changed form (next row).
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit
@@ -73,8 +70,4 @@ failing.
    * - Low-power answers are not timed
      - The specification gives no latency for LP_GRANT, LP_DECLINE (other
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
-       tests wait up to 20,000 cycles for each answer.
-   * - Front end reset in LOW_POWER
-     - The reset table says a reset of x_rx_rst_n retrains the hop, while the
-       retrain triggers apply in ACTIVE only. tb_fwd lp_reset_a_rx and
-       lp_reset_b_rx expect the retimer to stay in LOW_POWER until a wake.
+       tests of tb_fwd wait up to 20,000 cycles for each answer.
