@@ -736,6 +736,12 @@ ACTIVE. The state field of x_STATUS reads RETRAIN from a retrain trigger until
 ACTIVE, including the wait in DOWN after a failed retrain attempt. Its kept
 bit is 1 from the first ACTIVE until the hop's state is cleared.
 
+For codes 0x01 to 0x06, 0x08 and 0x0E, ERRLOG_DETAIL holds the 32-bit header
+of the flit that raised the error. For code 0x0C it holds the sfb entry of the
+oldest unacknowledged flit in bits 7 to 0 and its sequence number in bits 23
+to 16, with the other bits 0 (entry 56 at sequence number 36 reads as
+0x00240038). For every other code it reads 0.
+
 ERRLOG_CODE bits 8 to 0 are read-only. Writing 1 to bit 31 clears the log and
 ERRLOG_DETAIL to 0, and an error in the same cycle as the clearing write is
 logged. Writes to counters are ignored with PSLVERR. An APB access takes
