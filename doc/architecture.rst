@@ -53,8 +53,13 @@ sideband CRC.
 
 Not yet built at the top level: low power (``cfg_lp_en``, ``cfg_lp_timeout``
 and ``cfg_wake`` are unused, LP_STATUS reads 0, ``sfb_empty`` and
-``port_idle`` are left open) and the correction path, so the CORRECTED
-counter and the corrected-symbol part of the lane counters are tied to 0.
+``port_idle`` are left open).
+
+``mrt_port`` also turns the corrected symbols that ``mrt_lrx`` reports, one
+per cycle with the beat lane that carried it, into the ``evt_lane_fix`` pulse
+of its physical receive lane through the receive lane map (at 8 lanes beat
+lane L uses logical lane L mod 8), and passes the symbol count of an accepted
+correction as ``evt_corrected``.
 
 Units
 -----
@@ -65,9 +70,9 @@ Unit      Instances Clock  Job
 mrt_rxln  per port  rx/clk bit alignment, deskew, lane pattern checks, remap,
                            descrambling, skip and SDS detection, beat tagging
 mrt_rxeb  per port  rx/clk elastic buffer of tagged beats, skip delete and insert
-mrt_fdec  per port  clk    RS syndromes per beat, verdict per flit
+mrt_fdec  per port  clk    RS syndromes per beat, verdict per flit, correction
 mrt_lrx   per port  clk    framing check, CRC, sequence check, ACK/NAK, replay
-                           timer
+                           timer, in-order wait and CRC check of corrected flits
 mrt_sfb   per dir   clk    landing storage, SRAM, stack queues, free list,
                            credits
 mrt_rply  per port  clk    replay descriptor ring, go-back-N, entry freeing
@@ -135,21 +140,54 @@ running syndromes and, on the closing beat, registers the verdict and the
 final syndromes, so the verdict comes two cycles after the closing beat. The
 state is the 64-bit running syndrome and the registered outputs.
 
-The correction path ``mrt_fdec_fix`` (Peterson solve in the log domain, result
-8 cycles after its start) is written and linted on its own but is not
-instantiated. ``mrt_fdec`` ties ``fdec_fixable`` and all ``fdec_fix_*``
-outputs to 0, so every flit with a nonzero syndrome is dropped as
-uncorrectable.
+``mrt_fdec`` also follows the framing rule of ``mrt_lrx`` (beats 0 to 3 in a
+row without a skip beat), and a well-formed flit with nonzero syndromes is
+marked ``fdec_fixable`` in its verdict and starts ``mrt_fdec_fix`` (Peterson
+solve in the log domain), whose result leaves exactly 8 cycles after the
+verdict. Malformed flits are dropped by ``mrt_lrx`` whatever their syndromes,
+so they never wait. Because a well-formed flit needs four beats, two flits
+that wait for a correction are at least four cycles apart.
 
 mrt_lrx
 ~~~~~~~
 
 ``mrt_lrx`` checks the framing of every closing beat, runs the CRC in
-``mrt_lrx_crc`` beside ``mrt_fdec`` (same two stages) and decides the flit in
-the verdict cycle against E, the next expected sequence number. The checks
-are applied in the order RS, CRC, type, stack, sequence number, credit, and
-only the first failure is reported. The ACK, NAK and credit fields of every
-good flit of a known type go to the port's ``mrt_rply`` and ``mrt_txs``.
+``mrt_lrx_crc`` beside ``mrt_fdec`` (same two stages) and decides each flit
+against E, the next expected sequence number. The checks are applied in the
+order RS, CRC, type, stack, sequence number, credit, and only the first
+failure is reported. The ACK, NAK and credit fields of every good flit of a
+known type go to the port's ``mrt_rply`` and ``mrt_txs``.
+
+A clean flit with nothing ahead of it is decided in its verdict cycle, two
+cycles after its closing beat. A flit marked ``fdec_fixable`` goes into a
+pending queue of 8 entries (one per landing slot, since every pending flit
+still has an undecided landing slot) and so does every flit that arrives while
+the queue is not empty. The queue head is decided as soon as it is ready: at
+once for a flit that does not wait, and for a waiting flit in the cycle after
+its correction result, 11 cycles after its closing beat. Decisions therefore
+stay in arrival order, the queue drains one flit per cycle (a NOP or a dropped
+flit takes one cycle like any other), and no flit is decided later than 11
+cycles after its closing beat. For example, with back-to-back flits F1 to F4
+closing at cycles 0, 4, 8 and 12 and only F1 in error, F1 is decided at 11,
+F2 at 12, F3 at 13 and F4 at 14, its own verdict cycle. The correction path
+therefore adds 9 cycles to a corrected flit and at most 6 to the clean flits
+caught behind it.
+
+``mrt_lrx_fix`` checks a corrected flit without reading it again. In the
+cycle the result leaves ``mrt_fdec_fix`` the queue head is the waiting flit,
+and we XOR the error values that fall on bytes 0 to 3 into its received
+header and update its received CRC difference (computed CRC XOR received CRC
+field, kept in the queue entry) with the CRC change of every error. The CRC is
+affine, so the change for error value e at byte p is a constant linear map of
+e: for p below 244 the CRC of e alone at position p with a zero start, for p
+from 244 to 247 the bits of e at their place in the CRC field, and zero for
+the parity bytes. Each of the four error slots looks up the eight 32-bit
+columns of its byte position in constant tables (built by a function at
+elaboration) and XORs those selected by the bits of e. The sum and the
+patched header are registered, so the stage holds an 8-input table lookup, an
+8-term XOR, a 5-term XOR and a 32-bit zero test, about 16 gate levels. The
+corrected flit passes when the updated difference is zero, and a wrong
+correction becomes a CRC failure with the usual NAK, count and log.
 
 E advances in the decision cycle of a kept flit, so the next flit, four cycles
 later, is already judged against the new value. The ACK we send
@@ -170,14 +208,21 @@ mrt_sfb
 ~~~~~~~
 
 Every received beat lands in the next slot of a ring of 8 flop slots (2,048
-bits each, 16 kbit per direction), kept or not, so the landing storage needs
-no flit identifier from ``mrt_lrx``. Kept flits get an entry from the free
-list, are copied into the RAM as two beat pairs in even cycles, in decision
-order, and are appended to their stack queue. Slots are released in ring
-order once the copy is written and neither a landing read nor the bypass still
-uses them. Eight slots cover the worst case with one spare, which was sized
-for a decision 14 cycles after the closing beat with the correction path in
-place.
+bits each, 16 kbit per direction, one register per slot so that synthesis
+keeps them as flops), kept or not, so the landing storage needs no flit
+identifier from ``mrt_lrx``. At the decision of a corrected flit,
+``lrx_commit_fix`` XORs its error values into its slot, so the RAM copy, the
+bypass and any landing read all see the corrected flit, CRC bytes included.
+Kept flits get an entry from the free list, are copied into the RAM as two
+beat pairs in even cycles, in decision order, and are appended to their stack
+queue. Slots are released in ring order once the copy is written and neither
+a landing read nor the bypass still uses them.
+
+A correction delays the copies of the flits behind it, and with back-to-back
+payload flits the copies stay that much behind until a NOP or a gap lets them
+catch up. Eight slots cover this with one spare. tb_sfb decides a corrected
+flit 14 cycles after its closing beat, three more than the RTL, and sees at
+most 7 slots in use, the one filling included.
 
 The RAM is ``mrt_ram_sp`` of 2 x SFB_DEPTH words of 1,024 bits, two words per
 flit (128 x 1,024 at the default). With ``MRT_ASAP7_MACROS`` it is a grid of
@@ -450,9 +495,8 @@ fdec_verdict_valid  1     pulse, one per closing beat, two cycles after it
 fdec_clean          1     both codewords have zero syndromes
 fdec_syndromes      64    syndromes of the last verdict, S_i of codeword c in bits
                           8(4c+i)+7 to 8(4c+i), held until the next verdict
-fdec_fixable        1     nonzero syndromes, the flit waits for its correction
-                          result. Tied to 0 while the correction path is not
-                          connected, so such a flit is uncorrectable
+fdec_fixable        1     nonzero syndromes in a well-formed flit, which waits
+                          for its correction result
 fdec_fix_valid      1     pulse, exactly 8 cycles after the verdict of every flit
                           with fdec_fixable, in verdict order
 fdec_fix_bytes      32    corrected byte positions, 8 bits each, codeword 0 first,
@@ -462,33 +506,36 @@ fdec_fix_count      3     number of corrected bytes (1 to 4). 0 means the flit i
                           uncorrectable
 =================== ===== =========================================================
 
-The fdec_fix_* outputs are tied to 0 and the sfb has no fix input yet.
+A flit with nonzero syndromes that is not well formed gets fdec_clean and
+fdec_fixable both 0, and mrt_lrx drops it as malformed.
 
 mrt_lrx and mrt_sfb (the direction it feeds)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================== ===== === =====================================================
-Signal              Width Dir Meaning
-=================== ===== === =====================================================
-lrx_commit_valid    1     out pulse: decision on the oldest landed flit, in order
-lrx_commit_keep     1     out 1 commit as payload of lrx_commit_stack, 0 discard
-lrx_commit_stack    2     out stack of a committed flit
-sfb_credit_ok       NS    in  a commit of stack s in this cycle is covered by a
-                              granted credit (accounts for every earlier commit)
-sfb_commit_done     1     in  pulse: the oldest committed flit is written and may
-                              be acknowledged
-=================== ===== === =====================================================
+===================== ===== === =====================================================
+Signal                Width Dir Meaning
+===================== ===== === =====================================================
+lrx_commit_valid      1     out pulse: decision on the oldest landed flit, in order
+lrx_commit_keep       1     out 1 commit as payload of lrx_commit_stack, 0 discard
+lrx_commit_stack      2     out stack of a committed flit
+lrx_commit_fix        1     out the decided flit is corrected: XOR the values into
+                                its landing slot
+lrx_commit_fix_bytes  32    out byte positions, as fdec_fix_bytes
+lrx_commit_fix_values 32    out error values, 0 in unused slots
+sfb_credit_ok         NS    in  a commit of stack s in this cycle is covered by a
+                                granted credit (accounts for every earlier commit)
+sfb_commit_done       1     in  pulse: the oldest committed flit is written and may
+                                be acknowledged
+===================== ===== === =====================================================
 
-lrx_commit_valid comes in the verdict cycle, two cycles after the closing
-beat, for every closing beat, even while the hop is not active (keep is then
-0), so the landing storage stays in step. It is combinational from lrx flops,
-the verdict and sfb_credit_ok, so sfb_credit_ok must not depend on
-lrx_commit_* in the same cycle. lrx_ack_seq shows a sfb_commit_done of cycle t
-in cycle t+1.
+lrx_commit_valid comes once for every closing beat, in arrival order, from 2
+to 11 cycles after it, even while the hop is not active (keep is then 0), so
+the landing storage stays in step. It is combinational from lrx flops, the
+verdict and sfb_credit_ok, so sfb_credit_ok must not depend on lrx_commit_* in
+the same cycle. lrx_ack_seq shows a sfb_commit_done of cycle t in cycle t+1.
 
 Landing storage has 8 slots, released in arrival order. With back-to-back
-flits and a decision at most 14 cycles after the closing beat (3 cycles plus
-the 11-cycle correction shadow), at most 7 slots are in use. A kept flit is
+flits behind corrections at most 7 slots are in use. A kept flit is
 copied into the RAM in decision order, one beat pair per even cycle, and
 sfb_commit_done pulses in the cycle after the second write, 4 or 5 cycles
 after the decision when no copy is waiting. An entry may be freed before its
@@ -525,11 +572,16 @@ lrx_nak_sent        1     out txs_nak_sent delayed by one cycle
 lrx_err_*           1     out crc, uncorrectable, gap, no_credit, type, stack,
                               credit, nop_seq: one pulse per error
 lrx_duplicate       1     out pulse: duplicate payload flit dropped
-lrx_err_hdr         32    out received header of the flit behind the latest error
-                              or duplicate pulse
+lrx_err_hdr         32    out received header (after correction) of the flit
+                              behind the latest error or duplicate pulse
+lrx_corrected_count 3     out symbols of a corrected flit that passed the CRC,
+                              one cycle after its decision, else 0
+lrx_fix_lane_valid  1     out pulse: one corrected symbol, from the cycle after
+                              the decision on, one per cycle
+lrx_fix_lane        4     out its beat lane, (byte mod 64) / 4
 =================== ===== === =====================================================
 
-lrx_rxack_* and lrx_cr_* come out in the verdict cycle. lrx_cr_valid pulses
+lrx_rxack_* and lrx_cr_* come out in the decision cycle. lrx_cr_valid pulses
 only when the count is 1 to 127 ahead of the count mrt_lrx holds. The replay
 timer counts cycles in which the hop is active, rply_outstanding is high and
 rply_progress is low, and lrx_timeout pulses in the cycle after the
@@ -795,6 +847,7 @@ commit and slot decision (bypass)                            1
 header rewrite, scramble and steer, output register          3
 best case                                                    18
 transmit slot alignment                                      up to 3
+correction path, corrected flit and flits waiting behind it  up to 9
 =========================================================== ======
 
 Wrappers

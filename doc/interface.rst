@@ -182,6 +182,15 @@ matrix M. The retimer forwards a payload flit with exactly this update, never
 with a CRC recomputed from its buffered data, so a payload or stack bit flipped
 inside the retimer leaves the outgoing CRC wrong and is caught downstream.
 
+The rule holds for a corrected flit too, because the flit the retimer stores
+is the corrected one, CRC bytes included. A flit is only accepted after
+correction when the CRC of its corrected bytes 0 to 243 equals its corrected
+bytes 244 to 247, so the stored flit is as consistent as a flit that arrived
+clean, and the header update gives the CRC of the new header over the same
+payload. Note that an error in the carried CRC bytes must be corrected in the
+stored copy. Forwarding the received CRC bytes with a corrected header and
+payload would send a wrong CRC.
+
 Reed-Solomon parity
 ~~~~~~~~~~~~~~~~~~~
 
@@ -193,6 +202,18 @@ four parity symbols in bytes 248+c, 250+c, 252+c and 254+c. This is the
 systematic code of ``reedsolo`` (``RSCodec(4, nsize=128, fcr=0, prim=0x11d,
 generator=2)``) applied to bytes c, c+2, ..., c+254. Each codeword corrects
 two symbol errors.
+
+The receiver corrects a flit in which each codeword has at most two symbol
+errors, wherever they are (header, payload, CRC or parity bytes). It then
+checks the CRC on the corrected bytes, and the header fields it uses (type,
+stack, sequence number, ACK or NAK, credit) are those of the corrected
+header, so a corrected flit acts exactly as if it had arrived clean. A flit
+whose syndromes show errors that cannot be corrected is uncorrectable. A
+correction that makes a wrong flit (more errors than the code corrects, which
+the decoder can take for a correctable pattern) is caught by the CRC check
+and handled as a CRC failure. Only a flit whose closing beat follows beats 0,
+1 and 2 without a skip beat in between is corrected. The parity bytes of a
+forwarded flit are computed anew by the transmitter.
 
 Line coding
 -----------
@@ -533,7 +554,7 @@ Errors
 Error                            Outcome                                          Log code
 ================================ ================================================ =========
 CRC failure                      flit dropped, NAK, CRC_FAIL counted              0x01
-uncorrectable RS                 flit dropped, NAK, UNCORRECTABLE counted         0x02
+RS errors beyond correction      flit dropped, NAK, UNCORRECTABLE counted         0x02
 sequence gap                     flit dropped, NAK                                0x03
 payload without credit           flit dropped, NAK, PROTO_ERR counted             0x04
 unknown type                     flit dropped, NAK, PROTO_ERR counted             0x05
@@ -556,7 +577,9 @@ elastic buffer error that caused it is counted already. A closing beat that
 comes before the first beat 0 of an active period ends a flit that started
 before it and is dropped without a NAK. A flit is checked in
 this order, and only the first failing check counts: RS, CRC, type, stack,
-sequence number, credit. The credit field of a good flit is checked and
+sequence number, credit. A corrected flit passes the RS check, and every
+later check, as well as the header in the error log, uses its corrected
+bytes. The credit field of a good flit is checked and
 counted on its own. The ACK, NAK and credit fields are read from every good
 NOP or payload flit, including gaps, duplicates and flits dropped for credit
 or stack, but never from a flit of a reserved type.
@@ -761,7 +784,7 @@ Per-hop counters, at offset 4i from the port's base:
 == ============== =====================================================
 i  Name           Counts
 == ============== =====================================================
-0  CORRECTED      symbols corrected
+0  CORRECTED      symbols corrected in flits that pass the CRC check
 1  CRC_FAIL       flits with a CRC failure
 2  UNCORRECTABLE  flits the RS check could not correct
 3  NAK_SENT       NAKs sent
@@ -780,8 +803,11 @@ i  Name           Counts
 == ============== =====================================================
 
 Lane counters count, per physical receive lane, the words in error seen
-during lane tests plus the symbols corrected on the logical lane mapped to
-it. Counters are 32 bits and saturate at all ones. A read returns the value
+during lane tests plus the symbols counted in CORRECTED that were carried on
+that lane. Flit byte p is carried on beat lane (p mod 64) / 4, which is
+logical lane L at 16 lanes and logical lane L mod 8 at 8 lanes, and the lane
+map of the last training gives the physical lane. For example at 16 lanes
+with a straight map, a corrected byte 70 counts on physical lane 1. Counters are 32 bits and saturate at all ones. A read returns the value
 and clears it (RC). An event in the same cycle as the clearing read is counted
 after it, so the counter then holds 1.
 

@@ -21,8 +21,10 @@ credits, so each neighbor sees an ordinary link partner.
   lanes found from training sets, degrade to 8 lanes, per-lane scrambling.
 - Elastic buffer per port with gray pointers and read-side skip deletion and
   insertion, depth 8 by default.
-- RS(128,124) syndromes per beat, CRC-32 per beat, sequence check with one NAK
-  per error event, cumulative ACK on every flit, replay timer.
+- RS(128,124) syndromes per beat and correction of up to two symbol errors per
+  codeword in the retimer, in order and without replay, with the CRC of a
+  corrected flit checked by a linear update. CRC-32 per beat, sequence check
+  with one NAK per error event, cumulative ACK on every flit, replay timer.
 - Store-and-forward buffer of 64 flits per direction in SRAM, with flop
   landing storage, per-stack queues, four reserved entries per stack, a shared
   pool with per-stack caps, cumulative credits and a bypass for an empty queue.
@@ -36,7 +38,7 @@ credits, so each neighbor sees an ordinary link partner.
   reset of one end. Register access over APB4 and both sidebands, counters,
   error log and interrupt.
 
-Not built yet: the connection of the RS correction path, and low-power idle.
+Not built yet: low-power idle.
 doc/known_issues.rst lists these and every other open item.
 
 ## Layout
