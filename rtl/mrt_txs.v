@@ -658,6 +658,27 @@ module mrt_txs (
     end
   end
 
+  // A new flit taken back before its first beat left goes out later as a
+  // replay, so a first transmission is told by its sequence number instead:
+  // it is the oldest one that has not been on the wire yet.
+  reg [SW-1:0] txs_fresh_seq_q;
+  wire [SW-1:0] txs_out_seq;
+  wire txs_out_first;
+
+  assign txs_out_seq = txs_out_data_q[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W];
+  assign txs_out_first = txs_hdr_taken & (txs_out_unit_q != UNIT_NOP) &
+      ((txs_out_unit_q == UNIT_NEW) | (txs_out_seq == txs_fresh_seq_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_fresh_seq_q <= {SW{1'b0}};
+    end else if (txs_clear) begin
+      txs_fresh_seq_q <= {SW{1'b0}};
+    end else if (txs_out_first) begin
+      txs_fresh_seq_q <= txs_out_seq + 1'b1;
+    end
+  end
+
   // events, one cycle after the first beat is taken
   reg txs_enable_q;
 
@@ -671,9 +692,9 @@ module mrt_txs (
     end else begin
       txs_enable_q  <= txs_enable;
       txs_nak_sent  <= txs_hdr_taken & txs_out_data_q[MRT_HDR_NAK_BIT];
-      txs_ev_flit   <= txs_hdr_taken & (txs_out_unit_q == UNIT_NEW);
+      txs_ev_flit   <= txs_out_first;
       txs_ev_nop    <= txs_hdr_taken & (txs_out_unit_q == UNIT_NOP);
-      txs_ev_replay <= txs_hdr_taken & (txs_out_unit_q == UNIT_REPLAY);
+      txs_ev_replay <= txs_hdr_taken & (txs_out_unit_q == UNIT_REPLAY) & ~txs_out_first;
     end
   end
 

@@ -614,6 +614,7 @@ module tb_txs;
             d = seq_diff(hdr[11:4], wire_next);
             if (d == 0) begin
               wire_next = wire_next + 1;
+              slots_first++;
             end else if (d < 128) begin
               fail($sformatf("flit %0d skips %0d on the wire", hdr[11:4], wire_next));
             end else begin
@@ -1024,6 +1025,9 @@ module tb_txs;
   // credit staging and event pulses
   int ev_payload;
   int ev_nop;
+  int ev_first;
+  int slots_first;
+  int slots_first_before;
   int slots_payload_before;
   int slots_nop_before;
   int nak_rcvd;
@@ -1038,6 +1042,8 @@ module tb_txs;
     if (rply_nak_rcvd) nak_rcvd++;
     if (txs_ev_flit || txs_ev_replay) ev_payload++;
     if (txs_ev_nop) ev_nop++;
+    if (txs_ev_flit) ev_first++;
+    slots_first_before = slots_first;
     // events follow the first beat by one cycle
     slots_payload_before = slots_payload;
     slots_nop_before = slots_nop;
@@ -1165,6 +1171,8 @@ module tb_txs;
       fail($sformatf("%0d NAK events for %0d NAKs", nak_rcvd, nak_expected));
     if (ev_payload != slots_payload_before || ev_nop != slots_nop_before)
       fail("sent events do not match the wire");
+    $display("first transmissions: %0d on the wire, %0d counted", slots_first_before, ev_first);
+    if (ev_first != slots_first_before) fail("first transmissions miscounted (FLITS_TX)");
     if (rply_oldest_seq != tb_oldest) fail("oldest sequence number");
     if (flush_ack && flush_mixed == 0) begin
       fail("no link down with acknowledged flits still in the ring");
