@@ -64,15 +64,16 @@ known-issues list carries the feature it waits for.
      - medium
      - The first request is held pending until the other neighbor asks, the
        waiting neighbor sends payload, or a timeout.
-     - hop model (both request orders); planned: top-level low-power tests (low
-       power is not built)
+     - hop model (both request orders), tb_lpc (both orders, timeout,
+       payload), tb_fwd lp_order_a, lp_order_b, lp_timeout_a, lp_payload_a,
+       lp_replay
 
    * - DR-7
      - A corrupted NOP on an idle hop leaves NAK state set for ever.
      - medium
      - A good NOP whose sequence field equals the expected number clears NAK
        state.
-     - hop model, tb_lrx idle-hop NOP case, tb_fwd fresh_nak
+     - hop model, tb_lrx idle-hop NOP case, tb_fwd fresh_nak, lp_nop
 
    * - DR-8
      - A replay ring indexed by sequence number breaks at the wrap when its

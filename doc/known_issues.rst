@@ -26,12 +26,6 @@ failing.
    * - Unbounded proofs of mrt_sfb and mrt_rply
      - make formal runs them as bounded checks only (depth 12 and 16). An
        unbounded pdr run did not decide within 7 and 30 minutes.
-   * - DROPPED counter
-     - A link down can free an entry from the replay ring and one from the
-       buffer queue in the same cycle. The counter then counts one of them.
-   * - FLITS_TX after a take-back
-     - A new flit taken back by a NAK before its first beat left is counted as
-       a replay when it goes out, so FLITS_TX can read low.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

@@ -65,11 +65,13 @@ module mrt_csr #(
     evt_a_lane,
     evt_a_lane_add,
     evt_a_lane_errors,
+    evt_a_dropped_both,
     evt_b,
     evt_b_corrected,
     evt_b_lane,
     evt_b_lane_add,
     evt_b_lane_errors,
+    evt_b_dropped_both,
     irq_evt,
     err_a_valid,
     err_a_code,
@@ -107,8 +109,14 @@ module mrt_csr #(
       (EB_DEPTH << MRT_PARAM_EB_DEPTH_LSB);
 
   // counter regions: 0x100-0x17F per-hop, 0x200-0x2FF lane
-  localparam [4:0] CSR_HOP_REGION = MRT_REG_A_COUNTERS[11:7];
-  localparam [3:0] CSR_LANE_REGION = MRT_REG_A_LANE_COUNTERS[11:8];
+  localparam CSR_HOP_REGION_LSB = 7;
+  localparam CSR_LANE_REGION_LSB = 8;
+  localparam CSR_HOP_REGION_W = MRT_REG_ADDR_W - CSR_HOP_REGION_LSB;
+  localparam CSR_LANE_REGION_W = MRT_REG_ADDR_W - CSR_LANE_REGION_LSB;
+  localparam [CSR_HOP_REGION_W-1:0] CSR_HOP_REGION =
+      MRT_REG_A_COUNTERS[MRT_REG_ADDR_W-1:CSR_HOP_REGION_LSB];
+  localparam [CSR_LANE_REGION_W-1:0] CSR_LANE_REGION =
+      MRT_REG_A_LANE_COUNTERS[MRT_REG_ADDR_W-1:CSR_LANE_REGION_LSB];
 
   input wire clk;
   input wire rst_n;
@@ -182,10 +190,12 @@ module mrt_csr #(
   input wire [MRT_LANE_COUNTERS-1:0] evt_a_lane;
   input wire evt_a_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_a_lane_errors;
+  input wire evt_a_dropped_both;
   input wire [MRT_CORRECTED_W-1:0] evt_b_corrected;
   input wire [MRT_LANE_COUNTERS-1:0] evt_b_lane;
   input wire evt_b_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_b_lane_errors;
+  input wire evt_b_dropped_both;
 
   // interrupt events and error log
   input wire [MRT_IRQ_W-1:0] irq_evt;
@@ -508,12 +518,13 @@ module mrt_csr #(
   wire [        MRT_CNT_W-1:0] csr_lane_a_value [0:MRT_LANE_COUNTERS-1];
   wire [        MRT_CNT_W-1:0] csr_lane_b_value [0:MRT_LANE_COUNTERS-1];
 
-  assign csr_hop_hit = (csr_acc_addr[MRT_REG_ADDR_W-1:7] == CSR_HOP_REGION);
-  assign csr_lane_hit   = (csr_acc_addr[MRT_REG_ADDR_W-1:8] == CSR_LANE_REGION) &
+  assign csr_hop_hit = (csr_acc_addr[MRT_REG_ADDR_W-1:CSR_HOP_REGION_LSB] == CSR_HOP_REGION);
+  assign csr_lane_hit   = (csr_acc_addr[MRT_REG_ADDR_W-1:CSR_LANE_REGION_LSB] == CSR_LANE_REGION) &
                           (csr_lane_index < MRT_LANE_COUNTERS);
-  assign csr_hop_index = csr_acc_addr[5:2];
-  assign csr_lane_index = csr_acc_addr[6:2];
-  assign csr_cnt_port_b = csr_hop_hit ? csr_acc_addr[6] : csr_acc_addr[7];
+  assign csr_hop_index = csr_acc_addr[CSR_HOP_INDEX_W+1:2];
+  assign csr_lane_index = csr_acc_addr[CSR_LANE_INDEX_W+1:2];
+  assign csr_cnt_port_b = csr_hop_hit ? csr_acc_addr[CSR_HOP_REGION_LSB-1] :
+      csr_acc_addr[CSR_LANE_REGION_LSB-1];
 
   genvar cnt_index;
   generate
@@ -521,6 +532,17 @@ module mrt_csr #(
       localparam INC_W = (cnt_index == MRT_CNT_CORRECTED) ? MRT_CORRECTED_W : 1;
       wire [INC_W-1:0] cnt_inc_a;
       wire [INC_W-1:0] cnt_inc_b;
+      wire             cnt_one_a;
+      wire             cnt_one_b;
+
+      // the second of two drops in one cycle
+      if (cnt_index == MRT_CNT_DROPPED) begin : g_dropped
+        assign cnt_one_a = evt_a_dropped_both;
+        assign cnt_one_b = evt_b_dropped_both;
+      end else begin : g_single
+        assign cnt_one_a = 1'b0;
+        assign cnt_one_b = 1'b0;
+      end
 
       if (cnt_index == MRT_CNT_CORRECTED) begin : g_corrected
         assign cnt_inc_a = evt_a_corrected;
@@ -542,7 +564,7 @@ module mrt_csr #(
           .rst_n      (rst_n),
           .cnt_clear  (csr_hop_clear_a[cnt_index]),
           .cnt_inc    (cnt_inc_a),
-          .cnt_inc_one(1'b0),
+          .cnt_inc_one(cnt_one_a),
           .cnt_value  (csr_hop_a_value[cnt_index])
       );
 
@@ -553,7 +575,7 @@ module mrt_csr #(
           .rst_n      (rst_n),
           .cnt_clear  (csr_hop_clear_b[cnt_index]),
           .cnt_inc    (cnt_inc_b),
-          .cnt_inc_one(1'b0),
+          .cnt_inc_one(cnt_one_b),
           .cnt_value  (csr_hop_b_value[cnt_index])
       );
     end

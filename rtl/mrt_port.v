@@ -85,6 +85,7 @@ module mrt_port #(
     evt_hop,
     evt_lane_add,
     evt_lane_errors,
+    evt_dropped_both,
     evt_irq,
     err_valid,
     err_code,
@@ -179,6 +180,7 @@ module mrt_port #(
   output wire [MRT_HOP_COUNTERS-1:0] evt_hop;
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
+  output wire evt_dropped_both;
   output wire [6:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -649,6 +651,9 @@ module mrt_port #(
     lrx_err_crc,
     1'b0
   };
+
+  // the buffer queue and the replay ring can both drop at one link down
+  assign evt_dropped_both = txbuf_dropped & rply_dropped;
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;

@@ -149,6 +149,7 @@ module mrt_top #(
   wire [    MRT_HOP_COUNTERS-1:0] a_evt_hop;
   wire                            a_evt_lane_add;
   wire [          LANE_ERR_W-1:0] a_evt_lane_errors;
+  wire                            a_evt_dropped_both;
   wire [                     6:0] a_evt_irq;
   wire                            a_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] a_err_code;
@@ -206,6 +207,7 @@ module mrt_top #(
   wire [    MRT_HOP_COUNTERS-1:0] b_evt_hop;
   wire                            b_evt_lane_add;
   wire [          LANE_ERR_W-1:0] b_evt_lane_errors;
+  wire                            b_evt_dropped_both;
   wire [                     6:0] b_evt_irq;
   wire                            b_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] b_err_code;
@@ -283,6 +285,7 @@ module mrt_top #(
       .evt_hop           (a_evt_hop),
       .evt_lane_add      (a_evt_lane_add),
       .evt_lane_errors   (a_evt_lane_errors),
+      .evt_dropped_both  (a_evt_dropped_both),
       .evt_irq           (a_evt_irq),
       .err_valid         (a_err_valid),
       .err_code          (a_err_code),
@@ -371,6 +374,7 @@ module mrt_top #(
       .evt_hop           (b_evt_hop),
       .evt_lane_add      (b_evt_lane_add),
       .evt_lane_errors   (b_evt_lane_errors),
+      .evt_dropped_both  (b_evt_dropped_both),
       .evt_irq           (b_evt_irq),
       .err_valid         (b_err_valid),
       .err_code          (b_err_code),
@@ -582,11 +586,13 @@ module mrt_top #(
       .evt_a_lane        ({MRT_LANE_COUNTERS{1'b0}}),
       .evt_a_lane_add    (a_evt_lane_add),
       .evt_a_lane_errors (a_evt_lane_errors),
+      .evt_a_dropped_both(a_evt_dropped_both),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   ({MRT_CORRECTED_W{1'b0}}),
       .evt_b_lane        ({MRT_LANE_COUNTERS{1'b0}}),
       .evt_b_lane_add    (b_evt_lane_add),
       .evt_b_lane_errors (b_evt_lane_errors),
+      .evt_b_dropped_both(b_evt_dropped_both),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),

@@ -120,6 +120,7 @@ module tb_csr;
   logic [ 17:0] evt_lane             [2] = '{18'd0, 18'd0};
   logic         evt_lane_add         [2] = '{1'b0, 1'b0};
   logic [197:0] evt_lane_errors      [2] = '{198'd0, 198'd0};
+  logic         evt_dropped_both     [2] = '{1'b0, 1'b0};
   logic [ 13:0] irq_evt = '0;
   logic         err_valid            [2] = '{1'b0, 1'b0};
   logic [  7:0] err_code             [2] = '{8'd0, 8'd0};
@@ -197,11 +198,13 @@ module tb_csr;
       .evt_a_lane        (evt_lane[0]),
       .evt_a_lane_add    (evt_lane_add[0]),
       .evt_a_lane_errors (evt_lane_errors[0]),
+      .evt_a_dropped_both(evt_dropped_both[0]),
       .evt_b             (evt[1]),
       .evt_b_corrected   (evt_corrected[1]),
       .evt_b_lane        (evt_lane[1]),
       .evt_b_lane_add    (evt_lane_add[1]),
       .evt_b_lane_errors (evt_lane_errors[1]),
+      .evt_b_dropped_both(evt_dropped_both[1]),
       .irq_evt           (irq_evt),
       .err_a_valid       (err_valid[0]),
       .err_a_code        (err_code[0]),
@@ -530,6 +533,7 @@ module tb_csr;
     for (int p = 0; p < 2; p++) begin
       m_hop[p][0] = saturate(m_hop[p][0] + evt_corrected[p]);
       for (int i = 1; i < 16; i++) m_hop[p][i] = saturate(m_hop[p][i] + evt[p][i]);
+      m_hop[p][15] = saturate(m_hop[p][15] + evt_dropped_both[p]);
       for (int l = 0; l < 18; l++) begin
         longint add = evt_lane[p][l];
         if (evt_lane_add[p]) add += evt_lane_errors[p][11*l+:11];
@@ -734,6 +738,7 @@ module tb_csr;
     evt_corrected = '{3'd0, 3'd0};
     evt_lane = '{18'd0, 18'd0};
     evt_lane_add = '{1'b0, 1'b0};
+    evt_dropped_both = '{1'b0, 1'b0};
     irq_evt = '0;
     err_valid = '{1'b0, 1'b0};
   endtask
@@ -973,6 +978,29 @@ module tb_csr;
     apb_check(LANE_BASE[0] + 12'h004, 32'd2, "A lane 1 counter");
     apb_check(LANE_BASE[1] + 12'h044, 32'd118, "B lane 17 counter");
     apb_check(LANE_BASE[1] + 12'h040, 32'd116, "B lane 16 counter");
+
+    // DROPPED: a link down frees a ring entry and a queued entry in one cycle
+    apb_read(HOP_BASE[1] + 12'h03C, rdata);
+    @(negedge clk);
+    evt[1][15] = 1'b1;
+    evt_dropped_both[1] = 1'b1;
+    @(negedge clk);
+    evt_dropped_both[1] = 1'b0;
+    @(negedge clk);
+    evt[1][15] = 1'b0;
+    apb_check(HOP_BASE[1] + 12'h03C, 32'd3, "B DROPPED after a double drop and a single");
+    @(negedge clk);
+    apb_setup(1'b0, HOP_BASE[1] + 12'h03C, 0, 0);
+    evt[1][15] = 1'b1;
+    evt_dropped_both[1] = 1'b1;
+    @(negedge clk);
+    evt[1][15] = 1'b0;
+    evt_dropped_both[1] = 1'b0;
+    apb_finish(rdata, err_dummy, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("DROPPED read in a double drop cycle", rdata, 0);
+    apb_check(HOP_BASE[1] + 12'h03C, 32'd2, "DROPPED after the same-cycle double drop");
   endtask
 
   // interrupts: W1C, the same-cycle rule and the pin
@@ -1170,6 +1198,220 @@ module tb_csr;
   endtask
 
   // four requests waiting behind a busy message port
+  // Requests that really meet in one access cycle: a sideband request
+  // delivered one cycle ahead of an APB setup phase waits in its queue while
+  // APB goes first, and a sideband access lands in the cycle of an event.
+  task automatic test_same_cycle();
+    bit [51:0] msg;
+    bit [31:0] rdata;
+    bit err;
+    quiet_events();
+    apb_write(DRR_QUANTUM, 32'h0505_0505);
+    sb_wait_gap(0);
+    sb_wait_gap(1);
+
+    // A reads, B writes and APB writes, all waiting for the same access cycle
+    @(negedge clk);
+    rx_valid = '{1'b1, 1'b1};
+    rx_msg = '{
+        msg_request(1'b0, DRR_QUANTUM, 4'h1, 0),
+        msg_request(1'b1, DRR_QUANTUM, 4'h2, 32'h0707_0707)
+    };
+    last_rx = '{cycle, cycle};
+    @(negedge clk);
+    rx_valid = '{1'b0, 1'b0};
+    apb_setup(1'b1, DRR_QUANTUM, 32'h0606_0606, 4'hF);
+    @(negedge clk);
+    apb_finish(rdata, err, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_cpl(0, 4'h1, msg);
+    expect_eq("A sees the APB write of its cycle", msg, msg_completion(4'h1, 32'h0606_0606, 1'b0));
+    wait_cpl(1, 4'h2, msg);
+    expect_eq("B write completes", msg, msg_completion(4'h2, 32'd0, 1'b0));
+    apb_check(DRR_QUANTUM, 32'h0707_0707, "B's write goes last");
+
+    // APB reads while A writes in the same cycle: APB sees the old value
+    sb_wait_gap(0);
+    @(negedge clk);
+    rx_valid[0] = 1'b1;
+    rx_msg[0] = msg_request(1'b1, DRR_QUANTUM, 4'h3, 32'h0808_0808);
+    last_rx[0] = cycle;
+    @(negedge clk);
+    rx_valid[0] = 1'b0;
+    apb_setup(1'b0, DRR_QUANTUM, 0, 0);
+    @(negedge clk);
+    apb_finish(rdata, err, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("APB read ahead of A's write", rdata, 32'h0707_0707);
+    wait_cpl(0, 4'h3, msg);
+    apb_check(DRR_QUANTUM, 32'h0808_0808, "A's write after APB");
+
+    // W1C from sideband B and a new event on the same bit in its cycle
+    @(negedge clk);
+    irq_evt = 14'h0008;
+    @(negedge clk);
+    irq_evt = '0;
+    sb_wait_gap(1);
+    @(negedge clk);
+    rx_valid[1] = 1'b1;
+    rx_msg[1] = msg_request(1'b1, IRQ_STATUS, 4'h4, 32'h0000_0008);
+    last_rx[1] = cycle;
+    @(negedge clk);
+    rx_valid[1] = 1'b0;
+    irq_evt = 14'h0008;
+    @(negedge clk);
+    irq_evt = '0;
+    wait_cpl(1, 4'h4, msg);
+    apb_check(IRQ_STATUS, 32'h0000_0008, "W1C from sideband meets a new event: bit stays set");
+    apb_write(IRQ_STATUS, 32'h0000_3FFF);
+
+    // sideband clearing read of a counter in the cycle of its increment
+    apb_read(HOP_BASE[0] + 12'h028, rdata);
+    @(negedge clk);
+    evt[0][10] = 1'b1;
+    repeat (4) @(negedge clk);
+    evt[0][10] = 1'b0;
+    sb_wait_gap(0);
+    @(negedge clk);
+    rx_valid[0] = 1'b1;
+    rx_msg[0] = msg_request(1'b0, HOP_BASE[0] + 12'h028, 4'h5, 0);
+    last_rx[0] = cycle;
+    @(negedge clk);
+    rx_valid[0] = 1'b0;
+    evt[0][10] = 1'b1;
+    @(negedge clk);
+    evt[0][10] = 1'b0;
+    wait_cpl(0, 4'h5, msg);
+    expect_eq("sideband counter read in its event cycle", msg, msg_completion(4'h5, 32'd4, 1'b0));
+    apb_check(HOP_BASE[0] + 12'h028, 32'd1, "counter holds the same-cycle event");
+
+    // sideband write to a counter racing its increment: refused, the count goes on
+    apb_read(HOP_BASE[1] + 12'h020, rdata);
+    @(negedge clk);
+    evt[1][8] = 1'b1;
+    repeat (2) @(negedge clk);
+    evt[1][8] = 1'b0;
+    sb_wait_gap(1);
+    @(negedge clk);
+    rx_valid[1] = 1'b1;
+    rx_msg[1] = msg_request(1'b1, HOP_BASE[1] + 12'h020, 4'h6, 32'h0000_0100);
+    last_rx[1] = cycle;
+    @(negedge clk);
+    rx_valid[1] = 1'b0;
+    evt[1][8] = 1'b1;
+    @(negedge clk);
+    evt[1][8] = 1'b0;
+    wait_cpl(1, 4'h6, msg);
+    expect_eq("sideband write to a counter", msg, msg_completion(4'h6, 32'd0, 1'b1));
+    apb_check(HOP_BASE[1] + 12'h020, 32'd3, "counter after a racing write");
+
+    // sideband clear of the error log and a new error in its cycle
+    @(negedge clk);
+    err_valid[1] = 1'b1;
+    err_code[1] = 8'h03;
+    err_detail[1] = 32'h0000_1111;
+    @(negedge clk);
+    err_valid[1] = 1'b0;
+    sb_wait_gap(0);
+    @(negedge clk);
+    rx_valid[0] = 1'b1;
+    rx_msg[0] = msg_request(1'b1, ERRLOG_CODE, 4'h7, 32'h8000_0000);
+    last_rx[0] = cycle;
+    @(negedge clk);
+    rx_valid[0] = 1'b0;
+    err_valid[0] = 1'b1;
+    err_code[0] = 8'h05;
+    err_detail[0] = 32'h0000_2222;
+    @(negedge clk);
+    err_valid[0] = 1'b0;
+    wait_cpl(0, 4'h7, msg);
+    apb_check(ERRLOG_CODE, 32'h8000_0005, "error in the clearing cycle is logged");
+    apb_check(ERRLOG_DETAIL, 32'h0000_2222, "its detail");
+    apb_write(ERRLOG_CODE, 32'h8000_0000);
+    drain_messages();
+  endtask
+
+  // report rules: IRQ without the pin, changes merged while the message port
+  // is busy, and one ERR_RPT waiting per neighbor
+  task automatic test_report_rules();
+    quiet_events();
+    apb_write(ERRLOG_CODE, 32'h8000_0000);
+    apb_write(IRQ_STATUS, 32'h3FFF);
+    apb_write(IRQ_ENABLE, 32'h0000_0001);
+    apb_write(IRQ_DEST, 32'h2);
+    drain_messages();
+    got_last[0].delete();
+    got_last[1].delete();
+
+    // IRQ goes to A although the pin is not selected
+    @(negedge clk);
+    irq_evt = 14'h0001;
+    @(negedge clk);
+    irq_evt = '0;
+    repeat (10) @(negedge clk);
+    expect_eq("IRQ to A without the pin", got_last[0].size(), 1);
+    if (got_last[0].size() == 1) expect_eq("IRQ level 1", got_last[0][0], {47'd0, 1'b1, OP_IRQ});
+    expect_eq("irq pin stays low", irq, 0);
+    got_last[0].delete();
+
+    // three level changes while a completion holds the port: one IRQ
+    tx_ready[0] = 1'b0;
+    sb_send(0, msg_request(1'b0, ID, 4'h9, 0));
+    repeat (3) @(negedge clk);
+    apb_write(IRQ_STATUS, 32'h0000_0001);
+    @(negedge clk);
+    irq_evt = 14'h0001;
+    @(negedge clk);
+    irq_evt = '0;
+    apb_write(IRQ_STATUS, 32'h0000_0001);
+    repeat (3) @(negedge clk);
+    tx_ready[0] = 1'b1;
+    repeat (10) @(negedge clk);
+    expect_eq("merged: completion and one IRQ", got_last[0].size(), 2);
+    if (got_last[0].size() == 2) begin
+      expect_eq("merged: completion first", got_last[0][0][3:0], OP_REG_CPL);
+      expect_eq("merged: level 0", got_last[0][1], {47'd0, 1'b0, OP_IRQ});
+    end
+    got_last[0].delete();
+
+    // a second log entry while the first ERR_RPT waits is not reported
+    tx_ready[0] = 1'b0;
+    sb_send(0, msg_request(1'b0, ID, 4'hA, 0));
+    repeat (3) @(negedge clk);
+    @(negedge clk);
+    err_valid[0] = 1'b1;
+    err_code[0]  = 8'h04;
+    err_detail[0] = 32'h0000_0444;
+    @(negedge clk);
+    err_valid[0] = 1'b0;
+    apb_write(ERRLOG_CODE, 32'h8000_0000);
+    @(negedge clk);
+    err_valid[0] = 1'b1;
+    err_code[0]  = 8'h06;
+    err_detail[0] = 32'h0000_0666;
+    @(negedge clk);
+    err_valid[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    tx_ready[0] = 1'b1;
+    repeat (10) @(negedge clk);
+    expect_eq("one report: completion and ERR_RPT", got_last[0].size(), 2);
+    if (got_last[0].size() == 2)
+      expect_eq("the first entry is reported", got_last[0][1],
+                {32'h0000_0444, 7'd0, 1'b0, 8'h04, OP_ERR_RPT});
+    apb_check(ERRLOG_CODE, 32'h8000_0006, "the second entry is logged");
+
+    // the model sends every change and every entry, so drop what it owes extra
+    exp_msg[0].delete();
+    apb_write(ERRLOG_CODE, 32'h8000_0000);
+    apb_write(IRQ_DEST, 32'h1);
+    apb_write(IRQ_ENABLE, 32'h0);
+    drain_messages();
+    got_last[0].delete();
+    got_last[1].delete();
+  endtask
+
   task automatic test_backpressure();
     bit [51:0] msg;
     quiet_events();
@@ -1549,8 +1791,10 @@ module tb_csr;
     test_back_to_back();
     test_sideband();
     test_concurrent();
+    test_same_cycle();
     test_backpressure();
     test_reports();
+    test_report_rules();
     test_reset();
     test_random(random_count);
     test_sweep();
