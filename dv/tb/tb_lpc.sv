@@ -133,11 +133,12 @@ module tb_lpc;
     tx_ready[p] = block_ready ? 1'b0 : stall_ready ? (rand_below(4) == 0) : 1'b1;
   end
 
-  // the trn units follow sleep and wake like mrt_trn
+  // the trn units follow sleep and wake like mrt_trn; the outputs are random
+  // until the first clock edge in reset, so they are ignored in reset
   logic follow_trn = 1'b1;
 
   always @(posedge clk) begin
-    if (follow_trn) begin
+    if (follow_trn && rst_n) begin
       for (int p = 0; p < 2; p++) begin
         if (lpc_sleep && state[p] == ST_ACTIVE) state[p] <= ST_LOW_POWER;
         else if (lpc_wake && state[p] == ST_LOW_POWER) state[p] <= ST_RETRAIN;
