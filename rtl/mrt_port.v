@@ -90,6 +90,7 @@ module mrt_port #(
     evt_lane_fix,
     evt_lane_add,
     evt_lane_errors,
+    evt_dropped_both,
     evt_irq,
     err_valid,
     err_code,
@@ -189,6 +190,7 @@ module mrt_port #(
   output reg [MRT_PHYS_LANES-1:0] evt_lane_fix;
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
+  output wire evt_dropped_both;
   output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -673,6 +675,9 @@ module mrt_port #(
     lrx_err_crc,
     1'b0
   };
+
+  // the buffer queue and the replay ring can both drop at one link down
+  assign evt_dropped_both = txbuf_dropped & rply_dropped;
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;

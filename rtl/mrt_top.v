@@ -190,6 +190,7 @@ module mrt_top #(
   wire [      MRT_PHYS_LANES-1:0] a_evt_lane_fix;
   wire                            a_evt_lane_add;
   wire [          LANE_ERR_W-1:0] a_evt_lane_errors;
+  wire                            a_evt_dropped_both;
   wire [      MRT_PORT_IRQ_W-1:0] a_evt_irq;
   wire                            a_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] a_err_code;
@@ -252,6 +253,7 @@ module mrt_top #(
   wire [      MRT_PHYS_LANES-1:0] b_evt_lane_fix;
   wire                            b_evt_lane_add;
   wire [          LANE_ERR_W-1:0] b_evt_lane_errors;
+  wire                            b_evt_dropped_both;
   wire [      MRT_PORT_IRQ_W-1:0] b_evt_irq;
   wire                            b_err_valid;
   wire [   MRT_ERRLOG_CODE_W-1:0] b_err_code;
@@ -334,6 +336,7 @@ module mrt_top #(
       .evt_lane_fix         (a_evt_lane_fix),
       .evt_lane_add         (a_evt_lane_add),
       .evt_lane_errors      (a_evt_lane_errors),
+      .evt_dropped_both     (a_evt_dropped_both),
       .evt_irq              (a_evt_irq),
       .err_valid            (a_err_valid),
       .err_code             (a_err_code),
@@ -427,6 +430,7 @@ module mrt_top #(
       .evt_lane_fix         (b_evt_lane_fix),
       .evt_lane_add         (b_evt_lane_add),
       .evt_lane_errors      (b_evt_lane_errors),
+      .evt_dropped_both     (b_evt_dropped_both),
       .evt_irq              (b_evt_irq),
       .err_valid            (b_err_valid),
       .err_code             (b_err_code),
@@ -643,11 +647,13 @@ module mrt_top #(
       .evt_a_lane        (a_evt_lane_fix),
       .evt_a_lane_add    (a_evt_lane_add),
       .evt_a_lane_errors (a_evt_lane_errors),
+      .evt_a_dropped_both(a_evt_dropped_both),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   (b_evt_corrected),
       .evt_b_lane        (b_evt_lane_fix),
       .evt_b_lane_add    (b_evt_lane_add),
       .evt_b_lane_errors (b_evt_lane_errors),
+      .evt_b_dropped_both(b_evt_dropped_both),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),
