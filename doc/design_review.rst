@@ -134,7 +134,7 @@ known-issues list carries the feature it waits for.
      - medium
      - RETRAIN_LIMIT retrains without progress take the hop to link down
        with a fatal error naming the entry.
-     - tb_trn retrain limit; planned: corrupted entry at the top level
+     - tb_trn retrain limit, tb_fwd link_down
 
    * - R-5
      - At 8 lanes a replayed flit waits behind a NOP started while its read
@@ -144,3 +144,45 @@ known-issues list carries the feature it waits for.
        gap with them instead of a NOP.
      - transmit pipeline model (10 cycles at 8 lanes), tb_txs at 8 lanes,
        tb_fwd errors_width8
+
+   * - DR-3
+     - At 8 lanes reached by a degrade in mid-traffic, the replay after a NAK
+       must still meet the bound.
+     - medium
+     - A NAK takes back chosen slots whose first beat is not yet on the wire,
+       at either width.
+     - tb_fwd degrade8 (NAKs after the third lane fails, worst 30 cycles at
+       the ports against 32)
+
+   * - DR-9
+     - After a receive reset in mid-traffic the elastic buffer restarts at its
+       nominal fill and must hold through the retrain at 300 ppm.
+     - medium
+     - Both skip decisions are taken on the read side, with the watermarks
+       given per depth.
+     - tb_fwd retrain_rx_reset_eb4 (+300 ppm) and retrain_rx_reset_eb16
+       (-300 ppm)
+
+   * - R-1
+     - A hop that receives only bad flits in mid-traffic, with ERR_LIMIT off,
+       must retrain on its own.
+     - high
+     - IDLE_LIMIT flit slots without a good flit start a retrain.
+     - tb_fwd retrain_idle_limit
+
+   * - R-3
+     - A hop that went down with a fatal error must come back without
+       resuming its old sequence and credit state.
+     - high
+     - Link down clears the hop's state, and the next DETECT carries kept 0.
+     - tb_fwd link_down (the fresh hop starts at seq 0, neighbor B sees no
+       gap)
+
+   * - R-4
+     - A bit flipped in the buffer RAM toward hop B, with traffic on both
+       hops.
+     - medium
+     - RETRAIN_LIMIT retrains without progress take hop B down with a fatal
+       error naming the entry. Its flits are dropped and counted, their
+       credits return, and hop A keeps running.
+     - tb_fwd link_down

@@ -54,3 +54,23 @@ failing.
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
        tb_txs NAK sweeps); the low-power ones wait for low power.
+   * - Marginal lane under traffic
+     - By the retrain rule of the specification, every committed flit and
+       every ACK that frees a flit is progress and clears the ERR_LIMIT count.
+       A lane whose error rate still lets most flits through therefore never
+       retrains the hop onto a spare, and the hop keeps running with NAKs and
+       replays. The lane counters count only during lane tests (and corrected
+       symbols, which are not connected), so software sees such a lane only in
+       the hop counters. tb_fwd marginal_lane holds its lane at a bit error
+       rate of 0.1 until the retrain starts and at 0.002 during the lane test.
+   * - Corrupted entry toward a busy hop
+     - A flit committed from the far neighbor also counts as progress. While
+       that neighbor keeps sending, a corrupted entry toward it is replayed on
+       every timeout, the count of retrains without progress never grows, and
+       the hop does not go down (R-4). tb_fwd link_down stops neighbor B's
+       payload before it plants the fault.
+   * - Repair of a lane with detect up
+     - A lane that carries garbage while its detect stays up never aligns, so
+       the lane test starts its window only at the 8,192-cycle limit. Such a
+       retrain took 10,854 cycles in tb_fwd lane_loss_garbage and degrade8,
+       against 2,946 for a lane that lost its detect (lane_loss_detect).

@@ -689,9 +689,8 @@ task automatic run_link_down();
   apb_read(RT_ERRLOG_CODE, word);
   check(word == {1'b1, 22'd0, 1'b1, LOG_NO_PROGRESS}, $sformatf(
         "ERRLOG_CODE 0x%08h after the link down", word));
-  // The layout of the detail is not specified, so entry and seq are taken in any two bytes.
   apb_read(RT_ERRLOG_DETAIL, word);
-  check(detail_names(word, 8'(entry), seq), $sformatf(
+  check(word == {8'd0, seq, 8'd0, 8'(entry)}, $sformatf(
         "ERRLOG_DETAIL 0x%08h, expected entry %0d and seq %0d", word, entry, seq));
   apb_read(RT_IRQ_STATUS, word);
   check(word[IRQ_LINK_DOWN+1] && word[IRQ_FATAL+1] && !word[IRQ_LINK_DOWN] &&
@@ -726,16 +725,6 @@ task automatic run_link_down();
   credits_back();
   planted_on = 1'b0;
 endtask
-
-function automatic bit detail_names(input bit [31:0] detail, input bit [7:0] entry,
-                                     input bit [7:0] seq);
-  for (int i = 0; i < 4; i++)
-  for (int j = 0; j < 4; j++)
-  if (i != j && detail[8*i+:8] == entry && detail[8*j+:8] == seq &&
-      (detail & ~((32'hFF << (8 * i)) | (32'hFF << (8 * j)))) == 0)
-    return 1'b1;
-  return 1'b0;
-endfunction
 
 function automatic longint lossy_total();
   longint total;

@@ -86,6 +86,8 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 25 | tb_fwd/errors_long |
 | Replay after a NAK at the ports, 8 lanes | 32 | 32 | tb_fwd/errors_width8 |
+| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 30 | tb_fwd/degrade8 |
+| Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
 | Elastic buffer, +300 and -300 ppm, depths 8 and 16 | no overflow or underflow | held | tb_rxeb |
 | Elastic buffer, +300 and -300 ppm, depth 4 | no overflow or underflow | overflows | tb_rxeb (known issue) |
 
