@@ -3,7 +3,6 @@
 module tb_phy_self;
   import tb_pkg::*;
 
-  localparam realtime PERIOD = 2.222ns;
   localparam string VECTOR_DIR = "dv/tests/cases";
   localparam int WIRE_FLITS = 256;
 
@@ -62,14 +61,7 @@ module tb_phy_self;
   endclass
   /* verilator lint_on DECLFILENAME */
 
-  logic rst_n = 1'b0;
-  logic clk1 = 1'b0;
-  logic fwd1 = 1'b0;
-  logic clk2 = 1'b0;
-  logic fwd2 = 1'b0;
-  realtime half1;
-  realtime half2;
-  realtime phase;
+  `include "tb_self_pair.svh"
 
   int errors = 0;
   longint cycles;
@@ -78,71 +70,6 @@ module tb_phy_self;
   int expect_width;
   int timeout_cycles;
   bit allow_bad;
-
-  logic [575:0] data_12;
-  logic [17:0] idle_12;
-  logic [575:0] wire_12;
-  logic [17:0] detect_12;
-  logic [575:0] data_21;
-  logic [17:0] idle_21;
-  logic [575:0] wire_21;
-  logic [17:0] detect_21;
-  logic sb_clk_12;
-  logic sb_data_12;
-  logic sb_clk_21;
-  logic sb_data_21;
-
-  tb_nbr_phy #(
-      .NAME("n1")
-  ) u_n1 (
-      .clk(clk1),
-      .rst_n(rst_n),
-      .rx_clk(fwd2),
-      .tx_data(data_12),
-      .tx_idle(idle_12),
-      .rx_data(wire_21),
-      .rx_detect(detect_21),
-      .sb_tx_clk(sb_clk_12),
-      .sb_tx_data(sb_data_12),
-      .sb_rx_clk(sb_clk_21),
-      .sb_rx_data(sb_data_21)
-  );
-
-  tb_nbr_phy #(
-      .NAME("n2")
-  ) u_n2 (
-      .clk(clk2),
-      .rst_n(rst_n),
-      .rx_clk(fwd1),
-      .tx_data(data_21),
-      .tx_idle(idle_21),
-      .rx_data(wire_12),
-      .rx_detect(detect_12),
-      .sb_tx_clk(sb_clk_21),
-      .sb_tx_data(sb_data_21),
-      .sb_rx_clk(sb_clk_12),
-      .sb_rx_data(sb_data_12)
-  );
-
-  tb_channel #(
-      .NAME("ch12")
-  ) u_ch12 (
-      .clk(clk1),
-      .tx_data(data_12),
-      .tx_idle(idle_12),
-      .rx_data(wire_12),
-      .rx_detect(detect_12)
-  );
-
-  tb_channel #(
-      .NAME("ch21")
-  ) u_ch21 (
-      .clk(clk2),
-      .tx_data(data_21),
-      .tx_idle(idle_21),
-      .rx_data(wire_21),
-      .rx_detect(detect_21)
-  );
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -160,44 +87,6 @@ module tb_phy_self;
       $fatal(1);
     end
   endtask
-
-  // clocks: neighbor 1 and 2 each with the copy forwarded beside its words
-  /* verilator lint_off ZERODLY */  // half periods come from plusargs
-  initial begin
-    int ppm;
-    if (!$value$plusargs("ppm1=%d", ppm)) ppm = 0;
-    half1 = PERIOD * (1.0 - real'(ppm) * 1.0e-6) / 2.0;
-    if (!$value$plusargs("ppm2=%d", ppm)) ppm = 0;
-    half2 = PERIOD * (1.0 - real'(ppm) * 1.0e-6) / 2.0;
-    phase = 0.3ns;
-    #(0.5ns);
-    forever begin
-      clk1 = 1'b1;
-      #(phase);
-      fwd1 = 1'b1;
-      #(half1 - phase);
-      clk1 = 1'b0;
-      #(phase);
-      fwd1 = 1'b0;
-      #(half1 - phase);
-    end
-  end
-
-  initial begin
-    #(1.7ns);
-    forever begin
-      clk2 = 1'b1;
-      #(phase);
-      fwd2 = 1'b1;
-      #(half2 - phase);
-      clk2 = 1'b0;
-      #(phase);
-      fwd2 = 1'b0;
-      #(half2 - phase);
-    end
-  end
-
-  /* verilator lint_on ZERODLY */
 
   initial cycles = 0;
   always @(posedge clk1) begin

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 -f rtl/mrt.f
 dv/models/fakeram7_64x256.v
 dv/chk/mrt_cdc_bus_chk.sv
