@@ -1,11 +1,11 @@
-# Replay ring mrt_rply at RPLY_DEPTH 3 (not a power of two) and 2-bit entries, against the harness model,
-# bounded at depth 16. An unbounded pdr run had not decided after 30 minutes, so it is not run.
+# Replay ring mrt_rply at RPLY_DEPTH 3 (not a power of two) and 2-bit entries, against the harness model.
+# prove is a k-induction at depth 6, closed by the ring invariants at the end of the harness.
 [options]
-mode bmc
-depth 16
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -I . -G RPLY_DEPTH=3 -G SFB_DEPTH=4 mrt_rply.v mrt_rply_fv.sv --top mrt_rply_fv

@@ -193,4 +193,44 @@ module mrt_rply_fv #(
     end
   end
 
+  // Induction invariants: the ring pointers, counts and stored descriptors
+  // against the model. The free pointer runs one ahead of fv_freed while a
+  // free is on the output.
+  localparam PTR_W = $clog2(RPLY_DEPTH);
+
+  function automatic [PTR_W-1:0] ring(input [PTR_W-1:0] base, input [7:0] offset);
+    ring = PTR_W'((8'(base) + offset) % DEPTH8);
+  endfunction
+
+  wire [EW-1:0] fv_free_base = fv_freed + {{(EW - 1) {1'b0}}, rply_free_valid};
+  wire [7:0] fv_held = 8'(EW'(fv_pushed - fv_free_base));
+  wire [7:0] fv_waiting = fv_held - fv_unacked;
+  wire [7:0] fv_sent = fv_send - fv_oldest;
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (8'(u_dut.rply_held_q) == fv_held);
+      assert (fv_held <= DEPTH8 && fv_unacked <= fv_held && fv_sent <= fv_unacked);
+      assert (fv_acked_index == fv_free_base + EW'(fv_waiting));
+      assert (u_dut.rply_wr_ptr == ring(u_dut.rply_free_ptr, fv_held));
+      assert (u_dut.rply_ack_ptr == ring(u_dut.rply_free_ptr, fv_waiting));
+      assert (u_dut.rply_send_ptr == ring(u_dut.rply_ack_ptr, fv_sent));
+      assert (u_dut.rply_send_seq_q == fv_send);
+      assert (u_dut.rply_free_ptr < DEPTH8);
+      assert (rply_empty == (fv_held == 8'd0));
+      assert (!((fv_held == DEPTH8) || (fv_unacked == 8'd127) || u_dut.rply_dropping_q) || rply_full);
+      assert (!u_dut.rply_dropping_q || 8'(u_dut.rply_keep_left_q) <= fv_held);
+      for (int k = 0; k < RPLY_DEPTH; k++) begin
+        if (8'(k) < fv_held) begin
+          assert (u_dut.rply_entry_mem[ring(u_dut.rply_free_ptr, 8'(k))] == fv_free_base + EW'(k));
+          assert (u_dut.rply_stack_mem[ring(u_dut.rply_free_ptr, 8'(k))] == 2'(fv_free_base + EW'(k)));
+        end
+        // a wipe leaves freed-to-be descriptors with stale numbers
+        if (8'(k) >= fv_waiting && 8'(k) < fv_held) begin
+          assert (u_dut.rply_seq_mem[ring(u_dut.rply_free_ptr, 8'(k))] == fv_oldest - fv_waiting + 8'(k));
+        end
+      end
+    end
+  end
+
 endmodule
