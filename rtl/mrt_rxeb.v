@@ -1,12 +1,13 @@
 // Receive elastic buffer: tagged beats cross from rx_clk to clk in a flop array.
 //
-// The write side never stalls. It stores each beat with the lap of its write
-// pointer and publishes a gray write pointer. The read side estimates the
-// fill as its synchronized view of that pointer plus the beats the
-// synchronizer still hides, takes every skip decision from that estimate,
-// and reads slots before their write is visible to it. The lap stored with
-// a slot tells exactly whether the beat read is the expected one, an older
-// one (underflow) or a newer one (overflow).
+// The write side publishes a gray write pointer, and the read side, which
+// takes every skip decision, estimates the fill from its synchronized copy.
+// After a start wait for the nominal fill it reads one beat per slot,
+// stepping over a skip beat at the head above the high watermark and
+// delivering it twice below the low one. Freed slots go back to the write
+// side as the sum of two gray counters, so a deletion that frees two beats in
+// one cycle still moves each code by one bit, and a beat that must be read in
+// the next cycle is freed one cycle early.
 module mrt_rxeb #(
     parameter EB_DEPTH = 8
 ) (
@@ -34,26 +35,22 @@ module mrt_rxeb #(
   `include "mrt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam RXEB_FILL_W = 5;
   localparam RXEB_ADDR_W = $clog2(EB_DEPTH);
-  localparam RXEB_PTR_W = RXEB_ADDR_W + MRT_EB_LAP_W;
+  localparam RXEB_PTR_W = RXEB_ADDR_W + 1;
   localparam RXEB_SYNC_STAGES = 2;
 
-  // Fill targets, in beats held at the moment of the read. The synchronizer
-  // hides two beats at 16 lanes and one at 8 lanes, and a delivery can only
-  // start once the head beat is visible.
+  // watermarks on the read-side fill estimate
   localparam [RXEB_PTR_W-1:0] RXEB_NOMINAL = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [RXEB_PTR_W-1:0] RXEB_LOW = RXEB_NOMINAL;
-  localparam [RXEB_PTR_W-1:0] RXEB_HIGH = RXEB_NOMINAL;
-  localparam [RXEB_PTR_W-1:0] RXEB_HIDDEN_FULL = 2;
-  localparam [RXEB_PTR_W-1:0] RXEB_HIDDEN_HALF = 1;
-  localparam [RXEB_PTR_W-1:0] RXEB_START_FULL = (RXEB_NOMINAL > 3) ? RXEB_NOMINAL : 3;
-  localparam [RXEB_PTR_W-1:0] RXEB_START_HALF = (RXEB_NOMINAL > 2) ? RXEB_NOMINAL : 2;
+  localparam [RXEB_PTR_W-1:0] RXEB_LOW = (EB_DEPTH >= 8) ? 3 : 2;
+  localparam [RXEB_PTR_W-1:0] RXEB_HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
 
+  localparam [RXEB_PTR_W-1:0] RXEB_FULL_XOR = {1'b1, {RXEB_ADDR_W{1'b0}}};
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_0 = 0;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_1 = 1;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_2 = 2;
-  localparam [MRT_EB_LAP_W-1:0] RXEB_LAP_SAME = 0;
-  localparam [MRT_EB_LAP_W-1:0] RXEB_LAP_OLDER = {MRT_EB_LAP_W{1'b1}};
+  localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_1 = 1;
+  localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_2 = 2;
 
   // write side, rx_clk
   input wire rx_clk;
@@ -75,7 +72,7 @@ module mrt_rxeb #(
   output reg rxeb_overflow;
   output reg rxeb_skip_deleted;
   output reg rxeb_skip_inserted;
-  output reg [MRT_EB_FILL_W-1:0] rxeb_fill;
+  output reg [RXEB_FILL_W-1:0] rxeb_fill;
 
   function [RXEB_PTR_W-1:0] rxeb_gray2bin;
     input [RXEB_PTR_W-1:0] gray;
@@ -88,35 +85,21 @@ module mrt_rxeb #(
     end
   endfunction
 
-  function [MRT_EB_LAP_W-1:0] rxeb_lap_at;
-    input [EB_DEPTH*MRT_EB_LAP_W-1:0] laps;
-    input [RXEB_ADDR_W-1:0] addr;
-    integer slot;
-    begin
-      rxeb_lap_at = {MRT_EB_LAP_W{1'b0}};
-      for (slot = 0; slot < EB_DEPTH; slot = slot + 1) begin
-        if (addr == slot[RXEB_ADDR_W-1:0]) begin
-          rxeb_lap_at = laps[slot*MRT_EB_LAP_W+:MRT_EB_LAP_W];
-        end
-      end
-    end
-  endfunction
+  // beat storage, written on rx_clk and read on clk behind the pointers
+  reg  [ MRT_TAG_W-1:0] rxeb_mem_tag       [0:EB_DEPTH-1];
+  reg  [MRT_BEAT_W-1:0] rxeb_mem_data      [0:EB_DEPTH-1];
 
-  // beat storage, written on rx_clk and read on clk
-  reg  [            MRT_TAG_W-1:0] rxeb_mem_tag       [0:EB_DEPTH-1];
-  reg  [           MRT_BEAT_W-1:0] rxeb_mem_data      [0:EB_DEPTH-1];
-  reg  [EB_DEPTH*MRT_EB_LAP_W-1:0] rxeb_mem_lap;
-
-  // crossings
-  reg  [           RXEB_PTR_W-1:0] rxeb_wr_gray;
-  reg                              rxeb_rd_ovf_toggle;
+  // pointers crossing between the sides
+  reg  [RXEB_PTR_W-1:0] rxeb_wr_gray;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_a_gray;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_b_gray;
 
   // resets, each side also held by the other side's reset
-  wire                             rxeb_wr_core_rst_n;
-  wire                             rxeb_rd_rx_rst_n;
+  wire                  rxeb_wr_core_rst_n;
+  wire                  rxeb_rd_rx_rst_n;
   /* verilator lint_off SYNCASYNCNET */  // the bound checker samples the resets in disable iff
-  wire                             rxeb_wr_rst_n;
-  wire                             rxeb_rd_rst_n;
+  wire                  rxeb_wr_rst_n;
+  wire                  rxeb_rd_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
   mrt_rst_sync u_wr_core_rst_sync (
@@ -137,56 +120,64 @@ module mrt_rxeb #(
   // ---------------------------------------------------------------------
   // write side, rx_clk
   // ---------------------------------------------------------------------
-  reg     [  RXEB_PTR_W-1:0] rxeb_wr_ptr;
-  reg                        rxeb_wr_ovf_seen;
-  wire                       rxeb_wr_ovf_sync;
-  wire    [ RXEB_ADDR_W-1:0] rxeb_wr_addr_s0;
-  wire    [MRT_EB_LAP_W-1:0] rxeb_wr_lap_s0;
-  wire    [  RXEB_PTR_W-1:0] rxeb_wr_ptr_next;
-  integer                    wr_slot;
+  reg  [RXEB_PTR_W-1:0] rxeb_wr_ptr;
+  reg                   rxeb_wr_ovf_toggle;
+  wire [RXEB_PTR_W-1:0] rxeb_wr_rel_a_sync;
+  wire [RXEB_PTR_W-1:0] rxeb_wr_rel_b_sync;
+  wire [RXEB_PTR_W-1:0] rxeb_wr_rptr_s0;
+  wire                  rxeb_wr_full_s0;
+  wire                  rxeb_wr_accept_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_wr_ptr_next;
 
   mrt_sync #(
-      .WIDTH (1),
+      .WIDTH (RXEB_PTR_W),
       .STAGES(RXEB_SYNC_STAGES)
-  ) u_wr_ovf_sync (
+  ) u_wr_rel_a_sync (
       .clk  (rx_clk),
       .rst_n(rxeb_wr_rst_n),
-      .d    (rxeb_rd_ovf_toggle),
-      .q    (rxeb_wr_ovf_sync)
+      .d    (rxeb_rd_rel_a_gray),
+      .q    (rxeb_wr_rel_a_sync)
   );
 
-  assign rxeb_wr_addr_s0  = rxeb_wr_ptr[RXEB_ADDR_W-1:0];
-  assign rxeb_wr_lap_s0   = rxeb_wr_ptr[RXEB_PTR_W-1:RXEB_ADDR_W];
-  assign rxeb_wr_ptr_next = rxeb_wr_ptr + RXEB_STEP_1;
+  mrt_sync #(
+      .WIDTH (RXEB_PTR_W),
+      .STAGES(RXEB_SYNC_STAGES)
+  ) u_wr_rel_b_sync (
+      .clk  (rx_clk),
+      .rst_n(rxeb_wr_rst_n),
+      .d    (rxeb_rd_rel_b_gray),
+      .q    (rxeb_wr_rel_b_sync)
+  );
 
-  // Slots reset to the lap before the first one, so a slot not yet written
-  // reads as older than any beat the read side can expect.
+  // Each counter is sampled at or behind its true value, so the sum never
+  // runs ahead of the beats the read side has released.
+  assign rxeb_wr_rptr_s0   = rxeb_gray2bin(rxeb_wr_rel_a_sync) + rxeb_gray2bin(rxeb_wr_rel_b_sync);
+  assign rxeb_wr_full_s0   = ((rxeb_wr_ptr ^ rxeb_wr_rptr_s0) == RXEB_FULL_XOR);
+  assign rxeb_wr_accept_s0 = rxeb_wr_valid & ~rxeb_wr_full_s0;
+  assign rxeb_wr_ptr_next  = rxeb_wr_ptr + RXEB_STEP_1;
+
   always @(posedge rx_clk or negedge rxeb_wr_rst_n) begin
     if (!rxeb_wr_rst_n) begin
       rxeb_wr_ptr <= {RXEB_PTR_W{1'b0}};
       rxeb_wr_gray <= {RXEB_PTR_W{1'b0}};
-      rxeb_mem_lap <= {EB_DEPTH{RXEB_LAP_OLDER}};
-      rxeb_wr_ovf_seen <= 1'b0;
       rxeb_wr_overflow <= 1'b0;
+      rxeb_wr_ovf_toggle <= 1'b0;
     end else begin
-      if (rxeb_wr_valid) begin
+      rxeb_wr_overflow <= rxeb_wr_valid & rxeb_wr_full_s0;
+      if (rxeb_wr_valid & rxeb_wr_full_s0) begin
+        rxeb_wr_ovf_toggle <= ~rxeb_wr_ovf_toggle;
+      end
+      if (rxeb_wr_accept_s0) begin
         rxeb_wr_ptr  <= rxeb_wr_ptr_next;
         rxeb_wr_gray <= rxeb_wr_ptr_next ^ (rxeb_wr_ptr_next >> 1);
       end
-      for (wr_slot = 0; wr_slot < EB_DEPTH; wr_slot = wr_slot + 1) begin
-        if (rxeb_wr_valid && rxeb_wr_addr_s0 == wr_slot[RXEB_ADDR_W-1:0]) begin
-          rxeb_mem_lap[wr_slot*MRT_EB_LAP_W+:MRT_EB_LAP_W] <= rxeb_wr_lap_s0;
-        end
-      end
-      rxeb_wr_ovf_seen <= rxeb_wr_ovf_sync;
-      rxeb_wr_overflow <= rxeb_wr_ovf_sync ^ rxeb_wr_ovf_seen;
     end
   end
 
   always @(posedge rx_clk) begin
-    if (rxeb_wr_valid) begin
-      rxeb_mem_tag[rxeb_wr_addr_s0]  <= rxeb_wr_tag;
-      rxeb_mem_data[rxeb_wr_addr_s0] <= rxeb_wr_data;
+    if (rxeb_wr_accept_s0) begin
+      rxeb_mem_tag[rxeb_wr_ptr[RXEB_ADDR_W-1:0]]  <= rxeb_wr_tag;
+      rxeb_mem_data[rxeb_wr_ptr[RXEB_ADDR_W-1:0]] <= rxeb_wr_data;
     end
   end
 
@@ -198,7 +189,12 @@ module mrt_rxeb #(
   reg                   rxeb_rd_held;
   reg                   rxeb_rd_phase;
   reg                   rxeb_rd_half_q;
+  reg                   rxeb_rd_ovf_seen;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_a;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_b;
+  reg                   rxeb_rd_promise;
   wire [RXEB_PTR_W-1:0] rxeb_rd_wgray_sync;
+  wire                  rxeb_rd_ovf_sync;
 
   mrt_sync #(
       .WIDTH (RXEB_PTR_W),
@@ -210,65 +206,42 @@ module mrt_rxeb #(
       .q    (rxeb_rd_wgray_sync)
   );
 
-  // fill estimate, a signed count
-  wire [              RXEB_PTR_W-1:0] rxeb_rd_wptr_s0;
-  wire [              RXEB_PTR_W-1:0] rxeb_rd_hidden_s0;
-  wire [              RXEB_PTR_W-1:0] rxeb_rd_start_s0;
-  wire [              RXEB_PTR_W-1:0] rxeb_rd_fill_s0;
-  wire                                rxeb_rd_fill_neg_s0;
-  /* verilator lint_off UNUSEDSIGNAL */  // zero extension, the field takes the low bits
-  wire [MRT_EB_FILL_W+RXEB_PTR_W-1:0] rxeb_rd_fill_wide_s0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                                rxeb_rd_above_high_s0;
-  wire                                rxeb_rd_below_low_s0;
-  wire                                rxeb_rd_at_start_s0;
+  mrt_sync #(
+      .WIDTH (1),
+      .STAGES(RXEB_SYNC_STAGES)
+  ) u_rd_ovf_sync (
+      .clk  (clk),
+      .rst_n(rxeb_rd_rst_n),
+      .d    (rxeb_wr_ovf_toggle),
+      .q    (rxeb_rd_ovf_sync)
+  );
+
+  // fill estimate and head of the buffer
+  wire [ RXEB_PTR_W-1:0] rxeb_rd_wptr_s0;
+  wire [ RXEB_PTR_W-1:0] rxeb_rd_fill_s0;
+  wire [RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
+  wire [RXEB_ADDR_W-1:0] rxeb_rd_next_addr_s0;
+  wire [RXEB_ADDR_W-1:0] rxeb_rd_third_addr_s0;
+  wire                   rxeb_rd_head_skip_s0;
+  wire                   rxeb_rd_slot_s0;
+  wire                   rxeb_rd_go_s0;
+  wire                   rxeb_rd_empty_s0;
 
   assign rxeb_rd_wptr_s0 = rxeb_gray2bin(rxeb_rd_wgray_sync);
-  assign rxeb_rd_hidden_s0 = rxeb_rd_half_q ? RXEB_HIDDEN_HALF : RXEB_HIDDEN_FULL;
-  assign rxeb_rd_start_s0 = rxeb_rd_half_q ? RXEB_START_HALF : RXEB_START_FULL;
-  assign rxeb_rd_fill_s0 = rxeb_rd_wptr_s0 - rxeb_rd_ptr + rxeb_rd_hidden_s0;
-  assign rxeb_rd_fill_neg_s0 = rxeb_rd_fill_s0[RXEB_PTR_W-1];
-  assign rxeb_rd_fill_wide_s0 = {{MRT_EB_FILL_W{1'b0}}, rxeb_rd_fill_s0};
-  assign rxeb_rd_above_high_s0 = !rxeb_rd_fill_neg_s0 && rxeb_rd_fill_s0 > RXEB_HIGH;
-  assign rxeb_rd_below_low_s0 = rxeb_rd_fill_neg_s0 || rxeb_rd_fill_s0 < RXEB_LOW;
-  assign rxeb_rd_at_start_s0 = !rxeb_rd_fill_neg_s0 && rxeb_rd_fill_s0 >= rxeb_rd_start_s0;
-
-  // head of the buffer and the lap found in its slots
-  wire [  RXEB_PTR_W-1:0] rxeb_rd_next_ptr_s0;
-  wire [ RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
-  wire [ RXEB_ADDR_W-1:0] rxeb_rd_next_addr_s0;
-  wire [MRT_EB_LAP_W-1:0] rxeb_rd_head_lap_diff_s0;
-  wire [MRT_EB_LAP_W-1:0] rxeb_rd_next_lap_diff_s0;
-  wire                    rxeb_rd_head_older_s0;
-  wire                    rxeb_rd_head_same_s0;
-  wire                    rxeb_rd_next_same_s0;
-  wire                    rxeb_rd_head_skip_s0;
-  wire                    rxeb_rd_slot_s0;
-  wire                    rxeb_rd_go_s0;
-
-  assign rxeb_rd_next_ptr_s0 = rxeb_rd_ptr + RXEB_STEP_1;
+  assign rxeb_rd_fill_s0 = rxeb_rd_wptr_s0 - rxeb_rd_ptr;
   assign rxeb_rd_head_addr_s0 = rxeb_rd_ptr[RXEB_ADDR_W-1:0];
-  assign rxeb_rd_next_addr_s0 = rxeb_rd_next_ptr_s0[RXEB_ADDR_W-1:0];
-  assign rxeb_rd_head_lap_diff_s0 = rxeb_lap_at(
-      rxeb_mem_lap, rxeb_rd_head_addr_s0
-  ) - rxeb_rd_ptr[RXEB_PTR_W-1:RXEB_ADDR_W];
-  assign rxeb_rd_next_lap_diff_s0 = rxeb_lap_at(
-      rxeb_mem_lap, rxeb_rd_next_addr_s0
-  ) - rxeb_rd_next_ptr_s0[RXEB_PTR_W-1:RXEB_ADDR_W];
-  assign rxeb_rd_head_older_s0 = (rxeb_rd_head_lap_diff_s0 == RXEB_LAP_OLDER);
-  assign rxeb_rd_head_same_s0 = (rxeb_rd_head_lap_diff_s0 == RXEB_LAP_SAME);
-  assign rxeb_rd_next_same_s0 = (rxeb_rd_next_lap_diff_s0 == RXEB_LAP_SAME);
+  assign rxeb_rd_next_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_1;
+  assign rxeb_rd_third_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_2;
   assign rxeb_rd_head_skip_s0 = rxeb_mem_tag[rxeb_rd_head_addr_s0][MRT_TAG_SKIP];
   assign rxeb_rd_slot_s0 = ~rxeb_rd_half_q | rxeb_rd_phase;
-  assign rxeb_rd_go_s0 = rxeb_rd_run | rxeb_rd_at_start_s0;
+  assign rxeb_rd_go_s0 = rxeb_rd_run | (rxeb_rd_fill_s0 >= RXEB_NOMINAL);
+  assign rxeb_rd_empty_s0 = (rxeb_rd_fill_s0 == {RXEB_PTR_W{1'b0}});
 
   // read decision
   reg                  rxeb_rd_take_s0;
   reg                  rxeb_rd_delete_s0;
   reg                  rxeb_rd_insert_s0;
   reg                  rxeb_rd_underflow_s0;
-  reg                  rxeb_rd_overflow_s0;
-  reg                  rxeb_rd_resync_s0;
   reg [RXEB_PTR_W-1:0] rxeb_rd_step_s0;
 
   always @* begin
@@ -276,25 +249,23 @@ module mrt_rxeb #(
     rxeb_rd_delete_s0 = 1'b0;
     rxeb_rd_insert_s0 = 1'b0;
     rxeb_rd_underflow_s0 = 1'b0;
-    rxeb_rd_overflow_s0 = 1'b0;
-    rxeb_rd_resync_s0 = 1'b0;
     rxeb_rd_step_s0 = RXEB_STEP_0;
 
     if (!rxeb_rd_enable) begin
-      rxeb_rd_resync_s0 = 1'b1;
+      // drain whatever arrives, two beats a cycle at most
+      if (rxeb_rd_fill_s0 > RXEB_STEP_2) begin
+        rxeb_rd_step_s0 = RXEB_STEP_2;
+      end else begin
+        rxeb_rd_step_s0 = rxeb_rd_fill_s0;
+      end
     end else if (rxeb_rd_slot_s0 && rxeb_rd_go_s0) begin
-      if (rxeb_rd_head_older_s0) begin
-        // the head beat is late, so it is read again once visible
+      if (rxeb_rd_empty_s0) begin
         rxeb_rd_underflow_s0 = 1'b1;
-      end else if (!rxeb_rd_head_same_s0) begin
-        rxeb_rd_overflow_s0 = 1'b1;
-        rxeb_rd_resync_s0   = 1'b1;
-      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_above_high_s0 &&
-                   rxeb_rd_next_same_s0) begin
+      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_fill_s0 > RXEB_HIGH) begin
         rxeb_rd_take_s0   = 1'b1;
         rxeb_rd_delete_s0 = 1'b1;
         rxeb_rd_step_s0   = RXEB_STEP_2;
-      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_below_low_s0) begin
+      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_fill_s0 < RXEB_LOW) begin
         rxeb_rd_take_s0   = 1'b1;
         rxeb_rd_insert_s0 = 1'b1;
       end else begin
@@ -304,32 +275,82 @@ module mrt_rxeb #(
     end
   end
 
+  // The beat at the head next cycle is released now if that cycle must read
+  // it: reading runs at full rate, the beat is already visible, and it is no
+  // skip that the next cycle could hold. The write side then sees the slot
+  // free one cycle earlier, which is still no earlier than the read itself,
+  // because the crossing takes two rx_clk edges. The release may grow by at
+  // most two a cycle, one on each counter.
+  reg                   rxeb_rd_promise_s0;
+  reg                   rxeb_rd_next_skip_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_next_fill_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_ptr_next;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_step_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_a_next;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_b_next;
+
+  assign rxeb_rd_next_fill_s0 = rxeb_rd_fill_s0 - rxeb_rd_step_s0;
+
+  always @* begin
+    case (rxeb_rd_step_s0)
+      RXEB_STEP_1: rxeb_rd_next_skip_s0 = rxeb_mem_tag[rxeb_rd_next_addr_s0][MRT_TAG_SKIP];
+      RXEB_STEP_2: rxeb_rd_next_skip_s0 = rxeb_mem_tag[rxeb_rd_third_addr_s0][MRT_TAG_SKIP];
+      default: rxeb_rd_next_skip_s0 = 1'b1;
+    endcase
+
+    rxeb_rd_promise_s0 = 1'b0;
+    if (rxeb_rd_enable && rxeb_rd_run && !rxeb_rd_half_q) begin
+      if (rxeb_rd_insert_s0) begin
+        // a held skip goes out once more next cycle whatever the fill
+        rxeb_rd_promise_s0 = 1'b1;
+      end else if (rxeb_rd_step_s0 == RXEB_STEP_1 ||
+                   (rxeb_rd_step_s0 == RXEB_STEP_2 && rxeb_rd_promise)) begin
+        rxeb_rd_promise_s0 = (rxeb_rd_next_fill_s0 != RXEB_STEP_0) &&
+            (!rxeb_rd_next_skip_s0 || rxeb_rd_next_fill_s0 >= RXEB_LOW);
+      end
+    end
+  end
+
+  assign rxeb_rd_ptr_next = rxeb_rd_ptr + rxeb_rd_step_s0;
+  assign rxeb_rd_rel_step_s0 = rxeb_rd_step_s0 + {{(RXEB_PTR_W - 1) {1'b0}}, rxeb_rd_promise_s0} -
+      {{(RXEB_PTR_W - 1) {1'b0}}, rxeb_rd_promise};
+  assign rxeb_rd_rel_a_next = rxeb_rd_rel_a + {{(RXEB_PTR_W - 1) {1'b0}},
+                                               (rxeb_rd_rel_step_s0 != RXEB_STEP_0)};
+  assign rxeb_rd_rel_b_next = rxeb_rd_rel_b + {{(RXEB_PTR_W - 1) {1'b0}},
+                                               (rxeb_rd_rel_step_s0 == RXEB_STEP_2)};
+
   always @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
       rxeb_rd_ptr <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_promise <= 1'b0;
+      rxeb_rd_rel_a <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_rel_b <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_rel_a_gray <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_rel_b_gray <= {RXEB_PTR_W{1'b0}};
       rxeb_rd_run <= 1'b0;
       rxeb_rd_held <= 1'b0;
       rxeb_rd_phase <= 1'b0;
       rxeb_rd_half_q <= 1'b0;
-      rxeb_rd_ovf_toggle <= 1'b0;
+      rxeb_rd_ovf_seen <= 1'b0;
     end else begin
-      // an overflow or a pause drops whatever the buffer holds
-      if (rxeb_rd_resync_s0) begin
-        rxeb_rd_ptr <= rxeb_rd_wptr_s0;
-      end else begin
-        rxeb_rd_ptr <= rxeb_rd_ptr + rxeb_rd_step_s0;
-      end
+      rxeb_rd_ptr <= rxeb_rd_ptr_next;
+      rxeb_rd_promise <= rxeb_rd_promise_s0;
+      rxeb_rd_rel_a <= rxeb_rd_rel_a_next;
+      rxeb_rd_rel_b <= rxeb_rd_rel_b_next;
+      rxeb_rd_rel_a_gray <= rxeb_rd_rel_a_next ^ (rxeb_rd_rel_a_next >> 1);
+      rxeb_rd_rel_b_gray <= rxeb_rd_rel_b_next ^ (rxeb_rd_rel_b_next >> 1);
       rxeb_rd_phase <= ~rxeb_rd_phase;
-      rxeb_rd_ovf_toggle <= rxeb_rd_ovf_toggle ^ rxeb_rd_overflow_s0;
+      rxeb_rd_ovf_seen <= rxeb_rd_ovf_sync;
+      // the rate only changes between runs, so a promise is never broken
       if (!rxeb_rd_run) begin
         rxeb_rd_half_q <= rxeb_rd_half;
       end
-      if (!rxeb_rd_enable || rxeb_rd_underflow_s0 || rxeb_rd_overflow_s0) begin
+      if (!rxeb_rd_enable || rxeb_rd_underflow_s0) begin
         rxeb_rd_run <= 1'b0;
       end else if (rxeb_rd_take_s0) begin
         rxeb_rd_run <= 1'b1;
       end
-      if (!rxeb_rd_enable || rxeb_rd_overflow_s0) begin
+      if (!rxeb_rd_enable) begin
         rxeb_rd_held <= 1'b0;
       end else if (rxeb_rd_take_s0) begin
         rxeb_rd_held <= rxeb_rd_insert_s0;
@@ -346,7 +367,7 @@ module mrt_rxeb #(
       rxeb_overflow <= 1'b0;
       rxeb_skip_deleted <= 1'b0;
       rxeb_skip_inserted <= 1'b0;
-      rxeb_fill <= {MRT_EB_FILL_W{1'b0}};
+      rxeb_fill <= {RXEB_FILL_W{1'b0}};
     end else begin
       rxeb_rd_valid <= rxeb_rd_take_s0;
       if (rxeb_rd_take_s0) begin
@@ -354,15 +375,10 @@ module mrt_rxeb #(
             rxeb_mem_tag[rxeb_rd_head_addr_s0];
       end
       rxeb_underflow <= rxeb_rd_underflow_s0;
-      rxeb_overflow <= rxeb_rd_overflow_s0;
+      rxeb_overflow <= rxeb_rd_ovf_sync ^ rxeb_rd_ovf_seen;
       rxeb_skip_deleted <= rxeb_rd_delete_s0;
       rxeb_skip_inserted <= rxeb_rd_insert_s0;
-      // a negative estimate reads as an empty buffer
-      if (rxeb_rd_fill_neg_s0) begin
-        rxeb_fill <= {MRT_EB_FILL_W{1'b0}};
-      end else begin
-        rxeb_fill <= rxeb_rd_fill_wide_s0[MRT_EB_FILL_W-1:0];
-      end
+      rxeb_fill <= {{(RXEB_FILL_W - RXEB_PTR_W) {1'b0}}, rxeb_rd_fill_s0};
     end
   end
 

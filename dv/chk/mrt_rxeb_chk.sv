@@ -1,48 +1,51 @@
-// Pointer, lap, FIFO and skip checks for mrt_rxeb.
+// Pointer, FIFO and skip checks for mrt_rxeb.
 module mrt_rxeb_chk #(
     parameter int EB_DEPTH = 8,
-    parameter int ADDR_W = 3,
-    parameter int PTR_W = 5,
-    parameter int LAP_W = 2,
+    parameter int PTR_W = 4,
     parameter int TAG_W = 3,
     parameter int TAG_SKIP = 2,
     parameter int BEAT_W = 512,
-    parameter int FILL_W = 5,
-    parameter int LOW = 3,
-    parameter int HIGH = 3
+    parameter int LOW = 2,
+    parameter int HIGH = 2
 ) (
-    input logic                      rx_clk,
-    input logic                      clk,
-    input logic                      rxeb_wr_rst_n,
-    input logic                      rxeb_rd_rst_n,
-    input logic                      rxeb_wr_valid,
-    input logic                      rxeb_wr_overflow,
-    input logic [         PTR_W-1:0] rxeb_wr_ptr,
-    input logic [         PTR_W-1:0] rxeb_wr_gray,
-    input logic [EB_DEPTH*LAP_W-1:0] rxeb_mem_lap,
-    input logic [         PTR_W-1:0] rxeb_rd_ptr,
-    input logic [         PTR_W-1:0] rxeb_rd_fill_s0,
-    input logic [         PTR_W-1:0] rxeb_rd_step_s0,
-    input logic                      rxeb_rd_head_skip_s0,
-    input logic                      rxeb_rd_take_s0,
-    input logic                      rxeb_rd_delete_s0,
-    input logic                      rxeb_rd_insert_s0,
-    input logic                      rxeb_rd_underflow_s0,
-    input logic                      rxeb_rd_overflow_s0,
-    input logic                      rxeb_rd_run,
-    input logic                      rxeb_rd_enable,
-    input logic                      rxeb_rd_half_q,
-    input logic                      rxeb_rd_valid,
-    input logic [         TAG_W-1:0] rxeb_rd_tag,
-    input logic [        BEAT_W-1:0] rxeb_rd_data,
-    input logic                      rxeb_underflow,
-    input logic                      rxeb_overflow,
-    input logic                      rxeb_skip_deleted,
-    input logic                      rxeb_skip_inserted,
-    input logic [        FILL_W-1:0] rxeb_fill
+    input logic              rx_clk,
+    input logic              clk,
+    input logic              rxeb_wr_rst_n,
+    input logic              rxeb_rd_rst_n,
+    input logic              rxeb_wr_valid,
+    input logic              rxeb_wr_full_s0,
+    input logic              rxeb_wr_accept_s0,
+    input logic              rxeb_wr_overflow,
+    input logic              rxeb_wr_ovf_toggle,
+    input logic [ PTR_W-1:0] rxeb_wr_ptr,
+    input logic [ PTR_W-1:0] rxeb_wr_gray,
+    input logic [ PTR_W-1:0] rxeb_rd_ptr,
+    input logic [ PTR_W-1:0] rxeb_rd_rel_a_gray,
+    input logic [ PTR_W-1:0] rxeb_rd_rel_b_gray,
+    input logic [ PTR_W-1:0] rxeb_rd_rel_a,
+    input logic [ PTR_W-1:0] rxeb_rd_rel_b,
+    input logic              rxeb_rd_promise,
+    input logic [ PTR_W-1:0] rxeb_rd_fill_s0,
+    input logic [ PTR_W-1:0] rxeb_rd_step_s0,
+    input logic              rxeb_rd_head_skip_s0,
+    input logic              rxeb_rd_delete_s0,
+    input logic              rxeb_rd_insert_s0,
+    input logic              rxeb_rd_underflow_s0,
+    input logic              rxeb_rd_run,
+    input logic              rxeb_rd_enable,
+    input logic              rxeb_rd_half_q,
+    input logic              rxeb_rd_valid,
+    input logic [ TAG_W-1:0] rxeb_rd_tag,
+    input logic [BEAT_W-1:0] rxeb_rd_data,
+    input logic              rxeb_underflow,
+    input logic              rxeb_overflow,
+    input logic              rxeb_skip_deleted,
+    input logic              rxeb_skip_inserted,
+    input logic [       4:0] rxeb_fill
 );
 
   localparam int IDX_W = TAG_SKIP;
+  localparam int QUIET_CYCLES = EB_DEPTH + 8;
 
   initial begin
     a_depth_supported :
@@ -50,17 +53,11 @@ module mrt_rxeb_chk #(
     else $fatal(1, "mrt_rxeb: EB_DEPTH %0d not supported", EB_DEPTH);
   end
 
-  // beats written and not yet read, across the domains (simulation and proof only)
-  logic signed [PTR_W-1:0] occupancy;
-  logic signed [PTR_W-1:0] fill;
+  // true occupancy, read across the domains (simulation and proof only)
+  logic [PTR_W-1:0] occupancy;
   assign occupancy = rxeb_wr_ptr - rxeb_rd_ptr;
-  assign fill = rxeb_rd_fill_s0;
 
-  // the beat taken at the head, or the one behind a deleted skip
-  logic signed [PTR_W-1:0] read_depth;
-  assign read_depth = PTR_W'(rxeb_rd_delete_s0 ? 2 : 1);
-
-  // gray write pointer
+  // gray pointers
   a_wr_gray_one_bit :
   assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n) $countones(
       rxeb_wr_gray ^ $past(rxeb_wr_gray)
@@ -70,39 +67,62 @@ module mrt_rxeb_chk #(
   assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
       rxeb_wr_gray == (rxeb_wr_ptr ^ (rxeb_wr_ptr >> 1)));
 
-  // the slot just written carries the lap of its pointer
-  a_wr_lap_stored :
+  a_rd_rel_a_gray_one_bit :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) $countones(
+      rxeb_rd_rel_a_gray ^ $past(rxeb_rd_rel_a_gray)
+  ) <= 1);
+
+  a_rd_rel_b_gray_one_bit :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) $countones(
+      rxeb_rd_rel_b_gray ^ $past(rxeb_rd_rel_b_gray)
+  ) <= 1);
+
+  a_rd_rel_gray_encodes :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_rel_a_gray == (rxeb_rd_rel_a ^ (rxeb_rd_rel_a >> 1)) &&
+      rxeb_rd_rel_b_gray == (rxeb_rd_rel_b ^ (rxeb_rd_rel_b >> 1)));
+
+  // released beats are the read beats plus at most the one promised
+  a_rd_release_tracks_reads :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      PTR_W'(rxeb_rd_rel_a + rxeb_rd_rel_b) == PTR_W'(rxeb_rd_ptr + PTR_W'(rxeb_rd_promise)));
+
+  a_rd_promise_kept :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_promise |-> rxeb_rd_step_s0 != '0);
+
+  // write side
+  a_wr_no_accept_when_full :
   assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
-      rxeb_wr_valid |=> rxeb_mem_lap[$past(
-      rxeb_wr_ptr[ADDR_W-1:0]
-  )*LAP_W+:LAP_W] == $past(
-      rxeb_wr_ptr[PTR_W-1:ADDR_W]
+      !(rxeb_wr_accept_s0 && rxeb_wr_full_s0));
+
+  a_wr_no_overwrite :
+  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
+      rxeb_wr_accept_s0 |-> occupancy < PTR_W'(EB_DEPTH));
+
+  a_wr_overflow_flagged :
+  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
+      (rxeb_wr_valid && rxeb_wr_full_s0) |=> rxeb_wr_overflow);
+
+  a_wr_overflow_only_when_full :
+  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n) rxeb_wr_overflow |-> $past(
+      rxeb_wr_valid && rxeb_wr_full_s0
   ));
 
-  // exact detection: a beat is taken only if it was written and not yet overwritten
-  a_rd_take_written :
+  // read side
+  a_rd_fill_in_range :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_rd_fill_s0 <= PTR_W'(EB_DEPTH));
+
+  a_rd_no_read_when_empty :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_rd_step_s0 <= rxeb_rd_fill_s0);
+
+  a_rd_reads_written_beats :
   assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_rd_take_s0 |-> occupancy >= read_depth);
+      rxeb_rd_step_s0 <= occupancy);
 
-  a_rd_take_not_overwritten :
+  a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_rd_take_s0 |-> occupancy <= PTR_W'(EB_DEPTH));
-
-  a_rd_underflow_exact :
-  assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_rd_underflow_s0 |-> occupancy <= 0);
-
-  a_rd_overflow_exact :
-  assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_rd_overflow_s0 |-> occupancy > PTR_W'(EB_DEPTH));
-
-  a_rd_one_verdict :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      $onehot0({rxeb_rd_take_s0, rxeb_rd_underflow_s0, rxeb_rd_overflow_s0}));
-
-  a_rd_step_bounded :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_step_s0 <= PTR_W'(2) && (rxeb_rd_step_s0 == PTR_W'(2)) == rxeb_rd_delete_s0);
+      occupancy <= PTR_W'(EB_DEPTH));
 
   a_underflow_only_running :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
@@ -115,28 +135,26 @@ module mrt_rxeb_chk #(
       rxeb_rd_valid
   )) |-> !rxeb_rd_valid);
 
-  // watermarks
+  // skip decisions
   a_delete_only_skip :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_delete_s0 |-> rxeb_rd_head_skip_s0 && fill > PTR_W'(HIGH));
+      rxeb_rd_delete_s0 |-> rxeb_rd_head_skip_s0);
 
   a_insert_only_skip :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_insert_s0 |-> rxeb_rd_head_skip_s0 && fill < PTR_W'(LOW));
+      rxeb_rd_insert_s0 |-> rxeb_rd_head_skip_s0);
 
   a_delete_above_high :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_skip_deleted |-> (rxeb_fill > FILL_W'(HIGH) && rxeb_rd_valid));
+      rxeb_skip_deleted |-> (rxeb_fill > 5'(HIGH) && rxeb_rd_valid));
 
   a_insert_below_low :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_skip_inserted |-> (rxeb_fill < FILL_W'(LOW) && rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP]));
-
-  a_overflow_registered :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_overflow == $past(rxeb_rd_overflow_s0));
+      rxeb_skip_inserted |-> (rxeb_fill < 5'(LOW) && rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP]));
 
   // output stream bookkeeping
+  logic              ovf_toggle_seen;
+  logic [       7:0] quiet_count;
   logic              order_known;
   logic [ IDX_W-1:0] last_index;
   logic              repeat_due;
@@ -144,12 +162,22 @@ module mrt_rxeb_chk #(
 
   always_ff @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
+      ovf_toggle_seen <= 1'b0;
+      quiet_count <= '0;
       order_known <= 1'b0;
       last_index <= '0;
       repeat_due <= 1'b0;
       repeat_data <= '0;
     end else begin
-      if (rxeb_underflow || rxeb_overflow || !rxeb_rd_enable) begin
+      ovf_toggle_seen <= rxeb_wr_ovf_toggle;
+      if (rxeb_wr_ovf_toggle != ovf_toggle_seen || rxeb_overflow) begin
+        quiet_count <= 8'(QUIET_CYCLES);
+      end else if (quiet_count != 0) begin
+        quiet_count <= quiet_count - 1'b1;
+      end
+
+      if (rxeb_underflow || !rxeb_rd_enable || quiet_count != 0 ||
+          rxeb_wr_ovf_toggle != ovf_toggle_seen || rxeb_overflow) begin
         order_known <= 1'b0;
       end else if (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP]) begin
         order_known <= 1'b1;
@@ -168,8 +196,8 @@ module mrt_rxeb_chk #(
   end
 
   a_flit_beats_in_order :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n || !rxeb_wr_rst_n)
-      (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && order_known)
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && order_known && quiet_count == 0)
       |-> rxeb_rd_tag[IDX_W-1:0] == last_index + 1'b1);
 
   a_insert_repeats_skip :
@@ -177,24 +205,14 @@ module mrt_rxeb_chk #(
       (rxeb_rd_valid && repeat_due)
       |-> (rxeb_rd_tag[TAG_SKIP] && rxeb_rd_data == repeat_data && !rxeb_skip_inserted));
 
-  // the write side reports every overflow found by the read side
-  a_wr_overflow_follows :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n || !rxeb_wr_rst_n)
-      rxeb_rd_overflow_s0 |-> ##[1:8] $rose(
-      rxeb_wr_overflow
-  ) || rxeb_wr_overflow);
-
 endmodule
 
 bind mrt_rxeb mrt_rxeb_chk #(
     .EB_DEPTH(EB_DEPTH),
-    .ADDR_W  (RXEB_ADDR_W),
     .PTR_W   (RXEB_PTR_W),
-    .LAP_W   (MRT_EB_LAP_W),
     .TAG_W   (MRT_TAG_W),
     .TAG_SKIP(MRT_TAG_SKIP),
     .BEAT_W  (MRT_BEAT_W),
-    .FILL_W  (MRT_EB_FILL_W),
     .LOW     (int'(RXEB_LOW)),
     .HIGH    (int'(RXEB_HIGH))
 ) u_mrt_rxeb_chk (
@@ -203,19 +221,24 @@ bind mrt_rxeb mrt_rxeb_chk #(
     .rxeb_wr_rst_n       (rxeb_wr_rst_n),
     .rxeb_rd_rst_n       (rxeb_rd_rst_n),
     .rxeb_wr_valid       (rxeb_wr_valid),
+    .rxeb_wr_full_s0     (rxeb_wr_full_s0),
+    .rxeb_wr_accept_s0   (rxeb_wr_accept_s0),
     .rxeb_wr_overflow    (rxeb_wr_overflow),
+    .rxeb_wr_ovf_toggle  (rxeb_wr_ovf_toggle),
     .rxeb_wr_ptr         (rxeb_wr_ptr),
     .rxeb_wr_gray        (rxeb_wr_gray),
-    .rxeb_mem_lap        (rxeb_mem_lap),
     .rxeb_rd_ptr         (rxeb_rd_ptr),
+    .rxeb_rd_rel_a_gray  (rxeb_rd_rel_a_gray),
+    .rxeb_rd_rel_b_gray  (rxeb_rd_rel_b_gray),
+    .rxeb_rd_rel_a       (rxeb_rd_rel_a),
+    .rxeb_rd_rel_b       (rxeb_rd_rel_b),
+    .rxeb_rd_promise     (rxeb_rd_promise),
     .rxeb_rd_fill_s0     (rxeb_rd_fill_s0),
     .rxeb_rd_step_s0     (rxeb_rd_step_s0),
     .rxeb_rd_head_skip_s0(rxeb_rd_head_skip_s0),
-    .rxeb_rd_take_s0     (rxeb_rd_take_s0),
     .rxeb_rd_delete_s0   (rxeb_rd_delete_s0),
     .rxeb_rd_insert_s0   (rxeb_rd_insert_s0),
     .rxeb_rd_underflow_s0(rxeb_rd_underflow_s0),
-    .rxeb_rd_overflow_s0 (rxeb_rd_overflow_s0),
     .rxeb_rd_run         (rxeb_rd_run),
     .rxeb_rd_enable      (rxeb_rd_enable),
     .rxeb_rd_half_q      (rxeb_rd_half_q),

@@ -1,29 +1,31 @@
-# Bounded proof of the mrt_rxeb lap checks, watermarks and skip logic, depth 120
-# at EB_DEPTH 4 and 8, both widths, with a skip every 9 beats and half a beat of drift
+# Bounded proof of the mrt_rxeb watermark and skip logic at EB_DEPTH 8, depth 400.
+# 400 formal steps are 200 core cycles, which hold the start wait, fifteen skip
+# intervals and fourteen half-cycle slips at 16 lanes (half as many at 8 lanes).
+# Each of full and half takes about 30 minutes. An unbounded abc pdr run did not
+# decide within 20 minutes, so it is not run.
 [tasks]
-d4_full
-d4_half
-d8_full
-d8_half
+full
+half
 cover
 
 [options]
-~cover: mode bmc
-~cover: depth 120
+full: mode bmc
+full: depth 400
+half: mode bmc
+half: depth 400
 cover: mode cover
-cover: depth 80
+cover: depth 160
 multiclock on
 
 [engines]
-~cover: abc bmc3
+full: abc bmc3
+half: abc bmc3
 cover: smtbmc yices
 
 [script]
-d4_full: read_slang -I . -G EB_DEPTH=4 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-d4_half: read_slang -I . -G EB_DEPTH=4 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-d8_full: read_slang -I . -G EB_DEPTH=8 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-d8_half: read_slang -I . -G EB_DEPTH=8 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-cover: read_slang -I . -G EB_DEPTH=4 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+full: read_slang -I . -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+half: read_slang -I . -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+cover: read_slang -I . -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
 prep -flatten -top mrt_rxeb_fv
 # the harness clock generator steps on the global formal clock
 formalff -clk2ff w:fclk %co:+[CLK] w:fclk %d

@@ -13,28 +13,28 @@ module mrt_rxeb_fv #(
   `include "mrt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SKIP_INTERVAL = 9;
-  localparam SLIP_GAP = 2 * SKIP_INTERVAL;
-  localparam GAP_W = 5;
-  localparam COUNT_W = 4;
+  localparam SKIP_INTERVAL = 13;
+  localparam SLIP_GAP = (HALF != 0) ? 4 * SKIP_INTERVAL : 2 * SKIP_INTERVAL;
+  localparam GAP_W = 7;
+  localparam COUNT_W = 5;
   localparam RESET_STEPS = 4;
   localparam RESET_W = 3;
   localparam SEQ_W = 3;
   localparam IDX_W = MRT_TAG_SKIP;
-  localparam PTR_W = $clog2(EB_DEPTH) + MRT_EB_LAP_W;
+  localparam PTR_W = $clog2(EB_DEPTH) + 1;
   localparam STALL_LIMIT = 6;
   localparam [MRT_TAG_W-1:0] TAG_SKIP_BEAT = 1 << MRT_TAG_SKIP;
   localparam [IDX_W-1:0] LAST_INDEX = IDX_W'(MRT_BEATS - 1);
-  localparam [MRT_EB_FILL_W-1:0] LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [MRT_EB_FILL_W-1:0] HIGH = LOW;
+  localparam [4:0] LOW = (EB_DEPTH >= 8) ? 3 : 2;
+  localparam [4:0] HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
 
   // ---------------------------------------------------------------------
   // clocks and resets, stepped by fclk
   // ---------------------------------------------------------------------
   // Both clocks toggle on every formal step, so their edges fall together
   // or half a cycle apart. A slip holds one of them, always the same one,
-  // for a step. Slips are SLIP_GAP steps apart at least, so the clocks drift
-  // by at most half a beat between two skip beats at either width.
+  // for a step. Slips are SLIP_GAP steps apart at least, which keeps the
+  // drift between two skip beats to half a beat.
   reg                clk_q;
   reg                rx_clk_q;
   reg                drift_fast;
@@ -233,11 +233,11 @@ module mrt_rxeb_fv #(
   // ---------------------------------------------------------------------
   // properties
   // ---------------------------------------------------------------------
-  wire signed [PTR_W-1:0] occupancy;
-  wire signed [PTR_W-1:0] read_depth;
+  wire [PTR_W-1:0] occupancy;
+  wire [PTR_W-1:0] write_view;
 
   assign occupancy  = u_dut.rxeb_wr_ptr - u_dut.rxeb_rd_ptr;
-  assign read_depth = u_dut.rxeb_rd_delete_s0 ? PTR_W'(2) : PTR_W'(1);
+  assign write_view = u_dut.rxeb_wr_ptr - u_dut.rxeb_wr_rptr_s0;
 
   always @* begin
     if (rst_n) begin
@@ -250,22 +250,23 @@ module mrt_rxeb_fv #(
       assert (!rxeb_skip_deleted || rxeb_fill > HIGH);
       assert (!rxeb_skip_deleted || (rxeb_rd_valid && !out_skip && out_index == 0));
       assert (!rxeb_skip_inserted || (rxeb_fill < LOW && rxeb_rd_valid && out_skip));
-      // a beat is read only once written and before it is written over, and
-      // the lap check calls a miss exactly
-      assert (!u_dut.rxeb_rd_take_s0 || occupancy >= read_depth);
-      assert (!u_dut.rxeb_rd_take_s0 || occupancy <= EB_DEPTH);
-      assert (!u_dut.rxeb_rd_underflow_s0 || occupancy <= 0);
-      assert (!u_dut.rxeb_rd_overflow_s0 || occupancy > EB_DEPTH);
+      // no slot is written before the read side is done with it, and a
+      // slot released ahead of its read is read in the next cycle
+      assert (occupancy <= EB_DEPTH);
+      assert (!u_dut.rxeb_wr_accept_s0 || occupancy < EB_DEPTH);
+      assert (!u_dut.rxeb_rd_promise || u_dut.rxeb_rd_step_s0 != 0);
+      assert (PTR_W'(u_dut.rxeb_rd_rel_a + u_dut.rxeb_rd_rel_b) ==
+              PTR_W'(u_dut.rxeb_rd_ptr + u_dut.rxeb_rd_promise));
     end
   end
 
-  // the skip decisions and both ends of the read window are reached
+  // the skip decisions and the extreme fills are reached
   always @* begin
     if (rst_n) begin
       cover (started && rxeb_skip_deleted);
       cover (started && rxeb_skip_inserted);
-      cover (started && u_dut.rxeb_rd_take_s0 && occupancy == 1);
-      cover (started && u_dut.rxeb_rd_take_s0 && occupancy == EB_DEPTH - 1);
+      cover (started && write_view == EB_DEPTH - 1);
+      cover (started && rxeb_rd_valid && rxeb_fill == LOW - 1);
     end
   end
 

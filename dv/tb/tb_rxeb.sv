@@ -19,7 +19,7 @@ module tb_rxeb;
 
   // watermarks as specified for each depth
   localparam int SPEC_LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam int SPEC_HIGH = SPEC_LOW;
+  localparam int SPEC_HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
 
   // run options
   real   ppm;
@@ -87,7 +87,7 @@ module tb_rxeb;
   logic                  rxeb_overflow;
   logic                  rxeb_skip_deleted;
   logic                  rxeb_skip_inserted;
-  logic [MRT_EB_FILL_W-1:0] rxeb_fill;
+  logic [           4:0] rxeb_fill;
 
   mrt_rxeb #(
       .EB_DEPTH(EB_DEPTH)
@@ -310,7 +310,7 @@ module tb_rxeb;
     if (deleted_here > 1) fail("two skips deleted before one beat");
     if (deleted_here == 1 && !rxeb_skip_deleted) fail("skip missing without rxeb_skip_deleted");
     if (deleted_here == 0 && rxeb_skip_deleted) fail("rxeb_skip_deleted but no skip missing");
-    if (deleted_here == 1 && rxeb_fill <= MRT_EB_FILL_W'(SPEC_HIGH)) begin
+    if (deleted_here == 1 && rxeb_fill <= 5'(SPEC_HIGH)) begin
       fail($sformatf("skip deleted at fill %0d", rxeb_fill));
     end
     deleted_seen += deleted_here;
@@ -338,12 +338,12 @@ module tb_rxeb;
     // watermark rules seen from the ports, for skips that met the decision
     if (is_skip && !rxeb_skip_deleted) begin
       if (rxeb_skip_inserted) begin
-        if (rxeb_fill >= MRT_EB_FILL_W'(SPEC_LOW)) fail($sformatf("skip inserted at fill %0d", rxeb_fill));
-      end else if (rxeb_fill < MRT_EB_FILL_W'(SPEC_LOW) || rxeb_fill > MRT_EB_FILL_W'(SPEC_HIGH)) begin
+        if (rxeb_fill >= 5'(SPEC_LOW)) fail($sformatf("skip inserted at fill %0d", rxeb_fill));
+      end else if (rxeb_fill < 5'(SPEC_LOW) || rxeb_fill > 5'(SPEC_HIGH)) begin
         fail($sformatf("skip passed once at fill %0d", rxeb_fill));
       end
       if (last_valid && !last_beat.tag[MRT_TAG_SKIP] && last_flit_index == IDX_W'(LAST_INDEX)) begin
-        if (rxeb_fill == MRT_EB_FILL_W'(SPEC_LOW) && !rxeb_skip_inserted) corner_at_low++;
+        if (rxeb_fill == 5'(SPEC_LOW) && !rxeb_skip_inserted) corner_at_low++;
         if (rxeb_skip_inserted) corner_below_low++;
       end
     end else begin

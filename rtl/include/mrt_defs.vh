@@ -78,10 +78,6 @@ localparam MRT_RESERVED_PER_STACK = 4;
 localparam MRT_TAG_W = 3;
 localparam MRT_TAG_SKIP = 2;
 
-// elastic buffer: fill field of STATUS, lap stored with each beat
-localparam MRT_EB_FILL_W = 5;
-localparam MRT_EB_LAP_W = 2;
-
 // line patterns, one 32-bit word per lane
 localparam [31:0] MRT_TS_MARKER = 32'hB3C7_0F2D;
 localparam [15:0] MRT_TS_ID_TAG = 16'hC35A;
