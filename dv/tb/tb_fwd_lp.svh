@@ -12,6 +12,8 @@
   localparam bit [11:0] LP_REG_IRQ_DEST = 12'h088;
   localparam bit [11:0] LP_REG_ERRLOG_CODE = 12'h08C;
   localparam bit [11:0] LP_REG_ERRLOG_DETAIL = 12'h090;
+  localparam bit [11:0] LP_REG_A_RETRAINS = 12'h11C;
+  localparam bit [11:0] LP_REG_B_RETRAINS = 12'h15C;
   localparam bit [11:0] LP_REG_A_FLITS_TX = 12'h12C;
   localparam bit [11:0] LP_REG_B_FLITS_TX = 12'h16C;
 
@@ -25,6 +27,7 @@
   localparam bit [31:0] LP_A_PENDING = 32'h2;
   localparam bit [31:0] LP_B_PENDING = 32'h4;
   localparam bit [31:0] LP_LOG_VALID = 32'h8000_0000;
+  localparam int LP_IRQ_RETRAIN = 2;  // retrain of port A, port B at the next bit
   localparam int LP_IRQ_CRC = 6;  // CRC failure of port A, port B at the next bit
   localparam bit [7:0] LP_LOG_CRC = 8'h01;
 
@@ -279,6 +282,7 @@
   // hops must go to LOW_POWER. First 2 has both ask in the same cycle.
   task automatic lp_enter(input int first);
     int second;
+    int waited;
     longint good;
     lp_mark_counts();
     if (first == 2) begin
@@ -298,9 +302,15 @@
       lp_expect_reg(LP_REG_STATUS, (first == 0) ? LP_A_PENDING : LP_B_PENDING, "while pending");
       lp_ask(second);
     end
+    // every lane is idle before the first LP_ENTER has finished on the wire
+    waited = 0;
+    while (lp_new(0, LP_ENTER) + lp_new(1, LP_ENTER) == 0 && waited < LP_ANSWER_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    lp_watch_idle = 1'b1;
     lp_await(first, LP_ENTER, 1);
     lp_await(second, LP_ENTER, 1);
-    lp_watch_idle = 1'b1;
     for (int p = 0; p < 2; p++) begin
       check(lp_new(p, LP_GRANT) == 1 && lp_new_any(p) == 2, $sformatf(
             "neighbor %s received %0d grants and %0d LP messages in all", port_name(p), lp_new(
@@ -312,21 +322,32 @@
   endtask
 
   // source 0 and 1 are the neighbors, 2 is an APB write of CTRL.WAKE, 3 both neighbors at once,
-  // 4 a sideband write of CTRL.WAKE from B
+  // 4 a sideband write of CTRL.WAKE from B, 5 neighbor A training again without LP_WAKE
   task automatic lp_wake(input int source);
     int clears[2];
     int ups[2];
-    string names[5];
+    string names[6];
     bit err;
-    names = '{"neighbor A", "neighbor B", "CTRL.WAKE", "both neighbors", "CTRL.WAKE by sideband"};
+    int detect_wakes[2];
+    bit [31:0] value;
+    names = '{"neighbor A", "neighbor B", "CTRL.WAKE", "both neighbors", "CTRL.WAKE by sideband",
+              "TRN_DETECT from A"};
     clears = '{la.clears, lb.clears};
+    detect_wakes = '{u_nbr_a.lp_detect_wakes, u_nbr_b.lp_detect_wakes};
     ups = '{u_nbr_a.link_ups, u_nbr_b.link_ups};
     lp_mark_counts();
     lp_watch_idle = 1'b0;
     case (source)
       0: u_nbr_a.lp_wake();
       1: u_nbr_b.lp_wake();
-      2: apb_write(LP_REG_CTRL, LP_CTRL_WAKE);
+      2: begin
+        apb_write(LP_REG_CTRL, LP_CTRL_WAKE);
+        apb_read(LP_REG_A_STATUS, value);
+        check(value[3:0] == 4'(ST_RETRAIN), $sformatf("A_STATUS 0x%08h after CTRL.WAKE", value));
+        apb_read(LP_REG_B_STATUS, value);
+        check(value[3:0] == 4'(ST_RETRAIN), $sformatf("B_STATUS 0x%08h after CTRL.WAKE", value));
+      end
+      5: u_nbr_a.lp_leave();
       4: begin
         u_nbr_b.reg_write(LP_REG_CTRL, LP_CTRL_WAKE, err);
         check(!err, "sideband write of CTRL.WAKE answered with an error");
@@ -346,6 +367,11 @@
     check(lp_new(p, LP_WAKE) == 1 && lp_new_any(p) == 1, $sformatf(
           "neighbor %s received %0d LP_WAKE and %0d LP messages in all for one wake", port_name(
           p), lp_new(p, LP_WAKE), lp_new_any(p)));
+    // LP_WAKE goes out ahead of TRN_DETECT to every neighbor that did not start the wake
+    for (int p = 0; p < 2; p++)
+    if (source == 2 || source == 4 || (source != 3 && source != p))
+      check((p == 0 ? u_nbr_a.lp_detect_wakes : u_nbr_b.lp_detect_wakes) == detect_wakes[p],
+            $sformatf("neighbor %s received TRN_DETECT before LP_WAKE", port_name(p)));
     check(u_nbr_a.link_ups == ups[0] + 1 && u_nbr_b.link_ups == ups[1] + 1, $sformatf(
           "link-ups after one wake: %0d at A, %0d at B", u_nbr_a.link_ups - ups[0],
           u_nbr_b.link_ups - ups[1]));
@@ -400,7 +426,7 @@
     realtime asked;
     if (!$value$plusargs("lp_timeout=%d", units)) units = 64;
     apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
-    if (units > 0) begin
+    if (units >= 0) begin
       apb_write(LP_REG_CFG, 32'(units));
     end else begin
       lp_expect_reg(LP_REG_CFG, LP_CFG_DEFAULT, "after reset");
@@ -409,7 +435,10 @@
     lp_traffic(flits);
     lp_mark_counts();
     lp_ask(first);
-    lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
+    // a timeout of 0 declines at once, so the request shows as pending for a cycle at most
+    if (units > 0)
+      lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
+    do @(posedge clk); while (lp_sent_at(first, SB_LP, LP_REQ) < 0.0);
     asked = lp_sent_at(first, SB_LP, LP_REQ);
     lp_await(first, LP_DECLINE, 1);
 
@@ -575,10 +604,15 @@
     lp_wake(3);
     lp_traffic(flits / 2);
     lp_expect_reg(LP_REG_ERRLOG_CODE, 0, "after clean low-power periods");
-    lp_expect_reg(LP_REG_IRQ_STATUS, 0, "after clean low-power periods");
+
+    // each wake is a retrain of both hops
+    lp_expect_reg(LP_REG_IRQ_STATUS, 32'h1 << LP_IRQ_RETRAIN | 32'h2 << LP_IRQ_RETRAIN,
+                  "after clean low-power periods");
+    lp_expect_reg(LP_REG_A_RETRAINS, 2, "after two wakes");
+    lp_expect_reg(LP_REG_B_RETRAINS, 2, "after two wakes");
   endtask
 
-  // LP_EN cleared while a request is pending, then the other neighbor asks
+  // LP_EN cleared while a request is pending declines it at once, then the other neighbor asks
   task automatic run_lp_en_cleared(input int first);
     apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
     apb_write(LP_REG_CFG, LP_CFG_LONGEST);
@@ -587,9 +621,10 @@
     lp_ask(first);
     lp_wait_status((first == 0) ? LP_A_PENDING : LP_B_PENDING, "with one request pending");
     apb_write(LP_REG_CTRL, LP_CTRL_DEFAULT);
+    lp_await(first, LP_DECLINE, 1);
+    lp_expect_reg(LP_REG_STATUS, 0, "after LP_EN was cleared");
     lp_ask(1 - first);
-    lp_await(0, LP_DECLINE, 1);
-    lp_await(1, LP_DECLINE, 1);
+    lp_await(1 - first, LP_DECLINE, 1);
     repeat (2000) @(posedge clk);
     check(lp_new_any(0) == 1 && lp_new_any(1) == 1, "LP messages besides one decline each");
     lp_expect_reg(LP_REG_STATUS, 0, "after LP_EN was cleared");
@@ -642,6 +677,7 @@
       // everything is cleared, and both hops come up fresh
       lp_watch_idle = 1'b0;
       lp_state_cleared = 1'b1;
+      lp_mark_counts();
       @(negedge clk);
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
@@ -678,6 +714,7 @@
       wait_active();
       $display("%0t both hops ACTIVE again after rst_n", $realtime);
       check(!u_nbr_a.last_peer_kept && !u_nbr_b.last_peer_kept, "retimer sent kept 1 after rst_n");
+      check(lp_new_any(0) == 0 && lp_new_any(1) == 0, "LP message after rst_n in LOW_POWER");
       lp_expect_reg(LP_REG_CTRL, LP_CTRL_DEFAULT, "after rst_n");
       lp_expect_reg(LP_REG_STATUS, 0, "after rst_n");
       lp_check_active("after rst_n");
@@ -1105,6 +1142,7 @@
       "lp_wake_b": run_lp_wake(1);
       "lp_wake_reg": run_lp_wake(2);
       "lp_wake_sb": run_lp_wake(4);
+      "lp_wake_detect": run_lp_wake(5);
       "lp_reset": run_lp_reset(0);
       "lp_reset_a_rx": run_lp_reset(1);
       "lp_reset_b_rx": run_lp_reset(2);
@@ -1116,4 +1154,8 @@
       "sb_counter_race": run_sb_counter_race();
       default: found = 1'b0;
     endcase
+    if (found)
+      check(u_nbr_a.protocol_errors == 0 && u_nbr_b.protocol_errors == 0, $sformatf(
+            "neighbors saw %0d and %0d protocol errors (LP messages out of step among them)",
+            u_nbr_a.protocol_errors, u_nbr_b.protocol_errors));
   endtask

@@ -148,6 +148,7 @@ module tb_nbr_phy #(
   bit sb_restart_request;
   bit lp_request_asked;
   bit lp_wake_asked;
+  bit lp_leave_asked;
 
   bit sent_kept;
   bit peer_detect_seen;
@@ -355,6 +356,11 @@ module tb_nbr_phy #(
     lp_wake_asked = 1'b1;
   endtask
 
+  // leave low power with TRN_DETECT alone, as a partner that lost track of the handshake
+  task automatic lp_leave();
+    lp_leave_asked = 1'b1;
+  endtask
+
   // ------------------------------------------------------------------
   // knob defaults and plusargs
   // ------------------------------------------------------------------
@@ -377,6 +383,7 @@ module tb_nbr_phy #(
     sb_restart_request = 1'b0;
     lp_request_asked = 1'b0;
     lp_wake_asked = 1'b0;
+    lp_leave_asked = 1'b0;
     reg_tag = 4'd0;
     for (int i = 0; i < 16; i++) begin
       cpl_done[i] = 1'b0;
@@ -612,6 +619,14 @@ module tb_nbr_phy #(
         picked = 1'b1;
       end
       if (!picked) return;
+      begin
+        sb_entry_t sent;
+        sent.opcode = sb_shift[3:0];
+        sent.seq = sb_shift[7:4];
+        sent.body = sb_shift[55:8];
+        sent.at = $realtime;
+        sb_tx_log.push_back(sent);
+      end
       if (sb_error_next > 0 || (sb_error_percent > 0 && prng_below(
               rng, 100
           ) < sb_error_percent)) begin
@@ -621,14 +636,6 @@ module tb_nbr_phy #(
         sb_shift[flip] = ~sb_shift[flip];
       end
       sb_tx_count++;
-      begin
-        sb_entry_t sent;
-        sent.opcode = sb_shift[3:0];
-        sent.seq = sb_shift[7:4];
-        sent.body = sb_shift[55:8];
-        sent.at = $realtime;
-        sb_tx_log.push_back(sent);
-      end
       sb_busy  = 1'b1;
       sb_bit   = 0;
       sb_phase = 0;
@@ -900,6 +907,11 @@ module tb_nbr_phy #(
         lp_wakes_sent++;
         leave_low_power();
       end
+    end
+
+    if (lp_leave_asked) begin
+      lp_leave_asked = 1'b0;
+      if (state == ST_LOW_POWER) leave_low_power();
     end
 
     if (lp_phase == LPP_GRANTED) begin
