@@ -333,3 +333,13 @@ a bound or after one rule was taken out to see that the model catches it.
      - The retimer sees the flit in sfb_ab at the second check, sends
        LP_CANCEL to both and forwards the flit. It never drives electrical
        idle while the flit is held.
+
+The ACK during a replay runs as tb_txs ack_in_replay16 and ack_in_replay8. A
+late NAK there names the sender's oldest flit while the receiver model
+already holds newer ones, and the ACK follows 3 or 4 cycles later. The run
+fails if no ACK passes the replay position, and the testbench fails any read
+of a freed entry. The corrupted NOP on an idle hop runs, without the
+low-power step, as tb_lrx idle_nak. The two replay worst cases have no
+directed test yet. tb_txs nak_sweep16 and nak_sweep8 hold the 12-cycle bound
+for NAKs at random offsets, but they do not set up the exact traces above.
+The low-power cases wait for low power.

@@ -38,6 +38,8 @@ module tb_txs;
   int byp_pct = 100;
   int ack_hold_every = 0;
   int ack_hold_len = 0;
+  int ack_in_replay = 0;
+  int ack_in_replay_seen = 0;
 
   // clock and reset
   logic clk;
@@ -781,6 +783,7 @@ module tb_txs;
       item.oow = 0;
       item.timeout = 0;
       ret_q.push_front(item);
+      if (ack_in_replay > 0) push_ack_in_replay();
     end
     if (oow_every > 0 && down == 0 && !produce_stop && below(
             oow_every
@@ -800,6 +803,24 @@ module tb_txs;
   endtask
 
   // drive one returned header (or a timeout) into the port for the next cycle
+  // The NAK just queued names the sender's oldest flit, while the receiver may
+  // hold newer ones. Its ACK follows a few cycles later, inside the replay, and
+  // returns queued behind it are raised to it so none goes back in time.
+  task automatic push_ack_in_replay();
+    ret_item_t item;
+    logic [7:0] ack;
+    ack = rx_expected - 1;
+    item = ret_q[0];
+    item.arrive = cyc + ack_in_replay;
+    item.ack = ack;
+    item.nak = 1'b0;
+    ret_q.insert(1, item);
+    for (int i = 2; i < ret_q.size(); i++) begin
+      if (seq_diff(ack, ret_q[i].ack) < 128) ret_q[i].ack = ack;
+      if (ret_q[i].arrive < item.arrive) ret_q[i].arrive = item.arrive;
+    end
+  endtask
+
   task automatic step_return();
     lrx_rxack_valid <= 1'b0;
     lrx_rxack_nak <= 1'b0;
@@ -1050,6 +1071,7 @@ module tb_txs;
   // ---------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n && cyc > 2) begin
+      if (u_rply.rply_send_behind && rply_replay_valid) ack_in_replay_seen++;
       step_events();
       step_ftx();
       step_sfb();
@@ -1085,6 +1107,7 @@ module tb_txs;
     void'($value$plusargs("byp_pct=%d", byp_pct));
     void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
     void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
+    void'($value$plusargs("ack_in_replay=%d", ack_in_replay));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
@@ -1166,6 +1189,10 @@ module tb_txs;
     if (ev_payload != slots_payload_before || ev_nop != slots_nop_before)
       fail("sent events do not match the wire");
     if (rply_oldest_seq != tb_oldest) fail("oldest sequence number");
+    if (ack_in_replay > 0) begin
+      $display("ACKs that passed the replay position: %0d", ack_in_replay_seen);
+      if (ack_in_replay_seen == 0) fail("no ACK passed the replay position");
+    end
     if (flush_ack && flush_mixed == 0) begin
       fail("no link down with acknowledged flits still in the ring");
     end
