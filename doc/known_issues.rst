@@ -20,6 +20,18 @@ failing.
        replayed instead. The CORRECTED counter and the lane counters' share of
        corrected symbols stay 0, and the 36-cycle limit for a corrected flit
        (DR-1) is not measured.
+   * - Closing beats less than four beats apart behind a correction
+     - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
+       of 8, one per landing slot. Well-formed flits need four beats each, so
+       at most three wait at once. Only closing beats left alone by repeated
+       elastic buffer overflows can come closer, and a long run of them
+       behind a correction would overflow the landing ring and the queue. The
+       bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
+   * - Timing of the corrected-CRC check not measured
+     - The registered stage of mrt_lrx_fix (byte position table lookup, error
+       value products, sum and zero test) is 25 two-input gate levels deep and
+       about 21,000 such gates per port after Yosys and ABC (ltp). make synth
+       has not timed it at the ASAP7 slow corner yet.
    * - Low power not built
      - LP messages reach mrt_trn and are ignored, LP_STATUS reads 0, and
        CTRL.LP_EN, CTRL.WAKE and LP_CFG have no effect. The rules (DR-6, R-2)
@@ -44,7 +56,9 @@ failing.
        were killed at the first run. M002 and M007 survived and are killed by
        checks added since (tb_sfb bypass rule, tb_txs flush_acked). M006 is
        equivalent and waived in dv/tests/mutants_waived.txt. Rows M015 and M017
-       to M030 have not been run, so the target is not part of CI yet.
+       to M030 have not been run, so the target is not part of CI yet. The
+       line of M011 (the tie-off of the correction outputs) is gone since the
+       correction path was connected.
    * - Top-level parameter range
      - lint and elab cover NUM_STACKS 1, 2 and 4, SFB_DEPTH 16, 24 and 64,
        RPLY_DEPTH 32, 48, 64 and 128 and EB_DEPTH 4, 8 and 16, but top-level
