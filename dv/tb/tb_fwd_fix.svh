@@ -113,9 +113,7 @@
 
   // expected counts at each receiving port since the last baseline
   longint exp_corrected[2];
-  longint amb_corrected[2];  // changed by a miscorrection that the CRC rejects
   longint exp_lane[2][18];
-  longint amb_lane[2][18];
   longint exp_uncorrectable[2];
   longint exp_crc_fail[2];
   longint exp_fixed_flits[2];
@@ -154,13 +152,11 @@
 
   function automatic void fix_reset_expect(int port);
     exp_corrected[port] = 0;
-    amb_corrected[port] = 0;
     exp_uncorrectable[port] = 0;
     exp_crc_fail[port] = 0;
     exp_fixed_flits[port] = 0;
     for (int lane = 0; lane < 18; lane++) begin
       exp_lane[port][lane] = 0;
-      amb_lane[port][lane] = 0;
     end
     naks_out[port] = 0;
     bad_arrivals[port].delete();
@@ -213,12 +209,6 @@
     if (!good) begin
       exp_crc_fail[port]++;
       bad_arrivals[port].push_back(rec.time_first);
-      amb_corrected[port] += symbols;
-      for (int b = 0; b < 256; b++)
-      if (change[8*b+:8] != 0) begin
-        lane = byte_lane(port, b);
-        amb_lane[port][lane]++;
-      end
       return;
     end
     if (verdict == RS_FIXED) begin
@@ -245,11 +235,19 @@
     return 1'b0;
   endfunction
 
+  // arrival of the oldest flit ahead that this one waits behind, for messages
+  function automatic real behind_since(int port, real arrive);
+    foreach (marks[port][k]) if (marks[port][k].arrive < arrive) return marks[port][k].arrive;
+    return arrive;
+  endfunction
+
   function automatic void fix_take_out(int port, tb_port_mon::flit_rec_t rec);
     longint key;
     int from;
     int kind;
     int latency;
+    real arrive;
+    int arrive_class;
 
     // NAKs on the wire, each needs a bad arrival at this port not yet used
     if (rec.flit[20] && rec.flit[31:0] != 0) begin
@@ -284,6 +282,8 @@
            $realtime - marks[from][0].leave > 200.0 * PERIOD)
       void'(marks[from].pop_front());
 
+    arrive = fix_arrive[from][key];
+    arrive_class = fix_arrive_class[from][key];
     fix_arrive[from].delete(key);
     fix_arrive_class[from].delete(key);
     fix_count[kind]++;
@@ -292,9 +292,12 @@
     if (!fix_check_latency) return;
     if (kind >= LAT_CORRECTED && latency > LATENCY_CORRECTED)
       check(1'b0, $sformatf(
-            "%0s flit forwarded to port %s after %0d cycles (limit %0d)",
-            (kind == LAT_CORRECTED) ? "corrected" : "waiting", port_name(port), latency,
-            LATENCY_CORRECTED));
+            "%0s flit (stack %0d) forwarded to port %s after %0d cycles (limit %0d), %0d cycles after the corrected flit arrived%0s%0s",
+            (kind == LAT_CORRECTED) ? "corrected" : "waiting", rec.flit[3:2], port_name(port),
+            latency, LATENCY_CORRECTED,
+            cycles_between(behind_since(from, arrive), arrive),
+            (arrive_class == 1) ? ", skip set on receive" : "",
+            (rec.last_skip >= arrive) ? ", skip set on transmit" : ""));
     if (kind == 0 && latency > LATENCY_CLEAN)
       check(1'b0, $sformatf(
             "clean flit forwarded to port %s after %0d cycles (limit %0d)", port_name(port),
@@ -424,17 +427,15 @@
     end
   endtask
 
-  // Symbols of a miscorrected flit that the CRC then rejects may or may not be counted, so
-  // those give a range.
+  // symbols count only in flits that pass the CRC, so a miscorrection adds nothing
   task automatic check_counts(input int port, input bit exact_lanes);
     longint values[QUIET_COUNTERS];
     longint lanes[18];
     string line;
     read_quiet(port, values, lanes);
-    check(values[0] >= exp_corrected[port] &&
-              values[0] <= exp_corrected[port] + amb_corrected[port], $sformatf(
-          "CORRECTED of port %s is %0d, expected %0d (up to %0d more for miscorrections)",
-          port_name(port), values[0], exp_corrected[port], amb_corrected[port]));
+    check(values[0] == exp_corrected[port], $sformatf(
+          "CORRECTED of port %s is %0d, expected %0d", port_name(port), values[0],
+          exp_corrected[port]));
     line = "";
     for (int lane = 0; lane < 18; lane++) begin
       if (lanes[lane] != 0 || exp_lane[port][lane] != 0)
@@ -446,18 +447,16 @@
                       exp_lane[port][lane], lane, port_name(port),
                       channel_errors(port, lane) - channel_base[port][lane]));
       if (exact_lanes)
-        check(lanes[lane] >= exp_lane[port][lane] &&
-                  lanes[lane] <= exp_lane[port][lane] + amb_lane[port][lane], $sformatf(
-              "lane counter %0d of port %s is %0d, expected %0d (up to %0d more)", lane,
-              port_name(port), lanes[lane], exp_lane[port][lane], amb_lane[port][lane]));
+        check(lanes[lane] == exp_lane[port][lane], $sformatf(
+              "lane counter %0d of port %s is %0d, expected %0d", lane, port_name(port),
+              lanes[lane], exp_lane[port][lane]));
       else
         check(lanes[lane] >= exp_lane[port][lane], $sformatf(
               "lane counter %0d of port %s is %0d, at least %0d expected", lane,
               port_name(port), lanes[lane], exp_lane[port][lane]));
     end
-    $display("port %s: CORRECTED %0d, expected %0d (+%0d), %0d flits fixed; lanes read/expected:%s",
-             port_name(port), values[0], exp_corrected[port], amb_corrected[port],
-             exp_fixed_flits[port], line);
+    $display("port %s: CORRECTED %0d, expected %0d, %0d flits fixed, lanes read/expected:%s",
+             port_name(port), values[0], exp_corrected[port], exp_fixed_flits[port], line);
     check(values[1] == exp_uncorrectable[port], $sformatf(
           "UNCORRECTABLE of port %s is %0d, expected %0d", port_name(port), values[1],
           exp_uncorrectable[port]));
@@ -687,7 +686,7 @@
     lb.ack_freeze = 1'b1;
     first = lb.expect_seq;
     for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, 3);
-    while (!(lb.expect_seq == first + 4 * NUM_STACKS && lb.shown.ack == lb.expect_seq - 1))
+    while (!(lb.expect_seq == first + 3 * NUM_STACKS && lb.shown.ack == lb.expect_seq - 1))
       @(posedge clk);
     named = lb.expect_seq - 1;
     mask = symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 1, 1) |
@@ -707,7 +706,7 @@
                                               lb.arrivals[seq]));
     check(lb.arrivals.exists(named + 1) && lb.arrivals[named+1] >= 2, $sformatf(
           "seq %0d after the one acknowledged was not replayed", named + 1));
-    check(lb.duplicates - dups >= 4 * NUM_STACKS, $sformatf(
+    check(lb.duplicates - dups >= 3 * NUM_STACKS, $sformatf(
           "%0d duplicates at B from the replay", lb.duplicates - dups));
     $display("fix_ack: ACK named %0d, B saw %0d duplicates", named & 255, lb.duplicates - dups);
     lb.ack_freeze = 1'b0;
@@ -733,6 +732,9 @@
     la.add_payloads(1, longint'(lb.buffer_size[1]) + 8);
     while (lb.committed[1] < longint'(lb.buffer_size[1])) @(posedge clk);
     repeat (400) @(posedge clk);
+    check(la.tag_index[1] == longint'(lb.buffer_size[1]) + 8 && sb.outstanding(0, 1) == 8,
+          $sformatf("neighbor A sent %0d on stack 1, %0d not yet at B", la.tag_index[1],
+                    sb.outstanding(0, 1)));
     held = lb.committed[1];
     check(held == longint'(lb.buffer_size[1]), $sformatf("B committed %0d on stack 1 with %0d credits",
                                                       held, lb.buffer_size[1]));
@@ -744,6 +746,9 @@
     start = u_nbr_b.injected_flits;
     lb.stall[1] = 1'b0;
     while (u_nbr_b.injected_flits == start) @(posedge clk);
+    $display("fix_credit: header 0x%08h sent as 0x%08h, credit stack %0d count %0d",
+             u_nbr_b.injected_last[31:0] ^ mask[31:0], u_nbr_b.injected_last[31:0],
+             u_nbr_b.injected_last[22:21] ^ mask[22:21], u_nbr_b.injected_last[30:23] ^ mask[30:23]);
     while (u_nbr_b.inject_queue.size() > 0) @(posedge clk);
     check(lb.committed[1] == held + 8, $sformatf(
           "B committed %0d on stack 1 while its only new credit was in the corrected flit",
