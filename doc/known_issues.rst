@@ -33,6 +33,13 @@ failing.
    * - DROPPED counter
      - A link down can free an entry from the replay ring and one from the
        buffer queue in the same cycle. The counter then counts one of them.
+   * - Flits arriving during a link-down drain
+     - On link down the queues toward the hop are drained until they are
+       empty, and a flit the upstream hop commits while the drain runs joins
+       a queue and is dropped with the rest. The specification keeps flits
+       that arrive after the link down. Entries freed from the replay ring
+       return credit at once, so with a full buffer the upstream neighbor can
+       land new flits before the drain ends. No test covers this yet.
    * - FLITS_TX after a take-back
      - A new flit taken back by a NAK before its first beat left is counted as
        a replay when it goes out, so FLITS_TX can read low.
