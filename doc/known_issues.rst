@@ -38,6 +38,13 @@ failing.
    * - Unbounded proofs of mrt_sfb and mrt_rply
      - make formal runs them as bounded checks only (depth 12 and 16). An
        unbounded pdr run did not decide within 7 and 30 minutes.
+   * - Flits arriving during a link-down drain
+     - On link down the queues toward the hop are drained until they are
+       empty, and a flit the upstream hop commits while the drain runs joins
+       a queue and is dropped with the rest. The specification keeps flits
+       that arrive after the link down. Entries freed from the replay ring
+       return credit at once, so with a full buffer the upstream neighbor can
+       land new flits before the drain ends. No test covers this yet.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
