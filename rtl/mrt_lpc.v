@@ -267,17 +267,23 @@ module mrt_lpc (
   end
 
   // Messages to the neighbors. A wake can come while LP_ENTER still waits for
-  // its port, so LP_WAKE is owed in a flag of its own and goes out behind it.
-  reg     [        PORTS-1:0] lpc_msg_valid_q;
-  reg     [MRT_SB_KIND_W-1:0] lpc_msg_kind_q  [0:PORTS-1];
-  reg     [        PORTS-1:0] lpc_wake_owed_q;
+  // its port, so LP_WAKE is owed in a flag of its own, and it goes out behind
+  // a message that was waiting at the wake and ahead of any later one.
+  reg  [        PORTS-1:0] lpc_msg_valid_q;
+  reg  [MRT_SB_KIND_W-1:0] lpc_msg_kind_q    [0:PORTS-1];
+  reg  [        PORTS-1:0] lpc_wake_owed_q;
+  reg  [        PORTS-1:0] lpc_wake_behind_q;
+  wire [        PORTS-1:0] lpc_show_msg;
 
-  integer                     index;
+  assign lpc_show_msg = lpc_msg_valid_q & (~lpc_wake_owed_q | lpc_wake_behind_q);
+
+  integer index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lpc_msg_valid_q <= {PORTS{1'b0}};
-      lpc_wake_owed_q <= {PORTS{1'b0}};
+      lpc_msg_valid_q   <= {PORTS{1'b0}};
+      lpc_wake_owed_q   <= {PORTS{1'b0}};
+      lpc_wake_behind_q <= {PORTS{1'b0}};
       for (index = 0; index < PORTS; index = index + 1) begin
         lpc_msg_kind_q[index] <= MRT_LP_DECLINE;
       end
@@ -286,13 +292,15 @@ module mrt_lpc (
         if (lpc_send[index]) begin
           lpc_msg_valid_q[index] <= 1'b1;
           lpc_msg_kind_q[index]  <= lpc_send_kind;
-        end else if (lpc_tx_ready[index]) begin
+        end else if (lpc_tx_ready[index] && lpc_show_msg[index]) begin
           lpc_msg_valid_q[index] <= 1'b0;
         end
 
         if (lpc_wake_d) begin
           lpc_wake_owed_q[index] <= 1'b1;
-        end else if (lpc_tx_ready[index] && !lpc_msg_valid_q[index]) begin
+          lpc_wake_behind_q[index] <= lpc_msg_valid_q[index] &&
+              !(lpc_tx_ready[index] && lpc_show_msg[index]);
+        end else if (lpc_tx_ready[index] && !lpc_show_msg[index]) begin
           lpc_wake_owed_q[index] <= 1'b0;
         end
       end
@@ -300,9 +308,9 @@ module mrt_lpc (
   end
 
   assign a_lp_tx_valid = lpc_msg_valid_q[MRT_LPC_A] || lpc_wake_owed_q[MRT_LPC_A];
-  assign a_lp_tx_kind = lpc_msg_valid_q[MRT_LPC_A] ? lpc_msg_kind_q[MRT_LPC_A] : MRT_LP_WAKE;
+  assign a_lp_tx_kind = lpc_show_msg[MRT_LPC_A] ? lpc_msg_kind_q[MRT_LPC_A] : MRT_LP_WAKE;
   assign b_lp_tx_valid = lpc_msg_valid_q[MRT_LPC_B] || lpc_wake_owed_q[MRT_LPC_B];
-  assign b_lp_tx_kind = lpc_msg_valid_q[MRT_LPC_B] ? lpc_msg_kind_q[MRT_LPC_B] : MRT_LP_WAKE;
+  assign b_lp_tx_kind = lpc_show_msg[MRT_LPC_B] ? lpc_msg_kind_q[MRT_LPC_B] : MRT_LP_WAKE;
 
   // LP_STATUS
   assign lpc_status = {lpc_pend_q[MRT_LPC_B], lpc_pend_q[MRT_LPC_A], (lpc_state_q == MRT_LPC_LOW)};

@@ -573,19 +573,34 @@ module mrt_port #(
   );
 
   // LP messages share the training client of the sideband and go first, so
-  // LP_WAKE reaches the neighbor ahead of the TRN_DETECT of the wake
+  // LP_WAKE reaches the neighbor ahead of the TRN_DETECT of the wake. A
+  // message on offer stays until the sideband takes it, whichever came first.
   wire                       port_trn_tx_valid;
   wire [MRT_SB_CLIENT_W-1:0] port_trn_tx_msg;
   wire                       port_trn_tx_ready;
+  wire                       port_lp_pick;
+  reg                        port_offer_held_q;
+  reg                        port_offer_lp_q;
 
   assign port_trn_tx_valid = lp_tx_valid | trn_sb_tx_valid;
-  assign port_trn_tx_msg = lp_tx_valid ?
+  assign port_lp_pick = port_offer_held_q ? port_offer_lp_q : lp_tx_valid;
+  assign port_trn_tx_msg = port_lp_pick ?
       {{(MRT_SB_BODY_W - MRT_SB_KIND_W) {1'b0}}, lp_tx_kind, MRT_SB_OP_LP} : trn_sb_tx_msg;
-  assign lp_tx_ready = port_trn_tx_ready & lp_tx_valid;
-  assign sb_trn_tx_ready = port_trn_tx_ready & ~lp_tx_valid;
+  assign lp_tx_ready = port_trn_tx_ready & port_lp_pick;
+  assign sb_trn_tx_ready = port_trn_tx_ready & ~port_lp_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_offer_held_q <= 1'b0;
+      port_offer_lp_q   <= 1'b0;
+    end else begin
+      port_offer_held_q <= port_trn_tx_valid & ~port_trn_tx_ready;
+      port_offer_lp_q   <= port_lp_pick;
+    end
+  end
 
   assign lp_rx_valid = sb_trn_rx_valid && (sb_trn_rx_msg[MRT_SB_OP_W-1:0] == MRT_SB_OP_LP);
-  assign lp_rx_kind = sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_KIND_LSB+:MRT_SB_KIND_W];
+  assign lp_rx_kind  = sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_KIND_LSB+:MRT_SB_KIND_W];
 
   // sideband
   wire sb_err;
