@@ -12,6 +12,7 @@ module tb_fwd #(
 
   // registers
   localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_SKIP_INTERVAL = 12'h00C;
   localparam bit [11:0] REG_COUNTERS = 12'h100;
   localparam bit [11:0] REG_COUNTER_STRIDE = 12'h040;
   localparam bit [31:0] ID_VALUE = 32'h4D52_5401;
@@ -698,6 +699,7 @@ module tb_fwd #(
     bit [31:0] word;
     string line;
     int pool;
+    int skip;
 
     $timeformat(-9, 1, " ns", 0);
     if (!$value$plusargs("test=%s", test)) test = "flow";
@@ -764,6 +766,7 @@ module tb_fwd #(
     nbr_rst_n = 1'b1;
     apb_read(REG_ID, word);
     check(word == ID_VALUE, $sformatf("ID 0x%08h", word));
+    if ($value$plusargs("skip=%d", skip)) apb_write(REG_SKIP_INTERVAL, skip);
     wait_active();
     $display("%0t both hops ACTIVE after %0d cycles, widths %0d and %0d", $realtime, cycles,
              u_nbr_a.width8 ? 8 : 16, u_nbr_b.width8 ? 8 : 16);
