@@ -11,7 +11,7 @@ LINT_BUILDS ?= $(shell cat rtl/builds.txt 2>/dev/null | grep -v '^\#' | tr ' ' '
 
 .PHONY: all lint test test-long elab model formal synth pnr mutants clean
 
-all: lint test elab
+all: lint test elab mutants
 
 lint:
 	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }
@@ -54,8 +54,9 @@ formal:
 	  mkdir -p $(BUILD)/formal; (cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$sby_file .sby) $$(basename $$sby_file)); \
 	done
 
+# the unmutated runs are taken from a fresh make test where it has them
 mutants:
-	@scripts/mutants.py run --out $(BUILD)/mutants $(if $(UNITS),--units $(UNITS))
+	@scripts/mutants.py run --out $(BUILD)/mutants --baseline $${BUILD_DIR:-build/tests}/results.txt $(if $(UNITS),--units $(UNITS))
 
 # The OpenROAD flow: synthesis of the whole design, then timing at floorplan
 ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn

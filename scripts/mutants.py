@@ -419,23 +419,39 @@ def run_test(dest, test, timeout, keep):
     return "failed", f"by {failed[0]}{more}"
 
 
+def locate(row, root):
+    """Line number of the row's old text in its file, or why it cannot be placed.
+
+    The text is looked up among the lines a fault can be drawn from, so a reset
+    value with the same text does not make it ambiguous. The line column is only
+    a hint, since the RTL keeps moving under the table."""
+    path = root / row["file"]
+    if not path.exists():
+        return None, "gone"
+    found = [number for number, code, _ in candidate_lines(path) if code.strip() == row["old"]]
+    if not found:
+        return None, "gone"
+    if len(found) > 1:
+        return None, f"ambiguous at lines {', '.join(map(str, found))}"
+    return found[0], None
+
+
 def apply_row(row, dest):
     """Copy the tree and put the fault in; None when done, else why not."""
     if not copy_tree(dest, row["test"]):
         return "no test"
+    number, problem = locate(row, dest)
+    if problem:
+        return problem
     path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines):
-        return "gone"
     line = lines[number - 1].rstrip("\n")
     code = code_part(line, False)[0].rstrip()
-    if code.strip() != row["old"]:
-        return "gone"
     indent = line[:len(line) - len(line.lstrip())]
     comment = line[len(code):] if line.startswith(code) else ""
     lines[number - 1] = indent + row["new"] + comment + "\n"
     path.write_text("".join(lines))
+    row["at"] = number
     return None
 
 
@@ -451,6 +467,26 @@ def judge(row, out, timeout, keep, baseline):
     if base != "passed":
         return "base fails", f"unmutated {row['test']}: {base}"
     return {"failed": "killed", "passed": "survived"}.get(outcome, outcome), detail
+
+
+def recorded_baseline(test, results):
+    """Outcome of the unmutated test from a make test results file, None when not there."""
+    entries = [line.split()[:2] for line in results.read_text().splitlines() if line.strip()]
+    if "/" in test:
+        verdicts = [verdict for verdict, run in entries if run == test]
+    else:
+        verdicts = [verdict for verdict, run in entries if run.startswith(test + "/")]
+    if not verdicts:
+        return None
+    return "passed" if all(verdict == "PASS" for verdict in verdicts) else "failed"
+
+
+def fresh(results):
+    """True when the results file is newer than every source it was made from."""
+    sources = [ROOT / "scripts/run_tests.sh"]
+    for folder in ("rtl", "dv"):
+        sources += [path for path in (ROOT / folder).rglob("*") if path.is_file()]
+    return results.exists() and results.stat().st_mtime > max(path.stat().st_mtime for path in sources)
 
 
 def baseline_run(test, out, timeout, keep):
@@ -491,6 +527,16 @@ def run(args):
         fail(f"not in the table: {', '.join(sorted(missing))}")
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    # waived rows are only placed, unless named
+    bad = 0
+    if not args.ids:
+        for row in rows:
+            if row["id"] in waived:
+                number, problem = locate(row, ROOT)
+                bad += problem is not None
+                print(f"{row['id']} {problem or 'waived':<10} {row['unit']} {row['file']}:{number or row['line']} "
+                      f"not run: {waived[row['id']]}")
+        rows = [row for row in rows if row["id"] not in waived]
     if args.units:
         units = {u if u.startswith("mrt_") else f"mrt_{u}" for u in args.units.split(",")}
         rows = [row for row in rows if row["unit"] in units]
@@ -501,10 +547,20 @@ def run(args):
     most = max(1, (os.cpu_count() or 2) // 2)
     jobs = min(args.jobs or most, most)
     counts = {"killed": 0, "survived": 0, "other": 0}
-    bad = 0
+    # the unmutated tests: taken from a fresh make test when it ran them, else run here
+    results = Path(args.baseline) if args.baseline else None
+    if results and not fresh(results):
+        print(f"{results} is missing or older than the sources, so the unmutated tests run here")
+        results = None
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baselines = {test: pool.submit(baseline_run, test, out, args.timeout, args.keep)
-                     for test in sorted({row["test"] for row in rows})}
+        baselines = {}
+        for test in sorted({row["test"] for row in rows}):
+            recorded = recorded_baseline(test, results) if results else None
+            if recorded:
+                baselines[test] = concurrent.futures.Future()
+                baselines[test].set_result(recorded)
+            else:
+                baselines[test] = pool.submit(baseline_run, test, out, args.timeout, args.keep)
         futures = {pool.submit(judge, row, out, args.timeout, args.keep, baselines[row["test"]]): row
                    for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -515,7 +571,7 @@ def run(args):
             note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
             if kind != "killed" and row["id"] not in waived:
                 bad += 1
-            print(f"{row['id']} {verdict:<10} {row['unit']} {row['class']} {row['file']}:{row['line']} "
+            print(f"{row['id']} {verdict:<10} {row['unit']} {row['class']} {row['file']}:{row.get('at', row['line'])} "
                   f"{row['test']} {detail.strip()}{note}".rstrip(), flush=True)
 
     print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['other']} other")
@@ -541,6 +597,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=0)
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--baseline", default="")
 
     args = parser.parse_args()
     if args.command == "draw":
