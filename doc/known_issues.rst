@@ -27,9 +27,16 @@ failing.
    * - Elastic buffer depth 4 at 300 ppm
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4. Depths 8 and 16 hold at both signs (DR-9).
-   * - Unbounded proofs of mrt_sfb and mrt_rply
-     - make formal runs them as bounded checks only (depth 12 and 16). An
-       unbounded pdr run did not decide within 7 and 30 minutes.
+   * - Unbounded proof of mrt_sfb
+     - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
+       proof of depth 12 only. An unbounded pdr run did not decide within 7
+       minutes. A k-induction at depth 10 fails on the entry count
+       assertions, because the contents of the free list and the stack
+       queues need invariants that are not written yet. mrt_rply is proved
+       by k-induction at depth 6 (RPLY_DEPTH 3).
+   * - Sequence numbers in the proofs
+     - MRT_SEQ_W is a constant of mrt_defs.vh, so the mrt_lrx and mrt_rply
+       proofs run with 8-bit sequence numbers and not at 3 bits.
    * - DROPPED counter
      - A link down can free an entry from the replay ring and one from the
        buffer queue in the same cycle. The counter then counts one of them.
@@ -39,18 +46,32 @@ failing.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
-   * - Mutants not yet in CI
-     - make mutants has judged 15 of the 30 rows in dv/tests/mutants.tsv. 12
-       were killed at the first run. M002 and M007 survived and are killed by
-       checks added since (tb_sfb bypass rule, tb_txs flush_acked). M006 is
-       equivalent and waived in dv/tests/mutants_waived.txt. Rows M015 and M017
-       to M030 have not been run, so the target is not part of CI yet.
+   * - Mutant table not fully judged
+     - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
+       one run that kills it, and the unmutated result of that run comes
+       from make test. With these runs M001 to M005, M007 to M012, M014 and
+       M015 are killed (M003 needed tb_sfb d64s4_flush_s9, since the fault
+       only touches the flush drain). M016 to M022 were killed against their
+       whole unit testbench and have not been rerun with the named run.
+       M013 and M023 to M030 have not been judged, because the runs against
+       the whole testbench (M023 and M024) ran out of wall-clock time on a
+       loaded machine. M006 is equivalent and waived in
+       dv/tests/mutants_waived.txt. A row that survives its named run fails
+       make mutants.
    * - Top-level parameter range
-     - lint and elab cover NUM_STACKS 1, 2 and 4, SFB_DEPTH 16, 24 and 64,
-       RPLY_DEPTH 32, 48, 64 and 128 and EB_DEPTH 4, 8 and 16, but top-level
-       runs exist only for the default build, SFB_DEPTH 24 with RPLY_DEPTH 32,
-       and NUM_STACKS 2 with SFB_DEPTH 16.
+     - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
+       SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
+       mrt_top and at the units. tb_fwd range_low (NUM_STACKS 1, SFB_DEPTH
+       16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16, with
+       NUM_STACKS 4 and SFB_DEPTH 64), range_eb4 (EB_DEPTH 4 at +300 and -300
+       ppm), range_skip256 and range_skip4096 run short random traffic at
+       these ends. Their builds did not finish on the shared machine before
+       they were added, so they have not passed yet and are listed in
+       dv/tests/known_failing.txt until they do. Note that tb_rxeb already
+       overflows at EB_DEPTH 4 and 300 ppm.
    * - Counterexamples of the models as directed tests
-     - doc/models.rst lists them as directed cases. The idle-hop NOP and the
-       take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
-       tb_txs NAK sweeps); the low-power ones wait for low power.
+     - doc/models.rst lists them as directed cases. The ACK during a replay
+       and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
+       and ack_in_replay8, tb_lrx idle_nak). The replay worst cases at 8 and
+       16 lanes are held only by the 12-cycle bound of the tb_txs NAK sweeps
+       and have no directed test, and the low-power ones wait for low power.
