@@ -451,8 +451,9 @@ The handshake has these further rules.
   other one, and LP_WAKE is sent to both neighbors as for any wake.
 * After LP_WAKE or CTRL.WAKE, LP_WAKE goes out on each sideband ahead of
   that port's TRN_DETECT. A hop that left LOW_POWER on its own may send its
-  TRN_DETECT first. The wake is a retrain of each hop. STATUS reads RETRAIN until ACTIVE, RETRAINS
-  and the retrain interrupt bit count it, and it counts toward
+  TRN_DETECT first.
+* The wake is a retrain of each hop. STATUS reads RETRAIN until ACTIVE,
+  RETRAINS and the retrain interrupt bit count it, and it counts toward
   RETRAIN_LIMIT like any DETECT entered with kept state.
 * A reset of x_rx_rst_n in LOW_POWER clears the receive front end and leaves
   the hop in low power. The hop trains as usual at the next wake. rst_n in
