@@ -64,8 +64,9 @@ failing.
    * - Newest low-power runs not yet run
      - tb_fwd lp_order_both, lp_timeout_zero, lp_en_cleared, lp_retrain,
        lp_wake_sb and lp_wake_detect, and the checks added with them for the
-       further low-power rules, have been built but not run. The other lp_
-       and sb_ runs passed against the first low-power RTL.
+       further low-power rules, pass Verilator elaboration but have not been
+       run. The other lp_ and sb_ runs passed against the first low-power
+       RTL.
    * - Low-power answers are not timed
      - The specification gives no latency for LP_GRANT, LP_DECLINE (other
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
