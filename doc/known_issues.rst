@@ -12,14 +12,16 @@ failing.
 
    * - Item
      - Reason
-   * - Correction path not connected
-     - mrt_fdec_fix solves up to two symbol errors per codeword and passes its
-       own tests (tb_fdec), but mrt_fdec still reports every flit with nonzero
-       syndromes as uncorrectable, and the landing storage patch and the CRC
-       update for corrected bytes are not built. Such a flit is NAKed and
-       replayed instead. The CORRECTED counter and the lane counters' share of
-       corrected symbols stay 0, and the 36-cycle limit for a corrected flit
-       (DR-1) is not measured.
+   * - Flits waiting behind a correction over 36 cycles
+     - tb_fwd fix_latency fails. Flits that arrive while a corrected flit
+       waits are forwarded 40 to 43 cycles after their first beat, over the
+       limit of 36. Not yet analysed. Note that such a flit is decided one
+       cycle after the corrected one, while the bypass offers one flit per 5
+       cycles, so it is read through the landing read path instead.
+   * - Credit carried in a corrected header (tb_fwd fix_credit)
+     - tb_fwd fix_credit fails. After a credit return that reaches the
+       retimer only in a corrected flit, port B forwards 4 flits of the
+       stalled stack where the test expects 8. Not yet analysed.
    * - Closing beats less than four beats apart behind a correction
      - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
        of 8, one per landing slot. Well-formed flits need four beats each, so
