@@ -54,3 +54,20 @@ failing.
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
        tb_txs NAK sweeps); the low-power ones wait for low power.
+   * - Flits waiting behind a corrected flit
+     - tb_fwd/fix_latency sends bursts of eight back-to-back flits over the
+       four stacks, every second burst led by a corrected flit. Corrected flits
+       leave after 29 to 33 cycles, but about one flit in fourteen of those
+       waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
+       Clean flits elsewhere keep 24, and 28 with a skip set.
+   * - Credit count in a corrected flit
+     - In tb_fwd/fix_credit neighbor B returns credit for stack 1 in one
+       corrected flit and then sends only CRC failures. The retimer forwarded
+       4 of the 8 stack 1 flits it held before the next good flit, so the
+       credit did not act as it would have from a clean flit.
+   * - Bit error runs at 1e-6
+     - tb_fwd errors and errors_width8 end after about 20,000 cycles, so hop A
+       sees two to four bit errors and at most one burst. The counter checks
+       (CORRECTED, lane counters, UNCORRECTABLE, CRC_FAIL, NAK_SENT) get more
+       events from errors_dense (2e-5 on both receive channels, random lane
+       routing) and errors_long.
