@@ -85,7 +85,7 @@ failing.
        and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
        and ack_in_replay8, tb_lrx idle_nak). The replay worst cases at 8 and
        16 lanes are held only by the 12-cycle bound of the tb_txs NAK sweeps
-       and have no directed test, and the low-power ones wait for low power, and the low-power ones run against mrt_lpc
+       and have no directed test, and the low-power ones run against mrt_lpc
        alone in tb_lpc and at the top level in tb_fwd lp_order_a, lp_order_b
        and lp_flit_at_grant, the last in a changed form (next row).
    * - Flit in flight at the low-power grant
@@ -133,3 +133,20 @@ failing.
        the lane test starts its window only at the 8,192-cycle limit. Such a
        retrain took 10,854 cycles in tb_fwd lane_loss_garbage and degrade8,
        against 2,946 for a lane that lost its detect (lane_loss_detect).
+   * - Flits waiting behind a corrected flit
+     - tb_fwd/fix_latency sends bursts of eight back-to-back flits over the
+       four stacks, every second burst led by a corrected flit. Corrected flits
+       leave after 29 to 33 cycles, but about one flit in fourteen of those
+       waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
+       Clean flits elsewhere keep 24, and 28 with a skip set.
+   * - Credit count in a corrected flit
+     - In tb_fwd/fix_credit neighbor B returns credit for stack 1 in one
+       corrected flit and then sends only CRC failures. The retimer forwarded
+       4 of the 8 stack 1 flits it held before the next good flit, so the
+       credit did not act as it would have from a clean flit.
+   * - Bit error runs at 1e-6
+     - tb_fwd errors and errors_width8 end after about 20,000 cycles, so hop A
+       sees two to four bit errors and at most one burst. The counter checks
+       (CORRECTED, lane counters, UNCORRECTABLE, CRC_FAIL, NAK_SENT) get more
+       events from errors_dense (2e-5 on both receive channels, random lane
+       routing) and errors_long.
