@@ -81,3 +81,9 @@ failing.
        the lane test starts its window only at the 8,192-cycle limit. Such a
        retrain took 10,854 cycles in tb_fwd lane_loss_garbage and degrade8,
        against 2,946 for a lane that lost its detect (lane_loss_detect).
+   * - Loss window of the reference model
+     - tb_refmodel allows a flit toward a downed hop to be lost if it was sent
+       before the neighbor of that hop cleared its state, which happens when
+       TRN_DOWN arrives, some hundred cycles after the retimer's flush. A flit
+       that lands and is dropped inside that window is not reported, so
+       tb_fwd link_down does not cover the flush dropping newer flits.
