@@ -150,3 +150,9 @@ failing.
        (CORRECTED, lane counters, UNCORRECTABLE, CRC_FAIL, NAK_SENT) get more
        events from errors_dense (2e-5 on both receive channels, random lane
        routing) and errors_long.
+   * - Loss window of the reference model
+     - tb_refmodel allows a flit toward a downed hop to be lost if it was sent
+       before the neighbor of that hop cleared its state, which happens when
+       TRN_DOWN arrives, some hundred cycles after the retimer's flush. A flit
+       that lands and is dropped inside that window is not reported, so
+       tb_fwd link_down does not cover the flush dropping newer flits.
