@@ -14,10 +14,16 @@ failing.
      - Reason
    * - Flits waiting behind a correction over 36 cycles
      - tb_fwd fix_latency fails. Flits that arrive while a corrected flit
-       waits are forwarded 40 to 43 cycles after their first beat, over the
+       waits are forwarded up to 44 cycles after their first beat, over the
        limit of 36. Not yet analysed. Note that such a flit is decided one
        cycle after the corrected one, while the bypass offers one flit per 5
        cycles, so it is read through the landing read path instead.
+   * - NAK carried in a corrected header (tb_fwd fix_ack)
+     - tb_fwd fix_ack fails. Port B sends no replay after a NAK naming 11
+       that reaches the retimer in a corrected flit, and the reference model
+       later counts 65 entries granted or occupied for port A's buffer
+       (SFB_DEPTH 64). Not yet analysed, and until it is, a credit or entry
+       accounting fault behind a correction cannot be ruled out.
    * - Credit carried in a corrected header (tb_fwd fix_credit)
      - tb_fwd fix_credit fails. After a credit return that reaches the
        retimer only in a corrected flit, port B forwards 4 flits of the
