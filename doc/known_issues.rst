@@ -46,18 +46,16 @@ failing.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
-   * - Mutant table not fully judged
+   * - Mutant run time in CI
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
-       from make test. With these runs M001 to M005, M007 to M012, M014 and
-       M015 are killed (M003 needed tb_sfb d64s4_flush_s9, since the fault
-       only touches the flush drain). M016 to M022 were killed against their
-       whole unit testbench and have not been rerun with the named run.
-       M013 and M023 to M030 have not been judged, because the runs against
-       the whole testbench (M023 and M024) ran out of wall-clock time on a
-       loaded machine. M006 is equivalent and waived in
-       dv/tests/mutants_waived.txt. A row that survives its named run fails
-       make mutants.
+       from make test. All 29 rows that are not waived are killed by their
+       named run (M003 needed tb_sfb d64s4_flush_s9, since the fault only
+       touches the flush drain), and M006 is equivalent and waived in
+       dv/tests/mutants_waived.txt. A row costs one unit build and one run,
+       61 to 99 s each at three in parallel on a loaded shared machine, so
+       the target adds several minutes to CI. It has not been timed on an
+       idle machine, and the ten-minute CI budget may be exceeded.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
