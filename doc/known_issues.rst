@@ -40,9 +40,20 @@ failing.
        value products, sum and zero test) is 25 two-input gate levels deep and
        about 21,000 such gates per port after Yosys and ABC (ltp). make synth
        has not timed it at the ASAP7 slow corner yet.
-   * - Elastic buffer depth 4 at 300 ppm
+   * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
-       pulses at EB_DEPTH 4. Depths 8 and 16 hold at both signs (DR-9).
+       pulses at EB_DEPTH 4 at 16 lanes, and the depth-4 top-level runs at 16
+       lanes that depend on it are listed in dv/tests/known_failing.txt.
+       Depths 8 and 16 hold at both signs (DR-9). With a beat in every cycle,
+       a two-flop synchronizer hides two to three beats, so a 4-deep buffer
+       has no beat of margin once the read side may only read what its
+       synchronized write pointer shows. A second design met the target in
+       simulation by reading slots before their write was visible, with a lap
+       stored in each slot to tell a stale beat from the expected one. It was
+       not taken, because such a read samples flops launched by an
+       asynchronous clock while they may be changing, which no timing
+       constraint can make safe. Best figure: depth 8 at 300 ppm of either
+       sign at every tested skip interval.
    * - Flits arriving during a link-down drain
      - On link down the queues toward the hop are drained until they are
        empty, and a flit the upstream hop commits while the drain runs joins
