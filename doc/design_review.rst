@@ -24,8 +24,9 @@ known-issues list carries the feature it waits for.
      - Flits land in flop storage at line rate. A correctable flit is patched
        there and its CRC is checked by a linear update. Commits stay in order
        and the flits behind it wait at most the correction delay.
-     - planned: top-level correction followed by back-to-back traffic (the
-       correction path is not connected, see the known issues)
+     - tb_lrx and tb_sfb back-to-back flits behind corrections, tb_fwd
+       fix_place and fix_latency (flits behind a correction reach 44
+       cycles against 36, see the known issues)
 
    * - DR-2
      - A bypass flit finds its next slots already decided as NOPs and misses
@@ -41,7 +42,9 @@ known-issues list carries the feature it waits for.
      - medium
      - A NAK takes back chosen slots whose first beat is not yet on the wire.
      - transmit pipeline model, tb_txs NAKs at random offsets at 16 and 8
-       lanes, replay bound checked in every tb_fwd run
+       lanes, replay bound checked in every tb_fwd run; tb_fwd degrade8
+       (NAKs after the third lane fails, worst 30 cycles at the ports
+       against 32)
 
    * - DR-4
      - Lane skew and bit offsets were left out of the latency budget.
@@ -89,8 +92,9 @@ known-issues list carries the feature it waits for.
      - medium
      - Both skip decisions are taken on the read side. The watermarks are
        given per depth.
-     - tb_rxeb at depths 4, 8 and 16 (depth 4 fails at 300 ppm, see the known
-       issues), make formal (mrt_rxeb)
+     - tb_rxeb at depths 4, 8 and 16 (depth 4 fails at 300 ppm, see the
+       known issues), make formal (mrt_rxeb); tb_fwd retrain_rx_reset_eb4
+       (+300 ppm) and retrain_rx_reset_eb16 (-300 ppm)
 
    * - DR-10
      - With 128 flits outstanding and all lost, the next NOP looks like a
@@ -103,7 +107,8 @@ known-issues list carries the feature it waits for.
      - Landing storage in spare RAM entries does not fit the macros.
      - low
      - Landing storage is made of flops.
-     - planned: make synth reports its size
+     - make synth (landing storage is one flop register per slot, no
+       inferred memory)
 
    * - R-1
      - A burst turns a skip set into a data beat, the descramblers slip, and
@@ -111,7 +116,8 @@ known-issues list carries the feature it waits for.
      - high
      - A port retrains its hop when no good flit has arrived for
        RETRAIN_CFG.IDLE_LIMIT flit slots.
-     - tb_trn idle-limit trigger, tb_fwd skip_burst
+     - tb_trn idle-limit trigger, tb_fwd skip_burst; tb_fwd
+       retrain_idle_limit
 
    * - R-2
      - A low-power grant crosses a payload flit in flight and the retimer
@@ -119,8 +125,8 @@ known-issues list carries the feature it waits for.
      - high
      - Neighbors confirm the grant and stop payload. The retimer checks
        emptiness again before it enters idle and otherwise cancels.
-     - hop model (grant, confirm, cancel); planned: payload crossing a grant
-       (low power is not built)
+     - hop model (grant, confirm, cancel), tb_lpc, tb_fwd
+       lp_flit_at_grant and lp_cross
 
    * - R-3
      - A neighbor that lost its state resumes against the retimer's stale
@@ -128,14 +134,17 @@ known-issues list carries the feature it waits for.
      - high
      - TRN_DETECT carries a kept flag. If either end is fresh, both clear the
        hop's link-layer state and report link down.
-     - hop model (neighbor reset), tb_trn fresh side, tb_fwd reset
+     - hop model (neighbor reset), tb_trn fresh side, tb_fwd reset;
+       tb_fwd link_down (the fresh hop starts at seq 0, neighbor B sees
+       no gap)
 
    * - R-4
      - A corrupted sfb entry is replayed for ever and blocks every stack.
      - medium
      - RETRAIN_LIMIT retrains without progress take the hop to link down
        with a fatal error naming the entry.
-     - tb_trn retrain limit, tb_fwd link_down
+     - tb_trn retrain limit, tb_fwd link_down with neighbor B idle (with B
+       still sending the hop never goes down, see the known issues)
 
    * - R-5
      - At 8 lanes a replayed flit waits behind a NOP started while its read
@@ -145,45 +154,3 @@ known-issues list carries the feature it waits for.
        gap with them instead of a NOP.
      - transmit pipeline model (10 cycles at 8 lanes), tb_txs at 8 lanes,
        tb_fwd errors_width8
-
-   * - DR-3
-     - At 8 lanes reached by a degrade in mid-traffic, the replay after a NAK
-       must still meet the bound.
-     - medium
-     - A NAK takes back chosen slots whose first beat is not yet on the wire,
-       at either width.
-     - tb_fwd degrade8 (NAKs after the third lane fails, worst 30 cycles at
-       the ports against 32)
-
-   * - DR-9
-     - After a receive reset in mid-traffic the elastic buffer restarts at its
-       nominal fill and must hold through the retrain at 300 ppm.
-     - medium
-     - Both skip decisions are taken on the read side, with the watermarks
-       given per depth.
-     - tb_fwd retrain_rx_reset_eb4 (+300 ppm) and retrain_rx_reset_eb16
-       (-300 ppm)
-
-   * - R-1
-     - A hop that receives only bad flits in mid-traffic, with ERR_LIMIT off,
-       must retrain on its own.
-     - high
-     - IDLE_LIMIT flit slots without a good flit start a retrain.
-     - tb_fwd retrain_idle_limit
-
-   * - R-3
-     - A hop that went down with a fatal error must come back without
-       resuming its old sequence and credit state.
-     - high
-     - Link down clears the hop's state, and the next DETECT carries kept 0.
-     - tb_fwd link_down (the fresh hop starts at seq 0, neighbor B sees no
-       gap)
-
-   * - R-4
-     - A bit flipped in the buffer RAM toward hop B, with traffic on both
-       hops.
-     - medium
-     - RETRAIN_LIMIT retrains without progress take hop B down with a fatal
-       error naming the entry. Its flits are dropped and counted, their
-       credits return, and hop A keeps running.
-     - tb_fwd link_down
