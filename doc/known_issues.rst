@@ -60,11 +60,13 @@ failing.
        leave after 29 to 33 cycles, but about one flit in fourteen of those
        waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
        Clean flits elsewhere keep 24, and 28 with a skip set.
-   * - Credit count in a corrected flit
-     - In tb_fwd/fix_credit neighbor B returns credit for stack 1 in one
-       corrected flit and then sends only CRC failures. The retimer forwarded
-       4 of the 8 stack 1 flits it held before the next good flit, so the
-       credit did not act as it would have from a clean flit.
+   * - tb_fwd/fix_credit expects 8 held flits
+     - The test assumes neighbor A gets credit for all 40 stack 1 flits while
+       B holds stack 1 back, so that the retimer holds 8. The retimer granted
+       36, which the credit rules allow, held 4 and forwarded all 4 on the
+       count carried by the corrected flit. The check must take the number
+       the retimer holds instead of 8, so the run fails on the test, not on
+       the design.
    * - Bit error runs at 1e-6
      - tb_fwd errors and errors_width8 end after about 20,000 cycles, so hop A
        sees two to four bit errors and at most one burst. The counter checks
