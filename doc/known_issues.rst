@@ -12,14 +12,24 @@ failing.
 
    * - Item
      - Reason
-   * - Correction path not connected
-     - mrt_fdec_fix solves up to two symbol errors per codeword and passes its
-       own tests (tb_fdec), but mrt_fdec still reports every flit with nonzero
-       syndromes as uncorrectable, and the landing storage patch and the CRC
-       update for corrected bytes are not built. Such a flit is NAKed and
-       replayed instead. The CORRECTED counter and the lane counters' share of
-       corrected symbols stay 0, and the 36-cycle limit for a corrected flit
-       (DR-1) is not measured.
+   * - Flits waiting behind a correction over 36 cycles
+     - tb_fwd fix_latency fails. Flits that arrive while a corrected flit
+       waits are forwarded up to 44 cycles after their first beat, over the
+       limit of 36. Not yet analysed. Note that such a flit is decided one
+       cycle after the corrected one, while the bypass offers one flit per 5
+       cycles, so it is read through the landing read path instead.
+   * - Closing beats less than four beats apart behind a correction
+     - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
+       of 8, one per landing slot. Well-formed flits need four beats each, so
+       at most three wait at once. Only closing beats left alone by repeated
+       elastic buffer overflows can come closer, and a long run of them
+       behind a correction would overflow the landing ring and the queue. The
+       bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
+   * - Timing of the corrected-CRC check not measured
+     - The registered stage of mrt_lrx_fix (byte position table lookup, error
+       value products, sum and zero test) is 25 two-input gate levels deep and
+       about 21,000 such gates per port after Yosys and ABC (ltp). make synth
+       has not timed it at the ASAP7 slow corner yet.
    * - Low power not built
      - LP messages reach mrt_trn and are ignored, LP_STATUS reads 0, and
        CTRL.LP_EN, CTRL.WAKE and LP_CFG have no effect. The rules (DR-6, R-2)
@@ -44,7 +54,9 @@ failing.
        were killed at the first run. M002 and M007 survived and are killed by
        checks added since (tb_sfb bypass rule, tb_txs flush_acked). M006 is
        equivalent and waived in dv/tests/mutants_waived.txt. Rows M015 and M017
-       to M030 have not been run, so the target is not part of CI yet.
+       to M030 have not been run, so the target is not part of CI yet. The
+       line of M011 (the tie-off of the correction outputs) is gone since the
+       correction path was connected.
    * - Top-level parameter range
      - lint and elab cover NUM_STACKS 1, 2 and 4, SFB_DEPTH 16, 24 and 64,
        RPLY_DEPTH 32, 48, 64 and 128 and EB_DEPTH 4, 8 and 16, but top-level
@@ -54,12 +66,6 @@ failing.
      - doc/models.rst lists them as directed cases. The idle-hop NOP and the
        take-back on a NAK have top-level or unit tests (tb_fwd fresh_nak,
        tb_txs NAK sweeps); the low-power ones wait for low power.
-   * - Flits waiting behind a corrected flit
-     - tb_fwd/fix_latency sends bursts of eight back-to-back flits over the
-       four stacks, every second burst led by a corrected flit. Corrected flits
-       leave after 29 to 33 cycles, but about one flit in fourteen of those
-       waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
-       Clean flits elsewhere keep 24, and 28 with a skip set.
    * - tb_fwd/fix_credit expects 8 held flits
      - The test assumes neighbor A gets credit for all 40 stack 1 flits while
        B holds stack 1 back, so that the retimer holds 8. The retimer granted
