@@ -18,16 +18,6 @@ failing.
        limit of 36. Not yet analysed. Note that such a flit is decided one
        cycle after the corrected one, while the bypass offers one flit per 5
        cycles, so it is read through the landing read path instead.
-   * - NAK carried in a corrected header (tb_fwd fix_ack)
-     - tb_fwd fix_ack fails. Port B sends no replay after a NAK naming 11
-       that reaches the retimer in a corrected flit, and the reference model
-       later counts 65 entries granted or occupied for port A's buffer
-       (SFB_DEPTH 64). Not yet analysed, and until it is, a credit or entry
-       accounting fault behind a correction cannot be ruled out.
-   * - Credit carried in a corrected header (tb_fwd fix_credit)
-     - tb_fwd fix_credit fails. After a credit return that reaches the
-       retimer only in a corrected flit, port B forwards 4 flits of the
-       stalled stack where the test expects 8. Not yet analysed.
    * - Closing beats less than four beats apart behind a correction
      - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
        of 8, one per landing slot. Well-formed flits need four beats each, so
@@ -148,17 +138,13 @@ failing.
        the lane test starts its window only at the 8,192-cycle limit. Such a
        retrain took 10,854 cycles in tb_fwd lane_loss_garbage and degrade8,
        against 2,946 for a lane that lost its detect (lane_loss_detect).
-   * - Flits waiting behind a corrected flit
-     - tb_fwd/fix_latency sends bursts of eight back-to-back flits over the
-       four stacks, every second burst led by a corrected flit. Corrected flits
-       leave after 29 to 33 cycles, but about one flit in fourteen of those
-       waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
-       Clean flits elsewhere keep 24, and 28 with a skip set.
-   * - Credit count in a corrected flit
-     - In tb_fwd/fix_credit neighbor B returns credit for stack 1 in one
-       corrected flit and then sends only CRC failures. The retimer forwarded
-       4 of the 8 stack 1 flits it held before the next good flit, so the
-       credit did not act as it would have from a clean flit.
+   * - tb_fwd/fix_credit expects 8 held flits
+     - The test assumes neighbor A gets credit for all 40 stack 1 flits while
+       B holds stack 1 back, so that the retimer holds 8. The retimer granted
+       36, which the credit rules allow, held 4 and forwarded all 4 on the
+       count carried by the corrected flit. The check must take the number
+       the retimer holds instead of 8, so the run fails on the test, not on
+       the design.
    * - Bit error runs at 1e-6
      - tb_fwd errors and errors_width8 end after about 20,000 cycles, so hop A
        sees two to four bit errors and at most one burst. The counter checks
