@@ -12,7 +12,7 @@ credits, so each neighbor sees an ordinary link partner.
                                                rply_b
  a_tx <- ftx_a <- txs_a <- sfb_ba <- lrx_b, fdec_b <= rxeb_b <- rxln_b <- b_rx
           rply_a
- trn_a  sb_a             csr (APB, sideband access)            trn_b  sb_b
+ trn_a  sb_a       lpc   csr (APB, sideband access)            trn_b  sb_b
 ```
 
 ## Features
@@ -37,9 +37,10 @@ credits, so each neighbor sees an ordinary link partner.
 - Sideband at 112.5 Mb/s with CRC-8, acknowledgment, retry and resync after a
   reset of one end. Register access over APB4 and both sidebands, counters,
   error log and interrupt.
+- Low-power idle of the whole retimer, coordinated across both ports, with
+  wake from either neighbor or a register write.
 
-Not built yet: low-power idle.
-doc/known_issues.rst lists these and every other open item.
+doc/known_issues.rst lists missed targets, weaknesses and failing tests.
 
 ## Layout
 
