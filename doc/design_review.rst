@@ -161,7 +161,7 @@ known-issues list carries the feature it waits for.
      - Both skip decisions are taken on the read side, with the watermarks
        given per depth.
      - tb_fwd retrain_rx_reset_eb4 (+300 ppm) and retrain_rx_reset_eb16
-       (-300 ppm)
+       (-300 ppm), added but not yet run
 
    * - R-1
      - A hop that receives only bad flits in mid-traffic, with ERR_LIMIT off,
