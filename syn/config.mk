@@ -12,6 +12,11 @@ export VERILOG_INCLUDE_DIRS = $(MRT_ROOT)/rtl/include
 export VERILOG_DEFINES = -D MRT_ASAP7_MACROS
 export SDC_FILE = $(MRT_ROOT)/syn/constraints.sdc
 
+# The corrected-CRC check reads constant tables of 256 words of 32 bits,
+# which Yosys counts as memories although they map to logic. Allow those,
+# and keep anything larger out of synthesis as before.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
