@@ -13,21 +13,29 @@ failing.
    * - Item
      - Reason
    * - Flits waiting behind a correction over 36 cycles
-     - tb_fwd fix_latency fails. Flits that arrive while a corrected flit
-       waits are forwarded up to 44 cycles after their first beat, over the
-       limit of 36. Not yet analysed. Note that such a flit is decided one
-       cycle after the corrected one, while the bypass offers one flit per 5
-       cycles, so it is read through the landing read path instead.
-   * - NAK carried in a corrected header (tb_fwd fix_ack)
-     - tb_fwd fix_ack fails. Port B sends no replay after a NAK naming 11
-       that reaches the retimer in a corrected flit, and the reference model
-       later counts 65 entries granted or occupied for port A's buffer
-       (SFB_DEPTH 64). Not yet analysed, and until it is, a credit or entry
-       accounting fault behind a correction cannot be ruled out.
+     - tb_fwd fix_latency fails. In a burst led by a corrected flit, the
+       corrected flit takes the bypass and the three flits queued behind it
+       are decided one per cycle, so they must be read from the sfb. When
+       the corrected flit frees its transmit buffer in an odd cycle, no read
+       can start (reads are accepted only in even cycles), and the next flit
+       of its stack, decided meanwhile, is on the bypass and takes the buffer.
+       The round robin then moves on from that stack, so one more later flit
+       goes ahead as well, and the last flit queued behind the correction
+       loses two slots. It leaves 40 to 44 cycles after its first beat. A
+       fix must keep a bypass flit from taking a freed buffer while an older
+       queue head of another stack only waits for the read phase, and has to
+       be checked against the clean latency and throughput runs.
    * - Credit carried in a corrected header (tb_fwd fix_credit)
-     - tb_fwd fix_credit fails. After a credit return that reaches the
-       retimer only in a corrected flit, port B forwards 4 flits of the
-       stalled stack where the test expects 8. Not yet analysed.
+     - tb_fwd fix_credit fails because of its setup, not because of the
+       correction. The test expects the retimer to hold 8 flits of stack 1
+       while neighbor B stalls that stack, but only 4 are held. The other
+       three stacks carry no traffic and keep their pool share as granted
+       credit (20 entries each, 64 in total), which the credit rules allow,
+       so stack 1 is left with its reserve of 4 and neighbor A has sent 36 of
+       its 40 flits when the check runs. The count in the corrected header
+       (64 for stack 1) is taken, since all 4 held flits reach B while B
+       sends only CRC failures, and CORRECTED and the lane counters are
+       right.
    * - Closing beats less than four beats apart behind a correction
      - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
        of 8, one per landing slot. Well-formed flits need four beats each, so
@@ -148,17 +156,6 @@ failing.
        the lane test starts its window only at the 8,192-cycle limit. Such a
        retrain took 10,854 cycles in tb_fwd lane_loss_garbage and degrade8,
        against 2,946 for a lane that lost its detect (lane_loss_detect).
-   * - Flits waiting behind a corrected flit
-     - tb_fwd/fix_latency sends bursts of eight back-to-back flits over the
-       four stacks, every second burst led by a corrected flit. Corrected flits
-       leave after 29 to 33 cycles, but about one flit in fourteen of those
-       waiting behind them leaves after 40 to 44 cycles, over the limit of 36.
-       Clean flits elsewhere keep 24, and 28 with a skip set.
-   * - Credit count in a corrected flit
-     - In tb_fwd/fix_credit neighbor B returns credit for stack 1 in one
-       corrected flit and then sends only CRC failures. The retimer forwarded
-       4 of the 8 stack 1 flits it held before the next good flit, so the
-       credit did not act as it would have from a clean flit.
    * - Bit error runs at 1e-6
      - tb_fwd errors and errors_width8 end after about 20,000 cycles, so hop A
        sees two to four bit errors and at most one burst. The counter checks
