@@ -46,15 +46,23 @@ build_one() {
   IFS='|' read -r tb key opts <<<"$1"
   dir="$out/$key"
   mkdir -p "$dir"
+  # The top-level testbenches inline every test task into one coroutine, and gcc
+  # takes over 20 minutes to optimize that file, so any generated file over 8 MB
+  # is compiled without optimization first. The rest keeps the default flags.
   # shellcheck disable=SC2086
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --top-module "$tb" \
-    -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
+  if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
+    -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
+    big_objects=$(find "$dir" -name '*.cpp' -size +8M -printf '%f\n' | sed 's/\.cpp$/.o/') &&
+    { [ -z "$big_objects" ] ||
+      make -s -C "$dir" -f "V$tb.mk" -j 2 $big_objects OPT_FAST=-O0 OPT_SLOW=-O0 >>"$dir/build.log" 2>&1; } &&
+    make -s -C "$dir" -f "V$tb.mk" -j 2 sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
   else
     echo "BUILD FAILED $key (see $dir/build.log)"
   fi
 }
+
 export -f build_one
 export out
 cut -d'|' -f1,3,4 "$out/runs.txt" | sort -u | xargs -P "$jobs" -I{} bash -c 'build_one "$@"' _ {}
