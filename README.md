@@ -107,3 +107,27 @@ mrt_lrx properties (depth 8) and the mrt_rply properties (depth 6) by
 k-induction and checks mrt_sfb (depth 12) and mrt_rxeb (depth 400, about 35
 minutes per task) as bounded proofs. The known issues are listed in
 doc/known_issues.rst.
+
+### Synthesis
+
+`make synth` was run once on the design as it stood before the correction
+path, low-power idle and the per-slot landing registers went in, with the
+flow's memory limit raised to 16,384 bits for that run only, because the
+landing storage of that version still reached Yosys as an array. Timing is
+at floorplan, at the slow corner (WC) with ideal clocks and no wire
+parasitics.
+
+| Figure | Value |
+|---|---|
+| Cells | 688,784, of which 16 fakeram7_64x256 macros |
+| Cell area | 114,711 um2, 28 % of it sequential |
+| Worst setup slack, clk (2,222 ps) | +668 ps |
+| Worst setup slack, a_rx_clk and b_rx_clk | +744 ps and +816 ps |
+| Reset recovery on the core reset net | -1,207 ps, unbuffered (fanout 9,047) |
+
+The recovery figure comes from the core reset net before any buffering,
+which the flow inserts only at placement, so it is not a timing result of
+the design. A second run on the current design (correction path included)
+had not finished when these figures were written, so the current RTL has no
+synthesis figure yet, and the corrected-CRC stage in particular is untimed
+(see the known issues).
