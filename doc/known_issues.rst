@@ -82,16 +82,14 @@ failing.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
-   * - Mutant run time in CI
+   * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
-       from make test. All 29 rows that are not waived are killed by their
-       named run (M003 needed tb_sfb d64s4_flush_s9, since the fault only
-       touches the flush drain), and M006 is equivalent and waived in
-       dv/tests/mutants_waived.txt. A row costs one unit build and one run,
-       61 to 99 s each at three in parallel on a loaded shared machine, so
-       the target adds several minutes to CI. It has not been timed on an
-       idle machine, and the ten-minute CI budget may be exceeded.
+       from make test. On the final RTL 27 rows are killed by their named
+       run and M006 is waived as equivalent (dv/tests/mutants_waived.txt).
+       M011 and M018 left the table because their lines are gone, so it
+       holds 28 rows, not 30. The correction-path lines have not had a draw
+       of their own yet, so their mutants are missing.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
