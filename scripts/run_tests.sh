@@ -55,8 +55,10 @@ build_one() {
     -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
     big_objects=$(find "$dir" -name '*.cpp' -size +8M -printf '%f\n' | sed 's/\.cpp$/.o/') &&
     { [ -z "$big_objects" ] ||
-      make -s -C "$dir" -f "V$tb.mk" -j 2 $big_objects OPT_FAST=-O0 OPT_SLOW=-O0 >>"$dir/build.log" 2>&1; } &&
-    make -s -C "$dir" -f "V$tb.mk" -j 2 sim >>"$dir/build.log" 2>&1; then
+      { make -s -C "$dir" -f "V$tb.mk" -j 2 $big_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
+        >>"$dir/build.log" 2>&1 && rm -f "$dir"/*.gch; }; } &&
+    make -s -C "$dir" -f "V$tb.mk" -j 2 $(for object in $big_objects; do echo "-o $object"; done) sim \
+      >>"$dir/build.log" 2>&1; then
     echo "built $key"
   else
     echo "BUILD FAILED $key (see $dir/build.log)"
