@@ -50,8 +50,10 @@ failing.
        has not timed it at the ASAP7 slow corner yet.
    * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
-       pulses at EB_DEPTH 4 at 16 lanes, and the depth-4 top-level runs at 16
-       lanes that depend on it are listed in dv/tests/known_failing.txt.
+       pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
+       with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
+       retrain_rx_reset_eb4), and at 8 lanes (tb_fwd flow_eb4_width8_plus and
+       _minus) the fault ends in the beat order assertion of mrt_rxln.
        Depths 8 and 16 hold at both signs (DR-9). With a beat in every cycle,
        a two-flop synchronizer hides two to three beats, so a 4-deep buffer
        has no beat of margin once the read side may only read what its
@@ -62,6 +64,20 @@ failing.
        asynchronous clock while they may be changing, which no timing
        constraint can make safe. Best figure: depth 8 at 300 ppm of either
        sign at every tested skip interval.
+   * - Forwarding latency at EB_DEPTH 16 (missed target)
+     - tb_fwd latency_eb16 measures 25 cycles for clean flits at EB_DEPTH 16
+       against the limit of 24, because the deeper buffer runs at a higher
+       fill. The default depth of 8 stays within 24.
+   * - Wake at 8 lanes
+     - tb_fwd lp_order_width8 fails on the beat order assertion in the
+       mrt_rxln checker of port B after both hops wake from low power with
+       neighbor B at 8 lanes. The same runs at 16 lanes pass. Not analysed.
+   * - Marginal lane with the correction path
+     - tb_fwd marginal_lane expects hop B to retrain when NAKs reach
+       RETRAIN_CFG.ERR_LIMIT. With the correction path connected most bad
+       flits on that lane are corrected, and every corrected flit is
+       progress, so the count never reaches the limit and the hop does not
+       retrain (see the next rows on the progress rule).
    * - Flits arriving during a link-down drain
      - On link down the queues toward the hop are drained until they are
        empty, and a flit the upstream hop commits while the drain runs joins
@@ -94,13 +110,9 @@ failing.
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
        mrt_top and at the units. tb_fwd range_low (NUM_STACKS 1, SFB_DEPTH
-       16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16, with
-       NUM_STACKS 4 and SFB_DEPTH 64), range_eb4 (EB_DEPTH 4 at +300 and -300
-       ppm), range_skip256 and range_skip4096 run short random traffic at
-       these ends. Their builds did not finish on the shared machine before
-       they were added, so they have not passed yet and are listed in
-       dv/tests/known_failing.txt until they do. Note that tb_rxeb already
-       overflows at EB_DEPTH 4 and 300 ppm.
+       16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16),
+       range_skip256 and range_skip4096 pass. range_eb4 fails with the
+       elastic buffer at depth 4 (row above).
    * - Counterexamples of the models as directed tests
      - doc/models.rst lists them as directed cases. The ACK during a replay
        and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
@@ -124,12 +136,6 @@ failing.
        both orders seen. A before B is checked with both sidebands sampled in
        the same cycle. The APB-first rule within one cycle rests on the
        assertion in mrt_csr_chk.
-   * - Newest low-power runs not yet run
-     - tb_fwd lp_order_both, lp_timeout_zero, lp_en_cleared, lp_retrain,
-       lp_wake_sb and lp_wake_detect, and the checks added with them for the
-       further low-power rules, pass Verilator elaboration but have not been
-       run. The other lp_ and sb_ runs passed against the first low-power
-       RTL.
    * - Low-power answers are not timed
      - The specification gives no latency for LP_GRANT, LP_DECLINE (other
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power

@@ -99,6 +99,7 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
 | Elastic buffer, +300 and -300 ppm, depths 8 and 16 | no overflow or underflow | held | tb_rxeb |
 | Elastic buffer, +300 and -300 ppm, depth 4 | no overflow or underflow | overflows | tb_rxeb (known issue) |
+| Forwarding latency, clean flit, EB_DEPTH 16 | 24 | 25 (known issue) | tb_fwd/latency_eb16 |
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
