@@ -99,9 +99,9 @@ failing.
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
    * - CI run time
-     - make test (321 runs, seven tb_fwd builds) took about 28 minutes on
-       8 cores with a synthesis run alongside, so CI with lint, elab and
-       mutants runs far past the ten-minute aim. Verilator inlines every
+     - .ci/run on a clean clone (make lint test elab mutants, 321 runs with
+       seven tb_fwd builds, 28 mutant rows) took 27 minutes on 8 cores with a
+       synthesis run alongside, far past the ten-minute aim. Verilator inlines every
        tb_fwd test task into one coroutine, which makes one generated file of
        about 24 MB, so scripts/run_tests.sh compiles files over 8 MB without
        optimization. Splitting the test groups into their own processes
