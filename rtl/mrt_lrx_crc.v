@@ -34,23 +34,7 @@ module mrt_lrx_crc (
   localparam FULL_BITS = MRT_BEAT_W;
   localparam LAST_BITS = MRT_CRC_BEAT3_LSB;
 
-  // one zero bit through the reflected shift register
-  function [CRC_W-1:0] zero_step;
-    input [CRC_W-1:0] state;
-    begin
-      zero_step = {1'b0, state[CRC_W-1:1]} ^ (state[0] ? CRC_POLY : {CRC_W{1'b0}});
-    end
-  endfunction
-
-  function [CRC_W-1:0] zero_run;
-    input [CRC_W-1:0] state;
-    input integer bits;
-    integer step;
-    begin
-      zero_run = state;
-      for (step = 0; step < bits; step = step + 1) zero_run = zero_step(zero_run);
-    end
-  endfunction
+  `include "mrt_crc_fn.vh"
 
   // Data bit i of an n-bit block with zero start state leaves POLY shifted
   // by the n-1-i zero bits behind it. Bits at or above n stay zero.

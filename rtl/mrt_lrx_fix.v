@@ -57,12 +57,7 @@ module mrt_lrx_fix (
   output reg lrx_fix_lane_valid;
   output reg [MRT_BEAT_LANE_W-1:0] lrx_fix_lane;
 
-  function [CRC_W-1:0] zero_step;
-    input [CRC_W-1:0] state;
-    begin
-      zero_step = {1'b0, state[CRC_W-1:1]} ^ (state[0] ? CRC_POLY : {CRC_W{1'b0}});
-    end
-  endfunction
+  `include "mrt_crc_fn.vh"
 
   // Column of bit k of every byte position. Message bit i of the 1,952 CRC
   // bits leaves POLY shifted by the 1,951 - i zero bits behind it, a CRC
@@ -70,15 +65,13 @@ module mrt_lrx_fix (
   function [TAB_W-1:0] fix_columns;
     input integer bit_index;
     integer position;
-    integer step;
     reg [CRC_W-1:0] column;
     begin
       fix_columns = {TAB_W{1'b0}};
-      column = CRC_POLY;
-      for (step = 0; step < SYM_W - 1 - bit_index; step = step + 1) column = zero_step(column);
+      column = zero_run(CRC_POLY, SYM_W - 1 - bit_index);
       for (position = MRT_CRC_BYTE - 1; position >= 0; position = position - 1) begin
         fix_columns[CRC_W*position+:CRC_W] = column;
-        for (step = 0; step < SYM_W; step = step + 1) column = zero_step(column);
+        column = zero_run(column, SYM_W);
       end
       for (position = MRT_CRC_BYTE; position < MRT_PARITY_BYTE; position = position + 1) begin
         fix_columns[CRC_W*position+:CRC_W] =
