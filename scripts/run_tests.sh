@@ -32,6 +32,10 @@ for list in $lists; do
     case "$line" in '' | '#'*) continue ;; esac
     name=${line%% *}
     case "$name" in *_long) [ "${LONG:-0}" = 1 ] || { skipped=$((skipped + 1)); continue; } ;; esac
+    # RUNS="name ..." picks runs by name
+    if [ -n "${RUNS:-}" ]; then
+      case " $RUNS " in *" $name "*) ;; *) continue ;; esac
+    fi
     rest=${line#"$name"}
     opts=${rest%%--*}
     plus=""

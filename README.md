@@ -61,6 +61,10 @@ CI runs `.ci/run`, which installs what it needs and then runs
 make lint test elab mutants
 ```
 
+`scripts/run_tests.sh tb_fwd` runs one run list, and `RUNS="flow stall"` in the
+environment narrows it to the named runs. `BUILD_DIR` and `JOBS` set the build
+folder and the number of parallel builds and runs.
+
 `make mutants` applies every row of the fault table dv/tests/mutants.tsv to
 its own copy of the tree, builds only the row's unit testbench and expects
 the named run to fail. It takes the unmutated results from the `make test`
