@@ -118,8 +118,13 @@ above the high watermark and delivered twice when it is below the low one.
 EB_DEPTH    Nominal   Low mark     High mark
 =========== ========= ============ ===========
 4           2         2            2
-8, 16       3         3            3 (5 at 16)
+8, 16       3         3            3
 =========== ========= ============ ===========
+
+Depth 16 runs at the marks of depth 8 to keep the latency of depth 8, and its
+extra slots only add overflow margin. The occupancy and margins per depth,
+and why depth 4 can't hold at 16 lanes, are worked out in the Receive elastic
+buffer section of ``interface.rst``.
 
 Freed slots go back to the write side as the sum of two gray counters, so a
 deletion that frees two beats in one cycle still moves each code by one bit.

@@ -295,13 +295,14 @@ skip set at the head of the buffer is deleted when the fill is above the high
 watermark, delivered twice when it is below the low watermark, and delivered
 once otherwise. Flit beats are never deleted or repeated.
 
-======== ============ ============= ============== ===============
-EB_DEPTH Nominal fill Low watermark High watermark Fill in service
-======== ============ ============= ============== ===============
-4        2            2             2              2 to 3
-8        3            3             3              2 to 4
-16       3            3             4              2 to 5
-======== ============ ============= ============== ===============
+======== ======= ========= ========= ======= ====== ====== ======== =========
+EB_DEPTH Nominal Low       High      Fill in Lag    Beats  Overflow Underflow
+         fill    watermark watermark service        held   margin   margin
+======== ======= ========= ========= ======= ====== ====== ======== =========
+4        2       2         2         1 to 3  2 to 3 3 to 6 -3       0
+8        3       3         3         2 to 4  2 to 3 4 to 7 0        1
+16       3       3         3         2 to 4  2 to 3 4 to 7 8        1
+======== ======= ========= ========= ======= ====== ====== ======== =========
 
 At EB_DEPTH 8 and 16 a beat takes 4 to 5 clk cycles at the nominal fill, from
 the x_rx_clk edge that writes it to the clk edge that delivers it, and one
@@ -310,6 +311,58 @@ buffer takes a beat on the first rising edge of x_rx_clk, and after rst_n
 rises it takes beats from the third rising edge of x_rx_clk on. Beats offered
 earlier are dropped without an overflow, and beats held when either reset is
 asserted are lost.
+
+Occupancy and margins
+~~~~~~~~~~~~~~~~~~~~~
+
+The columns after the watermarks are worked out from the two crossings for 16
+lanes, where a beat is written on every x_rx_clk edge. The fill is counted
+from a write pointer that reaches clk through a two-flop gray synchronizer,
+and a beat becomes visible there 2 to 3 cycles after its write, depending on
+the phase between the clocks. The buffer therefore holds the fill plus 2 to 3
+beats (the lag), and the core side can't tell which because it doesn't see
+the phase. Freed slots go back to x_rx_clk the same way, and a beat that will
+be read in the next cycle is released one cycle early. With that, no beat is
+dropped while at most EB_DEPTH - 1 beats are held at a read, so the fill must
+stay at or below EB_DEPTH - 4. A skip set met at or below the low watermark
+gets no early release, because it may be delivered twice, so the low
+watermark must also be at most EB_DEPTH - 5. A read slot that finds the fill
+at 0 is an underflow.
+
+Between two skip sets the fill drifts by the clock offset times the skip
+interval. At 300 ppm that is 0.08 beat at a skip interval of 256, 0.31 beat at
+1,024 and 0.62 beat at 2,048, and the largest offsets under Targets come to
+0.9 beat at every skip interval. While the drift stays under one beat, the
+fill goes at most one beat past a watermark before the next skip set at the
+head brings it back, which gives the fill in service. The margins count the
+beats between the fill in service and the limits above. A drift of a beat or
+more per skip interval can't be absorbed at any depth, since an interval may
+bring a single skip set and a skip set moves the fill by one beat.
+
+The low watermark of 3 is the lowest that keeps a beat of underflow margin.
+At 2 the fill would go down to 1, and the beat at the head would then be
+visible only by the part of a cycle that the drift leaves, 0.1 cycle at the
+largest offsets. Depth 16 uses the watermarks of depth 8, since every beat of
+fill costs a cycle of latency, and keeps its extra slots as overflow margin.
+At 8 lanes a beat is written every other cycle, so the same crossings hide 1
+to 2 beats and every depth has more room than the table shows.
+
+Depth 4 can't hold at 16 lanes with any design that reads only beats the
+synchronized write pointer shows, whatever its watermarks. A beat is visible
+to the core side 2 + p cycles after its write at the earliest, where p (0 to
+1) is the time from the x_rx_clk edge to the next clk edge. Its slot can't be
+released before that edge, because the early release needs the beat visible
+one cycle before its read, and the release reaches the write side 3 - p
+cycles later. A slot can therefore be written again 5 writes after it was
+written at the earliest, while a 4-deep buffer written every cycle needs it
+after 4. A beat for the skip step, up to a beat of drift and a beat for the
+lag come on top of those 5, which is where the 8 slots of the default depth
+come from. At 8 lanes a slot is needed again after 8 cycles. Even with an
+early release and a fill counted to the cycle, that leaves the beat at the
+head between 2 and 7 cycles old. A skip step moves it by 2 cycles and the
+core side knows it only to the cycle, so the drift between skip sets must
+stay under one cycle (half a beat). That holds 300 ppm up to a skip interval
+of about 1,600 beats, short of the offsets under Targets.
 
 Link states and training
 ------------------------

@@ -54,20 +54,29 @@ failing.
        with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
        retrain_rx_reset_eb4), and at 8 lanes (tb_fwd flow_eb4_width8_plus and
        _minus) the fault ends in the beat order assertion of mrt_rxln.
-       Depths 8 and 16 hold at both signs (DR-9). With a beat in every cycle,
-       a two-flop synchronizer hides two to three beats, so a 4-deep buffer
-       has no beat of margin once the read side may only read what its
-       synchronized write pointer shows. A second design met the target in
-       simulation by reading slots before their write was visible, with a lap
-       stored in each slot to tell a stale beat from the expected one. It was
-       not taken, because such a read samples flops launched by an
-       asynchronous clock while they may be changing, which no timing
-       constraint can make safe. Best figure: depth 8 at 300 ppm of either
-       sign at every tested skip interval.
-   * - Forwarding latency at EB_DEPTH 16 (missed target)
-     - tb_fwd latency_eb16 measures 25 cycles for clean flits at EB_DEPTH 16
-       against the limit of 24, because the deeper buffer runs at a higher
-       fill. The default depth of 8 stays within 24.
+       No watermarks fix it. A beat shows on the read side 2 to 3 cycles
+       after its write, and its release takes the rest of 5 cycles to get
+       back, so at 16 lanes a slot can be written again 5 writes after its
+       write at the earliest. A 4-deep buffer written every cycle needs it
+       after 4, even at 0 ppm and before the skip step, the drift and the
+       unknown lag ask for 3 more beats.
+       At 8 lanes the same design could hold 300 ppm only up to a skip
+       interval of about 1,600 beats. The interface specification (Receive
+       elastic buffer) has the arithmetic. A design that read slots before
+       the synchronized write pointer showed them, with a lap stored in each
+       slot, met the target in simulation but was not taken, because such a
+       read samples flops launched by an asynchronous clock while they may be
+       changing. Best figure: depth 8 at 300 ppm of either sign at skip
+       intervals of 256 to 3,333 (tb_rxeb d8_ppm*300_*).
+   * - 300 ppm at a skip interval of 4,096
+     - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
+       and d16_ppmm300_int4096 fail, the +300 ppm runs on overflow and the
+       -300 ppm runs on underflow. At 300 ppm the fill
+       drifts by 1.23 beats between skip sets 4,100 beats apart, and a skip
+       set moves it by one beat. The testbench adds a second skip set to one
+       interval in eight, which is still short, so the fill runs away at any
+       depth. The specification allows 219 ppm at 4,096, and tb_rxeb
+       d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
    * - Wake at 8 lanes
      - tb_fwd lp_order_width8 fails on the beat order assertion in the
        mrt_rxln checker of port B after both hops wake from low power with

@@ -40,10 +40,12 @@ module mrt_rxeb #(
   localparam RXEB_PTR_W = RXEB_ADDR_W + 1;
   localparam RXEB_SYNC_STAGES = 2;
 
-  // watermarks on the read-side fill estimate
+  // Depth 16 keeps the marks of depth 8. A low mark of 3 leaves one beat
+  // between the lowest fill and an underflow, and every beat of fill above it
+  // costs a cycle of latency, so the extra slots only add overflow margin.
   localparam [RXEB_PTR_W-1:0] RXEB_NOMINAL = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [RXEB_PTR_W-1:0] RXEB_LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [RXEB_PTR_W-1:0] RXEB_HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
+  localparam [RXEB_PTR_W-1:0] RXEB_LOW = RXEB_NOMINAL;
+  localparam [RXEB_PTR_W-1:0] RXEB_HIGH = RXEB_NOMINAL;
 
   localparam [RXEB_PTR_W-1:0] RXEB_FULL_XOR = {1'b1, {RXEB_ADDR_W{1'b0}}};
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_0 = 0;

@@ -26,7 +26,7 @@ module mrt_rxeb_fv #(
   localparam [MRT_TAG_W-1:0] TAG_SKIP_BEAT = 1 << MRT_TAG_SKIP;
   localparam [IDX_W-1:0] LAST_INDEX = IDX_W'(MRT_BEATS - 1);
   localparam [4:0] LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [4:0] HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
+  localparam [4:0] HIGH = (EB_DEPTH >= 8) ? 3 : 2;
 
   // ---------------------------------------------------------------------
   // clocks and resets, stepped by fclk

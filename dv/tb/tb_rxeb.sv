@@ -19,7 +19,7 @@ module tb_rxeb;
 
   // watermarks as specified for each depth
   localparam int SPEC_LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam int SPEC_HIGH = (EB_DEPTH >= 16) ? 4 : ((EB_DEPTH >= 8) ? 3 : 2);
+  localparam int SPEC_HIGH = (EB_DEPTH >= 8) ? 3 : 2;
 
   // run options
   real   ppm;

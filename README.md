@@ -101,9 +101,10 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Replay after a NAK at the ports, 8 lanes | 32 | 32 | tb_fwd/errors_width8 |
 | Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 30 | tb_fwd/degrade8 |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
-| Elastic buffer, +300 and -300 ppm, depths 8 and 16 | no overflow or underflow | held | tb_rxeb |
+| Elastic buffer, +300 and -300 ppm, depths 8 and 16, skip intervals 256 to 3,333 | no overflow or underflow | held | tb_rxeb |
+| Elastic buffer, +300 and -300 ppm, skip interval 4,096 (specified up to 219 ppm) | none | runs away at every depth (known issue) | tb_rxeb/d8_ppm*300_int4096, d16_ppm*300_int4096 |
 | Elastic buffer, +300 and -300 ppm, depth 4 | no overflow or underflow | overflows | tb_rxeb (known issue) |
-| Forwarding latency, clean flit, EB_DEPTH 16 | 24 | 25 (known issue) | tb_fwd/latency_eb16 |
+| Forwarding latency, clean flit, EB_DEPTH 16 | 24 | 20 to 24 | tb_fwd/latency_eb16 |
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
