@@ -18,6 +18,11 @@ export SDC_FILE = $(MRT_ROOT)/syn/constraints.sdc
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 export SYNTH_HDL_FRONTEND = slang
+
+# Map module by module, so the units repeated per port and per direction
+# go through ABC once each
+export SYNTH_HIERARCHICAL = 1
+
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
