@@ -143,8 +143,9 @@ known-issues list carries the feature it waits for.
      - medium
      - RETRAIN_LIMIT retrains without progress take the hop to link down
        with a fatal error naming the entry.
-     - tb_trn retrain limit, tb_fwd link_down with neighbor B idle (with B
-       still sending the hop never goes down, see the known issues)
+     - tb_trn retrain limit, tb_fwd link_down with neighbor B idle, and
+       tb_fwd link_down_busy with B still sending (fails, the hop never goes
+       down, see the known issues)
 
    * - R-5
      - At 8 lanes a replayed flit waits behind a NOP started while its read

@@ -25,17 +25,6 @@ failing.
        fix must keep a bypass flit from taking a freed buffer while an older
        queue head of another stack only waits for the read phase, and has to
        be checked against the clean latency and throughput runs.
-   * - Credit carried in a corrected header (tb_fwd fix_credit)
-     - tb_fwd fix_credit fails because of its setup, not because of the
-       correction. The test expects the retimer to hold 8 flits of stack 1
-       while neighbor B stalls that stack, but only 4 are held. The other
-       three stacks carry no traffic and keep their pool share as granted
-       credit (20 entries each, 64 in total), which the credit rules allow,
-       so stack 1 is left with its reserve of 4 and neighbor A has sent 36 of
-       its 40 flits when the check runs. The count in the corrected header
-       (64 for stack 1) is taken, since all 4 held flits reach B while B
-       sends only CRC failures, and CORRECTED and the lane counters are
-       right.
    * - Closing beats less than four beats apart behind a correction
      - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
        of 8, one per landing slot. Well-formed flits need four beats each, so
@@ -72,19 +61,16 @@ failing.
      - tb_fwd lp_order_width8 fails on the beat order assertion in the
        mrt_rxln checker of port B after both hops wake from low power with
        neighbor B at 8 lanes. The same runs at 16 lanes pass. Not analysed.
-   * - Marginal lane with the correction path
-     - tb_fwd marginal_lane expects hop B to retrain when NAKs reach
-       RETRAIN_CFG.ERR_LIMIT. With the correction path connected most bad
-       flits on that lane are corrected, and every corrected flit is
-       progress, so the count never reaches the limit and the hop does not
-       retrain (see the next rows on the progress rule).
    * - Flits arriving during a link-down drain
-     - On link down the queues toward the hop are drained until they are
-       empty, and a flit the upstream hop commits while the drain runs joins
-       a queue and is dropped with the rest. The specification keeps flits
-       that arrive after the link down. Entries freed from the replay ring
-       return credit at once, so with a full buffer the upstream neighbor can
-       land new flits before the drain ends. No test covers this yet.
+     - tb_fwd link_down_arrivals fails. On link down the queues toward the
+       hop are drained until they are empty, and a flit the upstream hop
+       commits while the drain runs joins a queue and is dropped with the
+       rest. The specification keeps flits that arrive after the link down.
+       Entries freed from the replay ring return credit at once, so with a
+       full buffer neighbor A lands new flits before the drain ends. In the
+       run the buffer toward B held 64 entries at the link down, with two in
+       the replay ring, and 10 flits that A sent after it were dropped as
+       well (DROPPED 74).
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
@@ -149,20 +135,27 @@ failing.
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
        tests of tb_fwd wait up to 20,000 cycles for each answer.
    * - Marginal lane under traffic
-     - By the retrain rule of the specification, every committed flit and
-       every ACK that frees a flit is progress and clears the ERR_LIMIT count.
-       A lane whose error rate still lets most flits through therefore never
-       retrains the hop onto a spare, and the hop keeps running with NAKs and
-       replays. The lane counters count only during lane tests (and corrected
-       symbols, which are not connected), so software sees such a lane only in
-       the hop counters. tb_fwd marginal_lane holds its lane at a bit error
-       rate of 0.1 until the retrain starts and at 0.002 during the lane test.
+     - By the retrain rule every committed flit and every ACK that frees a
+       flit is progress and clears the ERR_LIMIT count. A lane whose errors
+       are corrected, or that still lets most flits through, therefore never
+       retrains the hop onto a spare, and the hop keeps running with
+       corrections, NAKs and replays. Software sees such a lane in CORRECTED
+       and in its lane counter. tb_fwd marginal_lane checks both sides. At
+       1e-3 per bit on lane 6 of hop B every flit is corrected, the lane
+       counter matches the symbols the testbench decoder corrected (108) and
+       the hop does not retrain. At 0.3 per bit every codeword gets three or
+       more symbol errors, the count reaches ERR_LIMIT and the lane test, run
+       at 2e-3, leaves the lane out.
    * - Corrupted entry toward a busy hop
-     - A flit committed from the far neighbor also counts as progress. While
-       that neighbor keeps sending, a corrupted entry toward it is replayed on
-       every timeout, the count of retrains without progress never grows, and
-       the hop does not go down (R-4). tb_fwd link_down stops neighbor B's
-       payload before it plants the fault.
+     - tb_fwd link_down_busy fails. A flit committed from the far neighbor
+       counts as progress, so while neighbor B keeps sending, a corrupted
+       entry toward it is replayed on every timeout and the count never
+       reaches ERR_LIMIT. The hop neither retrains nor goes down (RETRAINS 0
+       and 195 replay timeouts in the 200,000 cycles the test waits). The
+       test is written for the corrected progress rule, in which a commit
+       counts only while the replay ring toward that hop is empty, so the hop
+       must go down after RETRAIN_LIMIT retrains (R-4). tb_fwd link_down
+       stops neighbor B's payload before it plants the fault and passes.
    * - Repair of a lane with detect up
      - A lane that carries garbage while its detect stays up never aligns, so
        the lane test starts its window only at the 8,192-cycle limit. Such a
@@ -175,8 +168,11 @@ failing.
        events from errors_dense (2e-5 on both receive channels, random lane
        routing) and errors_long.
    * - Loss window of the reference model
-     - tb_refmodel allows a flit toward a downed hop to be lost if it was sent
-       before the neighbor of that hop cleared its state, which happens when
-       TRN_DOWN arrives, some hundred cycles after the retimer's flush. A flit
-       that lands and is dropped inside that window is not reported, so
-       tb_fwd link_down does not cover the flush dropping newer flits.
+     - tb_refmodel allows a flit toward a downed hop to be lost if it was
+       sent before the neighbor of that hop cleared its state, which happens
+       when TRN_DOWN arrives, some hundred cycles after the retimer's flush.
+       A test can narrow this to the retimer's own link down, and
+       link_down_arrivals does, taking the moment from irq with only the
+       link-down bit of port B enabled. tb_fwd link_down and link_down_busy
+       keep the wide window, so a flit that lands and is dropped during the
+       flush is not reported there.

@@ -369,7 +369,8 @@
       fix_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
       fix_deskew[1].route[lane] = u_ch_b_rx.route[lane];
     end
-    if (test == "errors" || test.substr(0, 3) == "fix_") fix_watch = 1'b1;
+    if (test == "errors" || test.substr(0, 3) == "fix_" || test == "marginal_lane")
+      fix_watch = 1'b1;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -719,9 +720,13 @@
   // a credit count from neighbor B arrives corrected, followed by CRC failures only
   task automatic run_fix_credit();
     longint held;
+    longint waiting;
+    longint unused;
+    longint reserve_cap;
     longint start;
     int bad;
     bit [2047:0] mask;
+    bit [31:0] header;
     baseline_counts();
     set_rates(0);
     repeat (500) @(posedge clk);
@@ -729,12 +734,34 @@
     la.add_payloads(1, longint'(lb.buffer_size[1]) + 8);
     while (lb.committed[1] < longint'(lb.buffer_size[1])) @(posedge clk);
     repeat (400) @(posedge clk);
-    check(la.tag_index[1] == longint'(lb.buffer_size[1]) + 8 && sb.outstanding(0, 1) == 8,
-          $sformatf("neighbor A sent %0d on stack 1, %0d not yet at B", la.tag_index[1],
-                    sb.outstanding(0, 1)));
     held = lb.committed[1];
-    check(held == longint'(lb.buffer_size[1]), $sformatf("B committed %0d on stack 1 with %0d credits",
-                                                      held, lb.buffer_size[1]));
+    check(held == longint'(lb.buffer_size[1]), $sformatf(
+          "B committed %0d on stack 1 with %0d credits", held, lb.buffer_size[1]));
+
+    // What the retimer holds of stack 1 is what it granted to A. The idle stacks may keep their
+    // pool share as granted credit, so only the reserve of 4 is certain, up to the cap.
+    waiting = sb.outstanding(0, 1);
+    reserve_cap = 4 + ((sb.pool_cap[1] < SFB_DEPTH - 4 * NUM_STACKS) ? sb.pool_cap[1] :
+        SFB_DEPTH - 4 * NUM_STACKS);
+    unused = 0;
+    for (int s = 0; s < NUM_STACKS; s++) unused += la.credit_limit[s] - la.credit_used[s];
+    check(la.tag_index[1] == held + waiting, $sformatf(
+          "neighbor A sent %0d on stack 1, B committed %0d, %0d outstanding", la.tag_index[1],
+          held, waiting));
+    check(waiting >= 4 && waiting <= 8 && waiting <= reserve_cap, $sformatf(
+          "retimer holds %0d of stack 1 (reserve 4, cap %0d, 8 offered)", waiting, reserve_cap));
+    check(la.pending[1] == 0 || la.credit_used[1] == la.credit_limit[1], $sformatf(
+          "neighbor A holds %0d unused credits of stack 1 with %0d flits pending",
+          la.credit_limit[1] - la.credit_used[1], la.pending[1]));
+    check(waiting + unused <= longint'(SFB_DEPTH), $sformatf(
+          "retimer holds %0d of stack 1 and A %0d unused credits (SFB_DEPTH %0d)", waiting,
+          unused, SFB_DEPTH));
+    $display("fix_credit: retimer holds %0d of stack 1, A has %0d pending and %0d unused credits",
+             waiting, la.pending[1], unused);
+
+    // B grants the stack again, and the first header carrying the new count is corrected. The
+    // ring toward B is empty then, so a wrong correction of the ACK bits in byte 2 would show as
+    // PROTO_ERR.
     mask = symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 3, 3) |
         symbol_errors(0, 1, 4, 255) | symbol_errors(1, 1, 4, 255);
     bad = 100;
@@ -743,13 +770,19 @@
     start = u_nbr_b.injected_flits;
     lb.stall[1] = 1'b0;
     while (u_nbr_b.injected_flits == start) @(posedge clk);
+    header = u_nbr_b.injected_last[31:0] ^ mask[31:0];
     $display("fix_credit: header 0x%08h sent as 0x%08h, credit stack %0d count %0d",
-             u_nbr_b.injected_last[31:0] ^ mask[31:0], u_nbr_b.injected_last[31:0],
-             u_nbr_b.injected_last[22:21] ^ mask[22:21], u_nbr_b.injected_last[30:23] ^ mask[30:23]);
+             header, u_nbr_b.injected_last[31:0], header[22:21], header[30:23]);
+    check(header[22:21] == 2'd1 && header[30:23] == 8'(held + longint'(lb.buffer_size[1])),
+          $sformatf("corrected header grants stack %0d count %0d, expected stack 1 count %0d",
+                    header[22:21], header[30:23], 8'(held + longint'(lb.buffer_size[1]))));
+
+    // The new count allows far more than the retimer holds, so every held flit must reach B
+    // while B sends only CRC failures.
     while (u_nbr_b.inject_queue.size() > 0) @(posedge clk);
-    check(lb.committed[1] == held + 8, $sformatf(
-          "B committed %0d on stack 1 while its only new credit was in the corrected flit",
-          lb.committed[1] - held));
+    check(lb.committed[1] == held + waiting, $sformatf(
+          "B committed %0d of the %0d held on stack 1 while its only new credit was in the corrected flit",
+          lb.committed[1] - held, waiting));
     drain();
     check(exp_crc_fail[1] == longint'(bad), $sformatf("%0d CRC failures seen arriving at port B",
                                                       exp_crc_fail[1]));

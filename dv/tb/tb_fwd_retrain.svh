@@ -55,7 +55,7 @@ endfunction
 
 // tests after which a hop has lost its link-layer state on purpose
 function automatic bit retrain_clears_hop(input string name);
-  return name == "link_down";
+  return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals";
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
@@ -563,11 +563,16 @@ task automatic run_degrade8();
 endtask
 
 // ------------------------------------------------------------------------------------------
-// a marginal lane on hop B: NAKs and timeouts reach ERR_LIMIT, the lane test leaves it out
+// a lane of hop B with errors: corrected ones leave the hop running, uncorrectable ones reach
+// ERR_LIMIT and the lane test leaves the lane out
 // ------------------------------------------------------------------------------------------
+localparam real MARGINAL_RATE_FIXED = 1.0e-3;
+localparam real MARGINAL_RATE_DEAD = 0.3;
+
 task automatic run_marginal_lane();
   longint left_at;
   longint back_at;
+  int retrains;
   bit [31:0] word;
   bit [31:0] errors_sum;
   fault_lane = 6;
@@ -575,13 +580,31 @@ task automatic run_marginal_lane();
   set_saturate(1'b1);
   wait_delivered(flits / 4);
   apb_write(RT_RETRAIN_CFG, 32'h0000_0408);
+
+  // corrected errors only
+  baseline_counts();
+  read_counter(1, CNT_RETRAINS, word);
+  retrains = u_nbr_b.retrains;
+  u_ch_b_rx.set_lane_error_rate(fault_lane, MARGINAL_RATE_FIXED);
+  wait_delivered(int'(sb.delivered_all()) + flits / 2);
+  u_ch_b_rx.set_lane_error_rate(fault_lane, 0.0);
+  check_counts(1, 1'b1);
+  check(exp_lane[1][fault_lane] >= 20, $sformatf(
+        "only %0d corrected symbols on lane %0d", exp_lane[1][fault_lane], fault_lane));
+  read_counter(1, CNT_RETRAINS, word);
+  check(word == 0 && u_nbr_b.retrains == retrains, $sformatf(
+        "hop B retrained %0d times with its errors corrected", word));
+  $display("%0t lane %0d at %0.1e: %0d symbols corrected, %0d flits uncorrectable, no retrain",
+           $realtime, fault_lane, MARGINAL_RATE_FIXED, exp_corrected[1], exp_uncorrectable[1]);
+  fix_watch = 1'b0;
+
+  // At 0.3 per bit every codeword gets three or more symbol errors from the lane, so no flit
+  // gets through and nothing progresses. The rate drops to marginal for the lane test, where the
+  // lane still aligns but has words in error.
   retrain_prepare(1);
   for (int p = 0; p < 18; p++) apb_read(RT_LANE_COUNTERS[1] + 12'(4 * p), word);
   for (int i = CNT_NAK_SENT; i <= CNT_TIMEOUTS; i++) read_counter(1, i, word);
-
-  // The rate is high until the retrain, so that no flit gets through and nothing progresses,
-  // and marginal during the lane test, where the lane still aligns but has words in error.
-  u_ch_b_rx.set_lane_error_rate(fault_lane, 0.1);
+  u_ch_b_rx.set_lane_error_rate(fault_lane, MARGINAL_RATE_DEAD);
   follow_retrain(1, 1'b1, 200000, left_at, back_at);
 
   errors_sum = 0;
@@ -593,6 +616,9 @@ task automatic run_marginal_lane();
   errors_sum += word;
   check(errors_sum >= RT_ERR_LIMIT, $sformatf(
         "%0d NAKs and timeouts at port B before the retrain", errors_sum));
+
+  // A flit hit only in its last beats as the rate rose can still be corrected, so the marginal
+  // lane's count is a lower bound.
   for (int p = 0; p < 18; p++) begin
     apb_read(RT_LANE_COUNTERS[1] + 12'(4 * p), word);
     if (p == fault_lane)
@@ -613,11 +639,39 @@ endtask
 // ------------------------------------------------------------------------------------------
 // a bit flipped in the buffer RAM toward B: retrains to the limit, link down, fresh hop
 // ------------------------------------------------------------------------------------------
-task automatic run_link_down();
+// Neighbor B sends nothing in the quiet kind and keeps saturating in the busy kind. In the
+// arrivals kind the buffer toward B is full of queued flits at the link down, and neighbor A
+// lands new flits while the queues are discarded.
+localparam int DOWN_WAIT_MAX = 200000;
+
+// the retimer's link down of hop B, seen on irq with only that status bit enabled
+bit down_watch = 1'b0;
+bit down_tight;
+longint down_at;
+longint down_unused;
+longint down_held;
+longint down_sends;
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  if (down_watch && irq) begin
+    down_watch = 1'b0;
+    down_at = cycles;
+    down_unused = unused_credits(0);
+    down_held = held_toward_b();
+    down_sends = first_sends(0);
+    if (down_tight) sb.hop_down(1);
+  end
+end
+/* verilator lint_on BLKSEQ */
+
+task automatic run_link_down(input string kind);
   longint left_at;
   longint back_at;
   longint sends;
   longint lost_total;
+  longint planted_at;
+  longint first_after;
   int index;
   int word_at;
   int entry;
@@ -631,13 +685,18 @@ task automatic run_link_down();
   set_saturate(1'b1);
   wait_delivered(flits / 4);
 
-  // neighbor B stops sending, so nothing it sends can count as progress
-  lb.sending = 1'b0;
-  while (lb.unacked() != 0) @(posedge clk);
+  // With neighbor B silent nothing it sends can count as progress. The busy kind keeps it
+  // sending, and then a commit must not count while the planted flit waits for its ACK.
+  if (kind != "busy") begin
+    lb.sending = 1'b0;
+    while (lb.unacked() != 0) @(posedge clk);
+  end
   retrain_prepare(1);
+  apb_write(RT_IRQ_ENABLE, 32'h1 << (IRQ_LINK_DOWN + 1));
 
   // stack 0 waits in the buffer while neighbor B grants it nothing
   lb.stall[0] = 1'b1;
+  if (kind == "arrivals") for (int s = 1; s < 4; s++) lb.stall[s] = 1'b1;
   repeat (2000) @(posedge clk);
   check(sb.expected[0][0].size() > 0, "nothing of stack 0 waiting");
   index = sb.expected[0][0][0].index;
@@ -663,6 +722,14 @@ task automatic run_link_down();
   $display("%0t flipped payload bit 796 of stack 0 index %0d in RAM word %0d (entry %0d)",
            $realtime, index, word_at, entry);
   crc_bad = u_nbr_b.rx_crc_bad;
+
+  // B grants stack 0 only two more entries, so the ring toward B holds two flits and the rest
+  // of the full buffer is queued when the hop goes down
+  if (kind == "arrivals") lb.buffer_size[0] = 2;
+  down_tight = (kind == "arrivals");
+  down_at = -1;
+  down_watch = 1'b1;
+  planted_at = cycles;
   lb.stall[0] = 1'b0;
   retrain_kind = "link_down";
 
@@ -672,15 +739,41 @@ task automatic run_link_down();
   $display("%0t neighbor B failed seq %0d", $realtime, seq);
 
   // retrains to the limit, then link down and a fresh link-up
-  while (lb.clears < 2 && cycles < watchdog - 50000) @(posedge clk);
-  check(lb.clears == 2, "hop B never went down");
+  while (lb.clears < 2 && cycles - planted_at < DOWN_WAIT_MAX && cycles < watchdog - 50000)
+    @(posedge clk);
+  check(lb.clears == 2, $sformatf("hop B not down %0d cycles after the planted flit failed",
+                                  cycles - planted_at));
+  if (lb.clears < 2) begin
+    read_counter(1, CNT_RETRAINS, word);
+    $display("%0t hop B still up: RETRAINS %0d, neighbor B retrains %0d, B committed %0d",
+             $realtime, word, u_nbr_b.retrains, lb.committed_total);
+    down_watch = 1'b0;
+    return;
+  end
+  if (kind == "arrivals") begin
+    lb.buffer_size[0] = 32;
+    for (int s = 1; s < 4; s++) lb.stall[s] = 1'b0;
+  end
+  check(down_at >= 0, "irq did not rise for the link down of B");
+  $display("%0t link down of B at cycle %0d: %0d entries held toward B, %0d credits unused at A",
+           $realtime, down_at, down_held, down_unused);
   out_high_valid[1] = 1'b0;
   sends = first_sends(0);
   check(u_nbr_b.rx_crc_bad > crc_bad, "the planted flit never failed at B");
   while (u_nbr_b.state != ST_ACTIVE && cycles < watchdog - 50000) @(posedge clk);
   check(first_sends(0) > sends, "no credit came back to neighbor A after the link down");
+  if (kind == "arrivals") begin
+    check(down_held == longint'(SFB_DEPTH) && down_unused == 0, $sformatf(
+          "buffer toward B not full at the link down (%0d held, %0d unused at A)", down_held,
+          down_unused));
+    first_after = first_sends(0) - down_sends;
+    check(first_after > 0, "neighbor A sent nothing between the link down and the fresh hop");
+    $display("link down: neighbor A sent %0d new flits before hop B was up again", first_after);
+  end
   wait_active();
-  $display("%0t hop B ACTIVE again with fresh state", $realtime);
+  sb.hop_up(1);
+  $display("%0t hop B ACTIVE again with fresh state, %0d clears at neighbor B", $realtime,
+           lb.clears);
   lb.sending = 1'b1;
 
   apb_read(RT_ERRLOG_CODE, word);
@@ -709,16 +802,22 @@ task automatic run_link_down();
 
   // drain: lost flits only toward B, as many as were dropped
   stop_traffic();
-  while (!(la.idle() && lb.idle() && sb.outstanding_all() == lossy_total())) @(posedge clk);
+  while (!(la.idle() && lb.idle() && sb.outstanding_all() == lossy_total()) &&
+         cycles < watchdog - 10000)
+    @(posedge clk);
   repeat (400) @(posedge clk);
   sb.final_check("drain");
   lost_total = 0;
   for (int s = 0; s < 4; s++) lost_total += sb.lost[0][s];
-  $display("link down: %0d flits toward B lost, DROPPED %0d", lost_total, dropped);
+  $display("link down: %0d flits toward B lost, DROPPED %0d, %0d from B lost", lost_total,
+           dropped, sb.lost[1][0] + sb.lost[1][1] + sb.lost[1][2] + sb.lost[1][3]);
   check(lost_total >= 1 && longint'(dropped) == lost_total, $sformatf(
         "DROPPED %0d with %0d flits toward B lost", dropped, lost_total));
-  for (int s = 0; s < 4; s++)
-  check(sb.lost[1][s] == 0, $sformatf("flit from B on stack %0d lost", s));
+
+  // a busy neighbor B may lose what it had not seen acknowledged when its hop went down
+  if (kind != "busy")
+    for (int s = 0; s < 4; s++)
+    check(sb.lost[1][s] == 0, $sformatf("flit from B on stack %0d lost", s));
   credits_back();
   planted_on = 1'b0;
 endtask
@@ -744,7 +843,9 @@ task automatic run_retrain_group(input string name, output bit found);
     "retrain_rx_reset_b": run_trigger("rx_reset_b");
     "retrain_ctrl": run_trigger("ctrl");
     "retrain_detect": run_trigger("detect");
-    "link_down": run_link_down();
+    "link_down": run_link_down("quiet");
+    "link_down_busy": run_link_down("busy");
+    "link_down_arrivals": run_link_down("arrivals");
     default: found = 1'b0;
   endcase
 endtask

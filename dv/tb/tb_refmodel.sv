@@ -43,6 +43,9 @@ class tb_refmodel;
   longint worst_stack[2];
   longint worst_total[2];
 
+  // link down of a hop seen at the retimer, by port
+  bit down_marked[2];
+
   function new(string label = "ref", int stacks = 4);
     name = label;
     num_stacks = stacks;
@@ -52,6 +55,7 @@ class tb_refmodel;
     sfb_depth = 64;
     for (int s = 0; s < 4; s++) pool_cap[s] = 24;
     for (int p = 0; p < 2; p++) begin
+      down_marked[p] = 1'b0;
       worst_stack[p] = 0;
       worst_total[p] = 0;
       for (int s = 0; s < 4; s++) begin
@@ -185,14 +189,30 @@ class tb_refmodel;
 
   // A hop that lost its state may lose every flit on its way toward that hop, and of the flits
   // its neighbor sent only those the neighbor had not seen acknowledged (marked by mark_lossy).
+  // Without a call of hop_down the flits toward the hop are marked when its neighbor clears,
+  // which comes some hundred cycles after the retimer's link down.
   function void link_cleared(int port);
-    for (int s = 0; s < 4; s++) foreach (expected[1-port][s][k]) expected[1-port][s][k].lossy = 1'b1;
+    if (!down_marked[port])
+      for (int s = 0; s < 4; s++)
+        foreach (expected[1-port][s][k]) expected[1-port][s][k].lossy = 1'b1;
     for (int s = 0; s < 4; s++) begin
       // The flush frees at most what was granted toward the hop, and the new count starts at 0.
       granted[port][s] = 0;
       acked[1-port][s] = 0;
       acked[port][s] = granted[1-port][s];
     end
+  endfunction
+
+  // The retimer took the hop to `port` down now. Only flits sent toward it so far may be lost.
+  // The neighbor clears at TRN_DOWN and again at the DETECT step that follows, and neither clear
+  // marks more flits until hop_up.
+  function void hop_down(int port);
+    for (int s = 0; s < 4; s++) foreach (expected[1-port][s][k]) expected[1-port][s][k].lossy = 1'b1;
+    down_marked[port] = 1'b1;
+  endfunction
+
+  function void hop_up(int port);
+    down_marked[port] = 1'b0;
   endfunction
 
   function void mark_lossy(int port, int stack, int index);
