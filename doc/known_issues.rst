@@ -68,9 +68,10 @@ failing.
        rest. The specification keeps flits that arrive after the link down.
        Entries freed from the replay ring return credit at once, so with a
        full buffer neighbor A lands new flits before the drain ends. In the
-       run the buffer toward B held 64 entries at the link down, with two in
-       the replay ring, and 10 flits that A sent after it were dropped as
-       well (DROPPED 74).
+       run neighbor B grants only two entries past the corrupted flit, so
+       most of the 64 entries held toward B are still queued at the link
+       down, and 10 flits that A sent after it were dropped as well (DROPPED
+       74 with 64 flits lost).
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
