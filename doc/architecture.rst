@@ -265,10 +265,22 @@ mrt_txs
 
 ``mrt_txs`` has two flit buffers of four beats (4 kbit of flops). A flit is
 chosen as soon as one buffer is free: the replay head first, otherwise a new
-flit chosen by ``mrt_txs_drr`` among the stacks whose queue head it can take
-now and that hold a downstream credit. A new flit is read from the sfb RAM or,
-if it is the bypass flit on offer, copied from ``sfb_byp_flit`` in one cycle.
-RAM reads are spaced four cycles apart.
+flit chosen by ``mrt_txs_drr`` among the stacks that have a queued flit and
+hold a downstream credit. A new flit is read from the sfb RAM or, if it is the
+bypass flit on offer, copied from ``sfb_byp_flit`` in one cycle. RAM reads are
+spaced four cycles apart and start only in the read phase of the sfb, so a
+choice that must be read can wait up to three cycles. No stack behind it in
+round robin order takes the free buffer meanwhile, not even with a bypass
+flit.
+
+This matters behind a correction, where ``mrt_lrx`` decides the waiting flits
+one per cycle and they are all read from the RAM. If the freed buffer went to
+the next bypass flit while an older queue head waited for the read phase, the
+round robin would also move on past that head's stack, and the head would lose
+two slots. tb_fwd fix_latency measured up to 44 cycles for such heads when the
+design still worked that way, and measures at most 33 now. In a steady stream
+of reads the wait is at most one cycle, and beat 0 still arrives before the
+flit ahead has gone out.
 
 The beat register in front of ``mrt_ftx`` decides what starts at a flit
 boundary only when it loads the first beat: a skip set when one is due, else

@@ -25,8 +25,8 @@ known-issues list carries the feature it waits for.
        there and its CRC is checked by a linear update. Commits stay in order
        and the flits behind it wait at most the correction delay.
      - tb_lrx and tb_sfb back-to-back flits behind corrections, tb_fwd
-       fix_place and fix_latency (flits behind a correction reach 44
-       cycles against 36, see the known issues)
+       fix_place and fix_latency (corrected flits and the flits behind them
+       at most 33 cycles against 36)
 
    * - DR-2
      - A bypass flit finds its next slots already decided as NOPs and misses

@@ -12,19 +12,6 @@ failing.
 
    * - Item
      - Reason
-   * - Flits waiting behind a correction over 36 cycles
-     - tb_fwd fix_latency fails. In a burst led by a corrected flit, the
-       corrected flit takes the bypass and the three flits queued behind it
-       are decided one per cycle, so they must be read from the sfb. When
-       the corrected flit frees its transmit buffer in an odd cycle, no read
-       can start (reads are accepted only in even cycles), and the next flit
-       of its stack, decided meanwhile, is on the bypass and takes the buffer.
-       The round robin then moves on from that stack, so one more later flit
-       goes ahead as well, and the last flit queued behind the correction
-       loses two slots. It leaves 40 to 44 cycles after its first beat. A
-       fix must keep a bypass flit from taking a freed buffer while an older
-       queue head of another stack only waits for the read phase, and has to
-       be checked against the clean latency and throughput runs.
    * - Credit carried in a corrected header (tb_fwd fix_credit)
      - tb_fwd fix_credit fails because of its setup, not because of the
        correction. The test expects the retimer to hold 8 flits of stack 1

@@ -304,6 +304,7 @@ module mrt_txs (
   wire [NS-1:0] txs_credit_ok;
   /* verilator lint_on UNUSEDSIGNAL */
   wire txs_pick_byp;
+  wire txs_take;
   wire txs_alloc;
   wire [EW-1:0] txs_pick_entry;
 
@@ -312,10 +313,13 @@ module mrt_txs (
   assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full;
   assign txs_replay_go  = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
 
+  // A stack with a queued flit is a candidate whether or not its head can be
+  // fetched in this cycle. The round robin choice then waits for the read
+  // phase, up to three cycles, so a bypass flit of a later stack in turn
+  // cannot take the free buffer from a head that only waits for the RAM.
   generate
     for (stack = 0; stack < NS; stack = stack + 1) begin : g_ready
-      assign txs_stack_ready[stack] = txs_pick_allow & sfb_q_valid[stack] &
-          (txs_byp_match[stack] | txs_can_read);
+      assign txs_stack_ready[stack] = txs_pick_allow & sfb_q_valid[stack];
     end
   endgenerate
 
@@ -330,7 +334,7 @@ module mrt_txs (
       .lrx_cr_stack   (lrx_cr_stack),
       .lrx_cr_count   (lrx_cr_count),
       .drr_ready      (txs_stack_ready),
-      .drr_take       (txs_pick_valid),
+      .drr_take       (txs_take),
       .drr_credit_ok  (txs_credit_ok),
       .drr_pick_valid (txs_pick_valid),
       .drr_pick_stack (txs_pick_stack)
@@ -338,15 +342,16 @@ module mrt_txs (
 
   assign txs_pick_byp = txs_byp_match[txs_pick_stack];
   assign txs_pick_entry = txs_q_head_all[EW*txs_pick_stack+:EW];
-  assign txs_alloc = txs_replay_go | txs_pick_valid;
+  assign txs_take = txs_pick_valid & (txs_pick_byp | txs_can_read);
+  assign txs_alloc = txs_replay_go | txs_take;
 
-  assign txs_q_pop = txs_pick_valid;
+  assign txs_q_pop = txs_take;
   assign txs_q_stack = txs_pick_stack;
-  assign txs_push_valid = txs_pick_valid;
+  assign txs_push_valid = txs_take;
   assign txs_push_entry = txs_pick_entry;
   assign txs_push_stack = txs_pick_stack;
   assign txs_replay_pop = txs_replay_go;
-  assign txs_rd_valid = txs_replay_go | (txs_pick_valid & ~txs_pick_byp);
+  assign txs_rd_valid = txs_replay_go | (txs_take & ~txs_pick_byp);
   assign txs_rd_entry = txs_replay_go ? rply_replay_entry : txs_pick_entry;
 
   // buffer bookkeeping
@@ -457,7 +462,7 @@ module mrt_txs (
       txs_byp_stack_q <= STACK_ZERO;
       txs_byp_entry_q <= {EW{1'b0}};
     end else begin
-      if (txs_pick_valid && txs_pick_byp) begin
+      if (txs_take && txs_pick_byp) begin
         txs_byp_left_q <= 3'd0;
       end else if (sfb_byp_valid) begin
         txs_byp_left_q <= BYP_WINDOW;

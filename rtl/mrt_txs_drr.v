@@ -1,9 +1,10 @@
 // Downstream credits and the deficit round robin of one transmit port. A
-// stack is a candidate when mrt_txs can take its queue head now and it holds
-// a credit. The current stack keeps the turn for up to its quantum of flits
-// while it stays a candidate, and the turn then passes to the next candidate
-// in stack order. Every flit costs one, so the deficit is a count of flits
-// sent in the turn.
+// stack is a candidate when it has a queued flit that mrt_txs may take and it
+// holds a credit. drr_take may come a few cycles after the choice, while the
+// flit waits for the read phase, and the turn only moves on drr_take. The
+// current stack keeps the turn for up to its quantum of flits while it stays
+// a candidate, and the turn then passes to the next candidate in stack order.
+// Every flit costs one, so the deficit is a count of flits sent in the turn.
 module mrt_txs_drr (
     clk,
     rst_n,

@@ -16,7 +16,9 @@ module mrt_txs_chk #(
     input logic [             7:0] lrx_cr_count,
     input logic                    txs_q_pop,
     input logic [             1:0] txs_q_stack,
+    input logic [  NUM_STACKS-1:0] sfb_q_valid,
     input logic [  NUM_STACKS-1:0] txs_stack_ready,
+    input logic                    txs_pick_valid,
     input logic                    ftx_beat_ready,
     input logic [             1:0] txs_beat_kind,
     input logic [             1:0] txs_beat_idx,
@@ -152,6 +154,43 @@ module mrt_txs_chk #(
             chk_run < chk_quantum))
   else $error("mrt_txs: turn left stack %0d before its quantum", chk_turn);
 
+  // A queued head that only waits for the read phase keeps its place, so no
+  // stack behind it in round robin order, bypass or not, is taken first.
+  function automatic int drr_rank(int s);
+    if (s == int'(chk_turn) && chk_run < chk_quantum) return 0;
+    return ((s - int'(chk_turn) - 1 + NS) % NS) + 1;
+  endfunction
+
+  function automatic bit drr_overtaken();
+    for (int s = 0; s < NS; s++) begin
+      if (s != int'(txs_q_stack) && sfb_q_valid[s] && chk_limit[s] != chk_used[s] &&
+          drr_rank(s) < drr_rank(int'(txs_q_stack)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_drr_queued_first :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_q_pop |-> !drr_overtaken())
+  else $error("mrt_txs: stack %0d taken ahead of a queued head earlier in turn", txs_q_stack);
+
+  // a round robin choice waits at most three cycles for the read phase
+  int chk_pick_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pick_wait <= 0;
+    end else if (txs_pick_valid && !txs_q_pop) begin
+      chk_pick_wait <= chk_pick_wait + 1;
+    end else begin
+      chk_pick_wait <= 0;
+    end
+  end
+
+  a_pick_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_pick_wait <= 3)
+  else $error("mrt_txs: round robin choice waited %0d cycles for a read", chk_pick_wait);
+
   // payload sequence numbers on the way to mrt_ftx: in order within a pass,
   // and a replay pass starts at the replay head
   logic [7:0] chk_last_seq;
@@ -226,7 +265,9 @@ bind mrt_txs mrt_txs_chk #(
     .lrx_cr_count     (lrx_cr_count),
     .txs_q_pop        (txs_q_pop),
     .txs_q_stack      (txs_q_stack),
+    .sfb_q_valid      (sfb_q_valid),
     .txs_stack_ready  (txs_stack_ready),
+    .txs_pick_valid   (txs_pick_valid),
     .ftx_beat_ready   (ftx_beat_ready),
     .txs_beat_kind    (txs_beat_kind),
     .txs_beat_idx     (txs_beat_idx),

@@ -93,7 +93,7 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Forwarding latency, clean flit, largest skew and bit offsets | 24 | 20 to 24 | tb_fwd/latency_skew_max |
 | Forwarding latency, skip set met on receive or transmit | 28 | at most 24 | tb_fwd/latency_skew_max |
 | Forwarding latency, flit with a corrected codeword | 36 | 29 to 33 | tb_fwd/fix_latency |
-| Forwarding latency, flit waiting behind a corrected flit | 36 | 24 to 44, over the limit (known issue) | tb_fwd/fix_latency |
+| Forwarding latency, flit waiting behind a corrected flit | 36 | 29 to 33 | tb_fwd/fix_latency |
 | Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_plus_long |
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_minus_long |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
