@@ -268,6 +268,7 @@ module tb_txs;
   int delivered[NS];
   int next_id[NS];
   bit produce_stop = 0;
+  bit return_stop = 0;
   int last_accept = -100;
   int byp_left = 0;
   logic [BEAT_W-1:0] rd_beat[8];
@@ -840,7 +841,7 @@ module tb_txs;
       replay_timer = 0;
       lrx_timeout <= 1'b1;
       sender_timeout();
-    end else if (ret_q.size() > 0 && ret_q[0].arrive <= cyc && down == 0) begin
+    end else if (ret_q.size() > 0 && ret_q[0].arrive <= cyc && down == 0 && !return_stop) begin
       ret_item_t item;
       item = ret_q.pop_front();
       lrx_rxack_valid <= 1'b1;
@@ -1145,6 +1146,9 @@ module tb_txs;
         @(posedge clk);
         waited++;
       end
+      // Returns stop once drained. A NAK delivered in the last two cycles
+      // would have its event only after the counts are compared.
+      return_stop = 1;
       repeat (4) @(posedge clk);
       if (!drained()) begin
         fail("traffic did not drain");
