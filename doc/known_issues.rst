@@ -12,19 +12,6 @@ failing.
 
    * - Item
      - Reason
-   * - Flits waiting behind a correction over 36 cycles
-     - tb_fwd fix_latency fails. In a burst led by a corrected flit, the
-       corrected flit takes the bypass and the three flits queued behind it
-       are decided one per cycle, so they must be read from the sfb. When
-       the corrected flit frees its transmit buffer in an odd cycle, no read
-       can start (reads are accepted only in even cycles), and the next flit
-       of its stack, decided meanwhile, is on the bypass and takes the buffer.
-       The round robin then moves on from that stack, so one more later flit
-       goes ahead as well, and the last flit queued behind the correction
-       loses two slots. It leaves 40 to 44 cycles after its first beat. A
-       fix must keep a bypass flit from taking a freed buffer while an older
-       queue head of another stack only waits for the read phase, and has to
-       be checked against the clean latency and throughput runs.
    * - Closing beats less than four beats apart behind a correction
      - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
        of 8, one per landing slot. Well-formed flits need four beats each, so
