@@ -59,12 +59,18 @@ mutants:
 	@scripts/mutants.py run --out $(BUILD)/mutants --baseline $${BUILD_DIR:-build/tests}/results.txt $(if $(UNITS),--units $(UNITS))
 
 # The OpenROAD flow: synthesis of the whole design, then timing at floorplan
+SYN_REPORTS = $(BUILD)/syn/reports/asap7/mrt_top/base
+SYN_LOGS = $(BUILD)/syn/logs/asap7/mrt_top/base
 ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn
 
 synth:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
 	$(ORFS) DESIGN_NAME=mrt_top floorplan
-	@grep -h -A3 "report_worst_slack\|report_tns" $(BUILD)/syn/logs/asap7/mrt_top/base/2_1_floorplan.log
+	$(ORFS) DESIGN_NAME=mrt_top run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl RUN_LOG_NAME_STEM=data_paths
+	@grep -A5 "=== design hierarchy ===" $(SYN_REPORTS)/synth_stat.txt | tail -1
+	@grep "Chip area for top module" $(SYN_REPORTS)/synth_stat.txt
+	@grep -A1 "^worst setup slack" $(SYN_LOGS)/data_paths.log
+	@grep -q "^worst slack max" $(SYN_LOGS)/data_paths.log || { echo "FAIL no slack in data_paths.log"; exit 1; }
 
 # Place and route unit by unit, from the same configuration and constraints
 PNR_BLOCKS ?= $(shell grep -v '^\#' syn/pnr_blocks.txt 2>/dev/null)
