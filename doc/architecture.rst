@@ -434,7 +434,7 @@ csr_trn_retrain_limit  4     in  RETRAIN_LIMIT
 csr_trn_idle_limit     16    in  IDLE_LIMIT in flit slots
 rx_detect              18    in  PHY detect, synchronized inside mrt_trn
 trn_err_event          3     in  {lrx_timeout, rply_nak_rcvd, lrx_nak_sent}
-trn_progress           1     in  rply_progress or lrx_progress
+trn_progress           1     in  rply_progress or lrx_commit_progress
 trn_good_flit          1     in  lrx_good_flit, restarts the idle count
 trn_state              4     out link state for STATUS
 trn_active             1     out hop is ACTIVE: enables mrt_rxeb reads, mrt_lrx and
@@ -584,6 +584,8 @@ cfg_replay_timeout  16    in  acting REPLAY_TIMEOUT
 lrx_nak_state       1     out level: NAK state (for the low-power check)
 lrx_good_flit       1     out pulse: good flit of a known type (idle trigger)
 lrx_progress        1     out pulse: a payload flit was kept
+lrx_commit_progress 1     out pulse: a payload flit was kept while
+                              rply_outstanding was low
 lrx_nak_sent        1     out txs_nak_sent delayed by one cycle
 lrx_err_*           1     out crc, uncorrectable, gap, no_credit, type, stack,
                               credit, nop_seq: one pulse per error
@@ -651,9 +653,14 @@ every four cycles.
 
 sfb_clear (pulse, fresh link-up of the upstream hop) sets every credit count
 and outstanding credit to 0. Occupied entries stay. sfb_flush (pulse, link
-down of the downstream hop) starts a drain that pops one queued entry per
-cycle in cycles without txs_q_pop and rply_free_valid, frees it and pulses
-sfb_dropped. sfb_empty is high when every entry is free. Landing slots
+down of the downstream hop) starts a drain of the entries queued at that
+moment. Each stack queue notes its length in the flush cycle, and the drain
+pops those heads, one per cycle in cycles without txs_q_pop and
+rply_free_valid, frees them and pulses sfb_dropped for each. A flit committed
+from the flush cycle on joins its queue behind them and stays. This matters
+because the replay ring frees its dropped entries first, and the credit they
+return lets the upstream neighbor land new flits before the drain reaches the
+queues. sfb_empty is high when every entry is free. Landing slots
 awaiting a decision are not counted, because NOPs pass through them all the
 time.
 
@@ -817,7 +824,7 @@ go to ``mrt_trn``, which retrains, or after RETRAIN_LIMIT retrains without
 progress takes the hop down with a fatal error naming the oldest
 unacknowledged entry. Link down flushes the replay ring and the stack queues
 of the sfb that feeds the port, and the dropped entries are counted in
-DROPPED.
+DROPPED. Flits committed toward the hop after that wait in the queues.
 
 Resets
 ------

@@ -380,7 +380,8 @@ A port retrains its hop when, in ACTIVE:
 
 * the number of NAKs sent, NAKs received and replay timeouts since the last
   progress reaches RETRAIN_CFG.ERR_LIMIT (progress is a received ACK that
-  frees a flit or a newly committed flit),
+  frees a flit, or a flit newly committed from the hop while no flit toward
+  it waits for acknowledgment),
 * no good flit, NOP or payload, has arrived for RETRAIN_CFG.IDLE_LIMIT flit
   slots,
 * a used lane loses its detect status, or the receive front end loses
@@ -398,14 +399,16 @@ Link down
 ~~~~~~~~~
 
 Every DETECT entered while the port holds state counts as one retrain, and
-progress clears the count. A retrain trigger or a failed attempt with the
-count at RETRAIN_CFG.RETRAIN_LIMIT or above takes the hop to link down, so a
-limit of 0 takes it down at the first trigger. It logs a fatal
+progress as defined under Retrain clears the count. A flit toward the hop that
+the neighbor keeps rejecting therefore leads to link down even while the
+neighbor's own flits keep arriving. A retrain trigger or a failed attempt
+with the count at RETRAIN_CFG.RETRAIN_LIMIT or above takes the hop to link
+down, so a limit of 0 takes it down at the first trigger. It logs a fatal
 error naming the oldest unacknowledged entry, sets the status bit for link
 down and sends TRN_DOWN. On link down the hop's link-layer state is cleared,
-the flits queued or waiting for acknowledgment toward that hop are discarded
-and counted in the port's DROPPED counter, and their entries are returned to
-the upstream credit pool. Flits that arrive for a hop after it went down
+the flits queued or waiting for acknowledgment toward that hop at that moment
+are discarded and counted in the port's DROPPED counter, and their entries
+are returned to the upstream credit pool. Flits that arrive for a hop after it went down
 wait in the buffer, and the upstream hop stalls when its credits run out,
 until the hop is up again.
 Flits that came from the downed hop and wait in the other buffer are still

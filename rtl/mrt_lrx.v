@@ -46,6 +46,7 @@ module mrt_lrx (
     lrx_timeout,
     lrx_good_flit,
     lrx_progress,
+    lrx_commit_progress,
     lrx_nak_sent,
     lrx_err_crc,
     lrx_err_uncorrectable,
@@ -129,6 +130,9 @@ module mrt_lrx (
   // events for mrt_trn and mrt_csr, one cycle after the decision
   output reg lrx_good_flit;
   output reg lrx_progress;
+  // A commit is progress only while nothing waits for an ACK from this hop,
+  // so the neighbor's own traffic cannot hide a flit that it keeps rejecting.
+  output reg lrx_commit_progress;
   output reg lrx_nak_sent;
   output reg lrx_err_crc;
   output reg lrx_err_uncorrectable;
@@ -585,6 +589,7 @@ module mrt_lrx (
     if (!rst_n) begin
       lrx_good_flit         <= 1'b0;
       lrx_progress          <= 1'b0;
+      lrx_commit_progress   <= 1'b0;
       lrx_nak_sent          <= 1'b0;
       lrx_err_crc           <= 1'b0;
       lrx_err_uncorrectable <= 1'b0;
@@ -600,6 +605,7 @@ module mrt_lrx (
     end else begin
       lrx_good_flit         <= lrx_use_fields_dec;
       lrx_progress          <= lrx_keep_dec;
+      lrx_commit_progress   <= lrx_keep_dec & ~rply_outstanding;
       lrx_nak_sent          <= txs_nak_sent;
       lrx_err_crc           <= lrx_crc_fail_dec;
       lrx_err_uncorrectable <= lrx_uncorrectable_dec;

@@ -313,6 +313,7 @@ module mrt_port #(
   wire                         lrx_timeout;
   wire                         lrx_good_flit;
   wire                         lrx_progress;
+  wire                         lrx_commit_progress;
   wire                         lrx_nak_sent;
   wire                         lrx_err_crc;
   wire                         lrx_err_uncorrectable;
@@ -370,6 +371,7 @@ module mrt_port #(
       .lrx_timeout          (lrx_timeout),
       .lrx_good_flit        (lrx_good_flit),
       .lrx_progress         (lrx_progress),
+      .lrx_commit_progress  (lrx_commit_progress),
       .lrx_nak_sent         (lrx_nak_sent),
       .lrx_err_crc          (lrx_err_crc),
       .lrx_err_uncorrectable(lrx_err_uncorrectable),
@@ -561,7 +563,7 @@ module mrt_port #(
       .lpc_trn_wake         (lp_wake),
       .rx_detect            (rx_detect),
       .trn_err_event        (trn_err_event),
-      .trn_progress         (rply_progress | lrx_progress),
+      .trn_progress         (rply_progress | lrx_commit_progress),
       .trn_good_flit        (lrx_good_flit),
       .trn_rx_mode          (trn_rx_mode),
       .trn_rx_width8        (trn_rx_width8),

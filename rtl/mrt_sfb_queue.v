@@ -2,8 +2,9 @@
 // linked-list order queue per stack and the owner stack of every entry.
 // A kept commit takes the free-list head and appends it to its stack queue.
 // Freed entries go back to the tail of the free list, one per cycle, either
-// from mrt_rply or from the flush drain, which pops one queue head per idle
-// cycle while a flush is active.
+// from mrt_rply or from the flush drain. At a flush each queue notes how many
+// flits it holds, and the drain pops exactly that many heads in idle cycles,
+// so flits committed later stay queued behind them.
 module mrt_sfb_queue #(
     parameter NUM_STACKS = 4,
     parameter SFB_DEPTH = 64,
@@ -80,7 +81,8 @@ module mrt_sfb_queue #(
   reg  [MRT_STACK_W-1:0] sfb_owner       [ 0:SFB_DEPTH-1];
   wire [    ENTRY_W-1:0] sfb_head        [0:NUM_STACKS-1];
   wire [    ENTRY_W-1:0] sfb_tail        [0:NUM_STACKS-1];
-  wire [ NUM_STACKS-1:0] sfb_queues_left;
+  wire [ NUM_STACKS-1:0] sfb_drop_any;
+  wire [ NUM_STACKS-1:0] sfb_drops_left;
 
   // flush drain, lowest stack first, in cycles without a pop or a free
   reg                    sfb_drain_found;
@@ -97,7 +99,7 @@ module mrt_sfb_queue #(
     sfb_alloc_tail  = {ENTRY_W{1'b0}};
     sfb_alloc_link  = 1'b0;
     for (stack = NUM_STACKS - 1; stack >= 0; stack = stack - 1) begin
-      if (sfb_q_valid[stack]) begin
+      if (sfb_drop_any[stack]) begin
         sfb_drain_found = 1'b1;
         sfb_drain_stack = stack[MRT_STACK_W-1:0];
         sfb_drain_head  = sfb_head[stack];
@@ -164,14 +166,17 @@ module mrt_sfb_queue #(
       reg  [ENTRY_W-1:0] sfb_head_q;
       reg  [ENTRY_W-1:0] sfb_tail_q;
       reg  [COUNT_W-1:0] sfb_count_q;
+      reg  [COUNT_W-1:0] sfb_drop_q;
       wire               sfb_push_here;
       wire               sfb_pop_here;
       wire               sfb_take_new;
+      wire               sfb_drop_pop;
 
       assign sfb_push_here = sfb_keep_s0 & (sfb_alloc_stack_s0 == lane);
       assign sfb_pop_here = sfb_pop & (sfb_pop_stack == lane) & (sfb_count_q != 0);
       assign sfb_take_new = sfb_push_here &
           (sfb_count_q == (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}}));
+      assign sfb_drop_pop = sfb_pop_here & (sfb_drop_q != 0);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -193,12 +198,24 @@ module mrt_sfb_queue #(
         end
       end
 
+      // Flits to discard sit at the head, so any pop takes one of them first.
+      // A flit pushed in the flush cycle itself is kept.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sfb_drop_q <= {COUNT_W{1'b0}};
+        end else if (sfb_flush) begin
+          sfb_drop_q <= sfb_count_q - (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}});
+        end else if (sfb_drop_pop) begin
+          sfb_drop_q <= sfb_drop_q - COUNT_ONE;
+        end
+      end
+
       assign sfb_head[lane] = sfb_head_q;
       assign sfb_tail[lane] = sfb_tail_q;
       assign sfb_q_valid[lane] = sfb_count_q != 0;
       assign sfb_q_head[lane*ENTRY_W+:ENTRY_W] = sfb_head_q;
-      assign sfb_queues_left[lane] = sfb_push_here |
-          (sfb_count_q > (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}}));
+      assign sfb_drop_any[lane] = sfb_drop_q != 0;
+      assign sfb_drops_left[lane] = sfb_drop_q > (sfb_drop_pop ? COUNT_ONE : {COUNT_W{1'b0}});
     end
   endgenerate
 
@@ -208,7 +225,7 @@ module mrt_sfb_queue #(
       sfb_flush_active <= 1'b0;
       sfb_dropped <= 1'b0;
     end else begin
-      sfb_flush_active <= sfb_flush | (sfb_flush_active & (|sfb_queues_left));
+      sfb_flush_active <= sfb_flush | (sfb_flush_active & (|sfb_drops_left));
       sfb_dropped <= sfb_drain;
     end
   end

@@ -32,6 +32,7 @@ module mrt_sfb_chk #(
     input logic                          queue_free_push,
     input logic [           ENTRY_W-1:0] queue_free_entry,
     input logic                          queue_flush_active,
+    input logic                          sfb_flush,
     input logic                          rply_free_valid,
     input logic [           ENTRY_W-1:0] rply_free_entry,
     input logic [           COUNT_W-1:0] sfb_free_count,
@@ -176,6 +177,35 @@ module mrt_sfb_chk #(
 
   a_drop_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_dropped |-> $past(queue_flush_active));
+
+  // Entries queued at a flush are doomed, a flit pushed in the flush cycle
+  // is not. The drain takes doomed entries only and leaves none behind.
+  logic [SFB_DEPTH-1:0] ent_doomed;
+  logic                 drain_pop;
+
+  assign drain_pop = queue_pop && !txs_q_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_doomed <= '0;
+    end else begin
+      if (sfb_flush) ent_doomed <= ent_queued;
+      if (queue_pop) ent_doomed[pop_entry] <= 1'b0;
+    end
+  end
+
+  a_drain_only_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_pop |-> ent_doomed[pop_entry])
+  else $error("mrt_sfb: drain discards entry %0d, queued after the flush", pop_entry);
+
+  a_drain_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_flush_active && !sfb_flush |-> ent_doomed == '0)
+  else $error("mrt_sfb: flush ended with %0d doomed entries queued", $countones(ent_doomed));
+
+  a_dropped_is_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_dropped == $past(drain_pop))
+  else $error("mrt_sfb: DROPPED pulse does not match a drained entry");
 
   a_empty_means_free :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_empty |-> ent_occ == '0);
@@ -371,6 +401,7 @@ bind mrt_sfb mrt_sfb_chk #(
     .queue_free_push   (u_queue.sfb_free_push),
     .queue_free_entry  (u_queue.sfb_free_entry),
     .queue_flush_active(sfb_flush_active),
+    .sfb_flush         (sfb_flush),
     .rply_free_valid   (rply_free_valid),
     .rply_free_entry   (rply_free_entry),
     .sfb_free_count    (sfb_free_count),

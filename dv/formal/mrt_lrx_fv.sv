@@ -131,6 +131,7 @@ module mrt_lrx_fv #(
       .lrx_timeout          (),
       .lrx_good_flit        (),
       .lrx_progress         (),
+      .lrx_commit_progress  (),
       .lrx_nak_sent         (),
       .lrx_err_crc          (),
       .lrx_err_uncorrectable(),

@@ -127,6 +127,7 @@ module tb_lrx;
   logic lrx_timeout;
   logic lrx_good_flit;
   logic lrx_progress;
+  logic lrx_commit_progress;
   logic lrx_nak_sent;
   logic lrx_err_crc;
   logic lrx_err_uncorrectable;
@@ -180,6 +181,7 @@ module tb_lrx;
       .lrx_timeout          (lrx_timeout),
       .lrx_good_flit        (lrx_good_flit),
       .lrx_progress         (lrx_progress),
+      .lrx_commit_progress  (lrx_commit_progress),
       .lrx_nak_sent         (lrx_nak_sent),
       .lrx_err_crc          (lrx_err_crc),
       .lrx_err_uncorrectable(lrx_err_uncorrectable),
@@ -739,6 +741,10 @@ module tb_lrx;
     else if (nak) ref_nak_state = 1;
   endtask
 
+  bit busy_at_decision = 0;
+  int busy_commits = 0;
+  int idle_commits = 0;
+
   task automatic check_cycle();
     logic [EVENTS-1:0] seen;
     bit req_now = ref_nak_req;
@@ -760,6 +766,15 @@ module tb_lrx;
       lrx_good_flit
     };
     if (seen !== exp_events) fail($sformatf("events %b, expected %b", seen, exp_events));
+
+    // a commit is progress only with no flit waiting for an ACK at its decision
+    if (lrx_commit_progress !== (exp_events[EV_PROGRESS] && !busy_at_decision))
+      fail($sformatf("commit progress %b, commit %b with replay ring busy %b", lrx_commit_progress,
+                     exp_events[EV_PROGRESS], busy_at_decision));
+    if (exp_events[EV_PROGRESS]) begin
+      if (busy_at_decision) busy_commits++;
+      else idle_commits++;
+    end
     if (lrx_corrected_count !== exp_corrected)
       fail($sformatf("corrected count %0d, expected %0d", lrx_corrected_count, exp_corrected));
     exp_corrected = '0;
@@ -821,6 +836,7 @@ module tb_lrx;
     end else begin
       timer_run = 0;
     end
+    busy_at_decision = rply_outstanding;
   endtask
 
   // ---------------------------------------------------------------------
@@ -1180,6 +1196,7 @@ module tb_lrx;
       counts = {counts, $sformatf(" %s=%0d", ev_names[index], event_count[index])};
     $display("flits %0d, commits %0d, wraps %0d, NAKs %0d, timeouts %0d,%s", flits_made,
              keep_count, wraps, nak_count, timeout_count, counts);
+    $display("commits with the replay ring busy %0d, idle %0d", busy_commits, idle_commits);
     $display("corrected flits %0d (%0d with a header byte), miscorrections caught %0d",
              corrected_flits, hdr_fixes_made, miscorrected_flits);
     if ($test$plusargs("need_fix") && corrected_flits == 0) fail("no corrected flit decided");
@@ -1207,6 +1224,9 @@ module tb_lrx;
         fail($sformatf(
              "start cut: %0d NAKs and %0d commits, expected 0 and 4", nak_count, keep_count));
     end
+    if ($test$plusargs("need_progress") && (busy_commits == 0 || idle_commits == 0))
+      fail($sformatf("commits with the replay ring busy %0d and idle %0d, need both", busy_commits,
+                     idle_commits));
     if ($test$plusargs("need_wrap") && wraps == 0) fail("sequence numbers never wrapped");
     if ($test$plusargs("need_timeout") && timeout_count == 0) fail("no replay timeout");
     for (int index = 0; index < EVENTS; index++) begin

@@ -43,6 +43,7 @@ module tb_sfb;
   int cap = -1;
   int cap_rand = 0;
   int flush_at = 0;
+  int flush_live = 0;
   int clear_at = 0;
   longint cycle_limit = 400_000;
 
@@ -86,6 +87,7 @@ module tb_sfb;
     void'($value$plusargs("cap=%d", cap));
     void'($value$plusargs("cap_rand=%d", cap_rand));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("flush_live=%d", flush_live));
     void'($value$plusargs("clear_at=%d", clear_at));
     void'($value$plusargs("cycles=%d", cycle_limit));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'd0, seed};
@@ -296,8 +298,11 @@ module tb_sfb;
   // phases
   int dropped_count = 0;
   int drop_expect = 0;
+  int doomed[NUM_STACKS];
+  int late_kept = 0;
   bit flush_done = 0;
   bit flushing = 0;
+  bit rush_frees = 0;
   bit clear_done = 0;
   bit stall_on = 0;
   int quiet_wait = 0;
@@ -423,7 +428,7 @@ module tb_sfb;
           rd_pending[e]--;
           if (rd_pending[e] == 0) begin
             free_sched[e] = 1;
-            free_due[e]   = cycle + longint'(rand_range(free_delay));
+            free_due[e]   = rush_frees ? cycle : cycle + longint'(rand_range(free_delay));
           end
         end
       end
@@ -475,6 +480,8 @@ module tb_sfb;
     end
 
     if (sfb_dropped) dropped_count++;
+    if (flushing && dropped_count > drop_expect)
+      fail($sformatf("%0d flits dropped, %0d were queued at the flush", dropped_count, drop_expect));
 
     // landing slots in use, the one filling included
     begin
@@ -538,6 +545,7 @@ module tb_sfb;
     sfb_clear = 1'b0;
     sfb_flush = 1'b0;
     rxeb_rd_data = {16{rand32()}};
+    if (flushing) flush_end();
     for (int q = 0; q < NUM_STACKS; q++) q_len_start[q] = exp_q[q].size();
 
     // txs pops: a bypass take first, otherwise a random stack
@@ -610,6 +618,7 @@ module tb_sfb;
           byp_last = cycle + 1;
         end
         exp_q[s].push_back(dec_data[0]);
+        if (flushing && u_sfb.sfb_flush_active) late_kept++;
         kept_since[s]++;
         kept_total++;
         occ_tb[s]++;
@@ -757,26 +766,30 @@ module tb_sfb;
   endtask
 
   // flush, clear, stall release and the end of the run
+  // A live flush keeps the sender running and frees every held entry at
+  // once, as the replay ring does at a link down, so new flits are committed
+  // while the drain waits. They must stay queued behind the dropped ones.
   task automatic phases();
+    bit start;
     if (flush_at > 0 && !flush_done && kept_total >= flush_at) begin
-      pause = 1;
-      if (!flushing && decisions_idle() && !byp_pending) begin
+      if (flush_live == 0) pause = 1;
+      if (flush_live != 0) start = !lrx_commit_valid && !txs_q_pop && !byp_pending;
+      else start = decisions_idle() && !byp_pending;
+      if (!flushing && start) begin
         flushing = 1;
         pops_paused = 1;
         sfb_flush = 1'b1;
         drop_expect = 0;
         dropped_count = 0;
-        for (int s = 0; s < NUM_STACKS; s++) drop_expect += exp_q[s].size();
-      end else if (flushing && dropped_count == drop_expect && !u_sfb.sfb_flush_active) begin
+        late_kept = 0;
         for (int s = 0; s < NUM_STACKS; s++) begin
-          occ_tb[s] -= exp_q[s].size();
-          exp_q[s].delete();
+          doomed[s] = exp_q[s].size();
+          drop_expect += doomed[s];
         end
-        flushing = 0;
-        flush_done = 1;
-        pops_paused = 0;
-        pause = 0;
-        $display("flush at cycle %0d dropped %0d flits", cycle, drop_expect);
+        if (flush_live != 0) begin
+          rush_frees = 1;
+          for (int e = 0; e < SFB_DEPTH; e++) if (free_sched[e]) free_due[e] = cycle;
+        end
       end
       return;
     end
@@ -818,6 +831,23 @@ module tb_sfb;
       return;
     end
     finish();
+  endtask
+
+  // the drain is over when the sfb says so and every queued flit was dropped
+  task automatic flush_end();
+    if (dropped_count != drop_expect || u_sfb.sfb_flush_active) return;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      occ_tb[s] -= doomed[s];
+      repeat (doomed[s]) void'(exp_q[s].pop_front());
+    end
+    flushing = 0;
+    flush_done = 1;
+    pops_paused = 0;
+    pause = 0;
+    rush_frees = 0;
+    $display("flush at cycle %0d dropped %0d flits, kept %0d committed during the drain", cycle,
+             drop_expect, late_kept);
+    if (flush_live != 0 && late_kept == 0) fail("no flit was committed during the drain");
   endtask
 
   task automatic finish();
