@@ -142,9 +142,10 @@ known-issues list carries the feature it waits for.
      - A corrupted sfb entry is replayed for ever and blocks every stack.
      - medium
      - RETRAIN_LIMIT retrains without progress take the hop to link down
-       with a fatal error naming the entry.
-     - tb_trn retrain limit, tb_fwd link_down with neighbor B idle (with B
-       still sending the hop never goes down, see the known issues)
+       with a fatal error naming the entry. A commit from the hop counts as
+       progress only while nothing waits for acknowledgment toward it, so the
+       neighbor's own traffic does not hold the hop up.
+     - tb_trn retrain limit, tb_fwd link_down with neighbor B idle
 
    * - R-5
      - At 8 lanes a replayed flit waits behind a NOP started while its read

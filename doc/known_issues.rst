@@ -75,16 +75,10 @@ failing.
    * - Marginal lane with the correction path
      - tb_fwd marginal_lane expects hop B to retrain when NAKs reach
        RETRAIN_CFG.ERR_LIMIT. With the correction path connected most bad
-       flits on that lane are corrected, and every corrected flit is
-       progress, so the count never reaches the limit and the hop does not
-       retrain (see the next rows on the progress rule).
-   * - Flits arriving during a link-down drain
-     - On link down the queues toward the hop are drained until they are
-       empty, and a flit the upstream hop commits while the drain runs joins
-       a queue and is dropped with the rest. The specification keeps flits
-       that arrive after the link down. Entries freed from the replay ring
-       return credit at once, so with a full buffer the upstream neighbor can
-       land new flits before the drain ends. No test covers this yet.
+       flits on that lane are corrected. A corrected flit committed while
+       nothing waits for acknowledgment toward B is progress, as is every ACK
+       from B that frees a flit, so the count never reaches the limit and the
+       hop does not retrain (see the row on a marginal lane under traffic).
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
@@ -149,20 +143,15 @@ failing.
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
        tests of tb_fwd wait up to 20,000 cycles for each answer.
    * - Marginal lane under traffic
-     - By the retrain rule of the specification, every committed flit and
-       every ACK that frees a flit is progress and clears the ERR_LIMIT count.
-       A lane whose error rate still lets most flits through therefore never
+     - By the retrain rule of the specification, every ACK that frees a flit
+       is progress and clears the ERR_LIMIT count, and so is every committed
+       flit while nothing waits for acknowledgment toward the hop. A lane
+       whose error rate still lets most flits through therefore never
        retrains the hop onto a spare, and the hop keeps running with NAKs and
        replays. The lane counters count only during lane tests (and corrected
        symbols, which are not connected), so software sees such a lane only in
        the hop counters. tb_fwd marginal_lane holds its lane at a bit error
        rate of 0.1 until the retrain starts and at 0.002 during the lane test.
-   * - Corrupted entry toward a busy hop
-     - A flit committed from the far neighbor also counts as progress. While
-       that neighbor keeps sending, a corrupted entry toward it is replayed on
-       every timeout, the count of retrains without progress never grows, and
-       the hop does not go down (R-4). tb_fwd link_down stops neighbor B's
-       payload before it plants the fault.
    * - Repair of a lane with detect up
      - A lane that carries garbage while its detect stays up never aligns, so
        the lane test starts its window only at the 8,192-cycle limit. Such a

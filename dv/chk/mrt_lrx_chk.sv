@@ -53,6 +53,15 @@ module mrt_lrx_chk #(
     else pending <= pending + PENDING_W'(lrx_commit_keep) - PENDING_W'(done_counts);
   end
 
+  // Copies still being written, across lrx_clear. A commit just before a
+  // clear gets its sfb_commit_done after it, and the ACK ignores that done.
+  logic [PENDING_W-1:0] copies;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) copies <= '0;
+    else copies <= copies + PENDING_W'(lrx_commit_keep) - PENDING_W'(sfb_commit_done);
+  end
+
   // Closing beats waiting for their decision, with the age of the oldest.
   // Ages are kept as arrival cycles in a small ring, in arrival order.
   logic [3:0] close_count;
@@ -160,7 +169,7 @@ module mrt_lrx_chk #(
   else $error("mrt_lrx: sfb_commit_done not reflected in the ACK the next cycle");
 
   a_done_has_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) sfb_commit_done |-> pending != 0 || lrx_commit_keep)
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_commit_done |-> copies != 0 || lrx_commit_keep)
   else $error("mrt_lrx: sfb_commit_done with no commit outstanding");
 
   // NAK

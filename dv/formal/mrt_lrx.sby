@@ -24,5 +24,6 @@ prep -flatten -top mrt_lrx_fv
 ../../rtl/mrt_lrx_fix.v
 ../../rtl/mrt_lrx.v
 ../../rtl/include/mrt_defs.vh
+../../rtl/include/mrt_crc_fn.vh
 ../../rtl/include/mrt_regs.vh
 mrt_lrx_fv.sv

@@ -765,10 +765,10 @@ module tb_sfb;
     end
   endtask
 
-  // flush, clear, stall release and the end of the run
-  // A live flush keeps the sender running and frees every held entry at
-  // once, as the replay ring does at a link down, so new flits are committed
-  // while the drain waits. They must stay queued behind the dropped ones.
+  // Flush, clear, stall release and the end of the run. A live flush keeps
+  // the sender running and frees every held entry at once, as the replay
+  // ring does at a link down, so new flits are committed while the drain
+  // waits. They must stay queued behind the dropped ones.
   task automatic phases();
     bit start;
     if (flush_at > 0 && !flush_done && kept_total >= flush_at) begin
