@@ -408,9 +408,9 @@ error naming the oldest unacknowledged entry, sets the status bit for link
 down and sends TRN_DOWN. On link down the hop's link-layer state is cleared,
 the flits queued or waiting for acknowledgment toward that hop at that moment
 are discarded and counted in the port's DROPPED counter, and their entries
-are returned to the upstream credit pool. Flits that arrive for a hop after it went down
-wait in the buffer, and the upstream hop stalls when its credits run out,
-until the hop is up again.
+are returned to the upstream credit pool. Flits that arrive for a hop after
+it went down wait in the buffer, and the upstream hop stalls when its credits
+run out, until the hop is up again.
 Flits that came from the downed hop and wait in the other buffer are still
 forwarded, because they were acknowledged. Delivery is exactly once and in
 order per stack and direction for every flit that did not cross a link down.
