@@ -57,17 +57,6 @@ failing.
      - tb_fwd lp_order_width8 fails on the beat order assertion in the
        mrt_rxln checker of port B after both hops wake from low power with
        neighbor B at 8 lanes. The same runs at 16 lanes pass. Not analysed.
-   * - Flits arriving during a link-down drain
-     - tb_fwd link_down_arrivals fails. On link down the queues toward the
-       hop are drained until they are empty, and a flit the upstream hop
-       commits while the drain runs joins a queue and is dropped with the
-       rest. The specification keeps flits that arrive after the link down.
-       Entries freed from the replay ring return credit at once, so with a
-       full buffer neighbor A lands new flits before the drain ends. In the
-       run neighbor B grants only two entries past the corrupted flit, so
-       most of the 64 entries held toward B are still queued at the link
-       down, and 10 flits that A sent after it were dropped as well (DROPPED
-       74 with 64 flits lost).
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
@@ -132,8 +121,9 @@ failing.
        than the timeout), LP_ENTER, LP_CANCEL or the wake, so the low-power
        tests of tb_fwd wait up to 20,000 cycles for each answer.
    * - Marginal lane under traffic
-     - By the retrain rule every committed flit and every ACK that frees a
-       flit is progress and clears the ERR_LIMIT count. A lane whose errors
+     - By the retrain rule every ACK that frees a flit, and every committed
+       flit while nothing waits for acknowledgment toward the hop, is progress
+       and clears the ERR_LIMIT count. A lane whose errors
        are corrected, or that still lets most flits through, therefore never
        retrains the hop onto a spare, and the hop keeps running with
        corrections, NAKs and replays. Software sees such a lane in CORRECTED
@@ -143,16 +133,6 @@ failing.
        the hop does not retrain. At 0.3 per bit every codeword gets three or
        more symbol errors, the count reaches ERR_LIMIT and the lane test, run
        at 2e-3, leaves the lane out.
-   * - Corrupted entry toward a busy hop
-     - tb_fwd link_down_busy fails. A flit committed from the far neighbor
-       counts as progress, so while neighbor B keeps sending, a corrupted
-       entry toward it is replayed on every timeout and the count never
-       reaches ERR_LIMIT. The hop neither retrains nor goes down (RETRAINS 0
-       and 195 replay timeouts in the 200,000 cycles the test waits). The
-       test is written for the corrected progress rule, in which a commit
-       counts only while the replay ring toward that hop is empty, so the hop
-       must go down after RETRAIN_LIMIT retrains (R-4). tb_fwd link_down
-       stops neighbor B's payload before it plants the fault and passes.
    * - Repair of a lane with detect up
      - A lane that carries garbage while its detect stays up never aligns, so
        the lane test starts its window only at the 8,192-cycle limit. Such a
