@@ -19,11 +19,13 @@ failing.
        elastic buffer overflows can come closer, and a long run of them
        behind a correction would overflow the landing ring and the queue. The
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
-   * - Timing of the corrected-CRC check not measured
-     - The registered stage of mrt_lrx_fix (byte position table lookup, error
-       value products, sum and zero test) is 25 two-input gate levels deep and
-       about 21,000 such gates per port after Yosys and ABC (ltp). make synth
-       has not timed it at the ASAP7 slow corner yet.
+   * - Timing after floorplan only
+     - make synth times mrt_top at floorplan with ideal clocks and no wire
+       parasitics, where every data path meets 2,222 ps with at least 566 ps
+       to spare (the corrected-CRC stage of mrt_lrx_fix included). No
+       placement, clock tree or routing has been run on the whole design,
+       and the figures are from the design before the latest transmit, elastic
+       buffer and link-down changes.
    * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails

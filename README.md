@@ -116,24 +116,23 @@ doc/known_issues.rst.
 
 ### Synthesis
 
-`make synth` was run once on the design as it stood before the correction
-path, low-power idle and the per-slot landing registers went in, with the
-flow's memory limit raised to 16,384 bits for that run only, because the
-landing storage of that version still reached Yosys as an array. Timing is
-at floorplan, at the slow corner (WC) with ideal clocks and no wire
-parasitics.
+`make synth` synthesizes mrt_top at default parameters with Yosys (slang
+front end, module by module) for ASAP7, with the 16 store-and-forward RAMs
+as fakeram7_64x256 macros, and times it at floorplan at the slow corner (WC)
+with ideal clocks and no wire parasitics. The figures below are from the
+design as it stood before the transmit round robin, elastic buffer
+watermark, link-down drain and progress changes described in the
+specification.
 
 | Figure | Value |
 |---|---|
-| Cells | 688,784, of which 16 fakeram7_64x256 macros |
-| Cell area | 114,711 um2, 28 % of it sequential |
-| Worst setup slack, clk (2,222 ps) | +668 ps |
-| Worst setup slack, a_rx_clk and b_rx_clk | +744 ps and +816 ps |
-| Reset recovery on the core reset net | -1,207 ps, unbuffered (fanout 9,047) |
+| Cells | 866,528, of which 16 fakeram7_64x256 macros |
+| Cell area | 134,709 um2, 25 % of it sequential |
+| Worst setup slack of data paths, clk (2,222 ps) | +566 ps (mrt_lrx pending read to mrt_rply full flag) |
+| Worst setup slack of data paths, a_rx_clk and b_rx_clk | +1,053 ps and +992 ps |
+| Reset recovery on the core reset net | -1,491 ps, unbuffered |
 
 The recovery figure comes from the core reset net before any buffering,
 which the flow inserts only at placement, so it is not a timing result of
-the design. A second run on the current design (correction path included)
-had not finished when these figures were written, so the current RTL has no
-synthesis figure yet, and the corrected-CRC stage in particular is untimed
-(see the known issues).
+the design. Synthesis takes about 50 minutes and the floorplan step about
+15 on this machine.
