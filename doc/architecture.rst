@@ -102,6 +102,13 @@ remap and deskew, descramble, and the beat write into ``mrt_rxeb``. All state
 is in flops. Configuration from ``mrt_trn`` and status back to it cross in
 ``mrt_rxln_cross`` (see Clock crossings).
 
+When data mode ends, for a retrain or low power, the pipeline still writes the
+beat it holds, in order. At 8 lanes that write can come in the second cycle
+after the sequencer has left ACTIVE, behind an idle cycle. By then
+``trn_active`` is low and ``mrt_rxeb`` drains it with the rest of the cut
+flit, so the bound checker counts the beat order of an active period up to
+that last write.
+
 mrt_rxeb
 ~~~~~~~~
 

@@ -52,12 +52,15 @@ failing.
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
        with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
-       retrain_rx_reset_eb4), and at 8 lanes (tb_fwd flow_eb4_width8_plus and
-       _minus) the fault ends in the beat order assertion of mrt_rxln.
-       Depths 8 and 16 hold at both signs (DR-9). With a beat in every cycle,
-       a two-flop synchronizer hides two to three beats, so a 4-deep buffer
-       has no beat of margin once the read side may only read what its
-       synchronized write pointer shows. A second design met the target in
+       retrain_rx_reset_eb4, flow_eb4_width8_plus and _minus). In
+       flow_eb4_width8_plus port A (8 lanes) counts 57 EB_ERR and port B (16
+       lanes) 125,581, and both send NAKs on clean hops. In
+       flow_eb4_width8_minus hop B retrains nine times and the run ends at
+       the watchdog. Both runs pass when run by hand at the default depth of
+       8 with the same plusargs. Depths 8 and 16 hold at both signs (DR-9).
+       With a beat in every cycle, a two-flop synchronizer hides two to
+       three beats, so a 4-deep buffer has no beat of margin once the read
+       side may only read what its synchronized write pointer shows. A second design met the target in
        simulation by reading slots before their write was visible, with a lap
        stored in each slot to tell a stale beat from the expected one. It was
        not taken, because such a read samples flops launched by an
@@ -68,10 +71,6 @@ failing.
      - tb_fwd latency_eb16 measures 25 cycles for clean flits at EB_DEPTH 16
        against the limit of 24, because the deeper buffer runs at a higher
        fill. The default depth of 8 stays within 24.
-   * - Wake at 8 lanes
-     - tb_fwd lp_order_width8 fails on the beat order assertion in the
-       mrt_rxln checker of port B after both hops wake from low power with
-       neighbor B at 8 lanes. The same runs at 16 lanes pass. Not analysed.
    * - Marginal lane with the correction path
      - tb_fwd marginal_lane expects hop B to retrain when NAKs reach
        RETRAIN_CFG.ERR_LIMIT. With the correction path connected most bad

@@ -66,11 +66,22 @@ module mrt_rxln_chk (
       rxeb_wr_valid && rxeb_wr_tag[2] |-> rxeb_wr_tag[1:0] == 2'd0);
 
   logic [1:0] chk_next_idx;
+  logic       chk_active_q;
+
+  // The count restarts only after two cycles outside ACTIVE. At 8 lanes the last beat of
+  // an active period can still be written in the second of them, behind an idle cycle.
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      chk_active_q <= 1'b0;
+    end else begin
+      chk_active_q <= rxln_active_rx;
+    end
+  end
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       chk_next_idx <= 2'd0;
-    end else if (!rxln_active_rx && !rxeb_wr_valid) begin
+    end else if (!rxln_active_rx && !chk_active_q && !rxeb_wr_valid) begin
       chk_next_idx <= 2'd0;
     end else if (rxeb_wr_valid && !rxeb_wr_tag[2]) begin
       chk_next_idx <= rxeb_wr_tag[1:0] + 2'd1;

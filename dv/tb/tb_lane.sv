@@ -291,7 +291,7 @@ module tb_lane;
           delay_bits[lane] = $urandom_range(31);
         end
       end
-      "width8": begin
+      "width8", "leave8": begin
         shuffle_perm();
         for (int killed = 0; killed < 7;) begin
           int lane = $urandom_range(PHYS - 1);
@@ -808,7 +808,8 @@ module tb_lane;
     end
     for (int tx_lane = 0; tx_lane < PHYS; tx_lane++) good_count += good_tx[tx_lane];
     width = (good_count >= 16) ? 16 : 8;
-    if (case_name == "width8" && width != 8) fail("width8 case did not end at 8 lanes");
+    if ((case_name == "width8" || case_name == "leave8") && width != 8)
+      fail($sformatf("%s case did not end at 8 lanes", case_name));
     for (int logical = 0, tx_lane = 0; logical < width; tx_lane++) begin
       if (good_tx[tx_lane]) begin
         tx_lane_of[logical] = tx_lane;
@@ -872,6 +873,43 @@ module tb_lane;
     repeat (10) @(negedge clk);
     source_on = 1'b0;
     if (rxln_align_lost) fail("rxln_align_lost still set outside data mode");
+    if (wire_state != WIRE_OFF) fail("transmitter not idle in mode 0");
+    expect_rx.delete();
+    expect_tx.delete();
+    source_queue.delete();
+    flits_queued    = 0;
+    rx_flit_beats   = 0;
+    wire_flit_beats = 0;
+    queue_random_flits();
+    link_up();
+    wait_traffic();
+  endtask
+
+  // Receive side leaves data mode in mid-traffic, then the hop trains again. The
+  // transmitter keeps sending until the receiver has stopped, so every beat still
+  // written belongs to the flit in progress. The drop point moves over the eight word
+  // times of a flit at 8 lanes, counted from a write of beat 0.
+  task automatic leave_and_retrain(input int offset);
+    int last_idx = -1;
+    for (int count = 0; count < 20; count++) begin
+      logic [FLIT-1:0] flit = random_flit();
+      logic [FLIT-1:0] coded = rs_fill_parity(flit);
+      queue_flit(flit, coded[FLIT-1-:64]);
+    end
+    while (!(rxeb_wr_valid === 1'b1 && rxeb_wr_tag === 3'b000)) @(negedge rx_clk);
+    repeat (offset) @(negedge rx_clk);
+    trn_rx_mode = 2'd0;
+    repeat (40) begin
+      @(negedge rx_clk);
+      if (rxeb_wr_valid === 1'b1 && !rxeb_wr_tag[2]) last_idx = int'(rxeb_wr_tag[1:0]);
+    end
+    if (rxln_active || rxln_deskewed) fail("receiver still active outside data mode");
+    $display("left data mode at offset %0d, last beat written %0d", offset, last_idx);
+
+    trn_tx_mode = 2'd0;
+    wire_state  = WIRE_QUIET;
+    repeat (10) @(negedge clk);
+    source_on = 1'b0;
     if (wire_state != WIRE_OFF) fail("transmitter not idle in mode 0");
     expect_rx.delete();
     expect_tx.delete();
@@ -950,6 +988,8 @@ module tb_lane;
       if (!rxln_active || rxln_align_lost) fail("receiver left the active state");
       if (rx_skips == 0) fail("no skip beat received");
       if (case_name == "rxreset") rx_reset_and_retrain();
+      if (case_name == "leave8")
+        for (int offset = 0; offset < 8; offset++) leave_and_retrain(offset);
     end
     if (corrupt_patterns && patterns_corrupted < 50)
       fail($sformatf("only %0d skip sets and SDS corrupted", patterns_corrupted));
