@@ -30,8 +30,12 @@ failing.
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
        with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
-       retrain_rx_reset_eb4), and at 8 lanes (tb_fwd flow_eb4_width8_plus and
-       _minus) the fault ends in the beat order assertion of mrt_rxln.
+       retrain_rx_reset_eb4, flow_eb4_width8_plus and _minus). In
+       flow_eb4_width8_plus port A (8 lanes) counts 57 EB_ERR and port B (16
+       lanes) 125,581, and both send NAKs on clean hops. In
+       flow_eb4_width8_minus hop B retrains nine times and the run ends at
+       the watchdog. Both runs pass at the default depth of 8 with the same
+       plusargs.
        No watermarks fix it. A beat shows on the read side 2 to 3 cycles
        after its write, and its release takes the rest of 5 cycles to get
        back, so at 16 lanes a slot can be written again 5 writes after its
@@ -55,10 +59,6 @@ failing.
        interval in eight, which is still short, so the fill runs away at any
        depth. The specification allows 219 ppm at 4,096, and tb_rxeb
        d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
-   * - Wake at 8 lanes
-     - tb_fwd lp_order_width8 fails on the beat order assertion in the
-       mrt_rxln checker of port B after both hops wake from low power with
-       neighbor B at 8 lanes. The same runs at 16 lanes pass. Not analysed.
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
