@@ -65,10 +65,16 @@ failing.
        minutes. A k-induction at depth 10 fails on the entry count
        assertions, because the contents of the free list and the stack
        queues need invariants that are not written yet. mrt_rply is proved
-       by k-induction at depth 6 (RPLY_DEPTH 3).
-   * - Sequence numbers in the proofs
-     - MRT_SEQ_W is a constant of mrt_defs.vh, so the mrt_lrx and mrt_rply
-       proofs run with 8-bit sequence numbers and not at 3 bits.
+       by k-induction at depth 6, at RPLY_DEPTH 3 with 8-bit and at
+       RPLY_DEPTH 5 with 3-bit sequence numbers.
+   * - Scope of the mrt_lrx and mrt_rply proofs
+     - The mrt_lrx harness ties off the correction inputs, so the queue of
+       flits behind a correction is not covered by the proof. It takes the
+       framing, RS and CRC result of each flit from the unit itself and
+       checks only what follows from it. Neither harness has a bound on the
+       cycles from a write in the sfb to the ACK that covers it, or from an
+       ACK to the free of its descriptor, beyond the one-cycle ACK update
+       that the mrt_lrx harness asserts.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

@@ -70,10 +70,14 @@ module mrt_lrx (
   `include "mrt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // The header fields stay 8 bits wide, and a narrower sequence number takes
+  // their low bits, so the proofs can wrap the sequence space in a few flits.
+  parameter SEQ_W = MRT_SEQ_W;
+
   localparam IDX_W = MRT_BEAT_IDX_W;
   localparam [IDX_W-1:0] IDX_FIRST = 2'd0;
   localparam [IDX_W-1:0] IDX_CLOSE = 2'd3;
-  localparam [MRT_SEQ_W-1:0] ACK_AFTER_CLEAR = 8'hFF;
+  localparam [SEQ_W-1:0] ACK_AFTER_CLEAR = {SEQ_W{1'b1}};
   localparam [MRT_MAX_STACKS-1:0] STACK_LEGAL = (1 << NUM_STACKS) - 1;
   localparam TIMER_W = MRT_REPLAY_TIMEOUT_W;
   localparam CRC_W = MRT_CRC_W;
@@ -112,7 +116,7 @@ module mrt_lrx (
   input wire sfb_commit_done;
 
   // txs and rply of this port
-  output reg [MRT_SEQ_W-1:0] lrx_ack_seq;
+  output reg [SEQ_W-1:0] lrx_ack_seq;
   output reg lrx_nak_req;
   output reg lrx_nak_state;
   input wire txs_nak_sent;
@@ -120,7 +124,7 @@ module mrt_lrx (
   output wire [MRT_STACK_W-1:0] lrx_cr_stack;
   output wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_count;
   output wire lrx_rxack_valid;
-  output wire [MRT_SEQ_W-1:0] lrx_rxack_seq;
+  output wire [SEQ_W-1:0] lrx_rxack_seq;
   output wire lrx_rxack_nak;
   input wire [TIMER_W-1:0] cfg_replay_timeout;
   input wire rply_outstanding;
@@ -393,22 +397,22 @@ module mrt_lrx (
   // header fields
   wire [   MRT_HDR_TYPE_W-1:0] lrx_type_dec;
   wire [      MRT_STACK_W-1:0] lrx_stack_dec;
-  wire [        MRT_SEQ_W-1:0] lrx_seq_dec;
-  wire [        MRT_SEQ_W-1:0] lrx_ack_field_dec;
+  wire [            SEQ_W-1:0] lrx_seq_dec;
+  wire [            SEQ_W-1:0] lrx_ack_field_dec;
   wire                         lrx_nak_field_dec;
   wire [      MRT_STACK_W-1:0] lrx_cr_stack_dec;
   wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_count_dec;
 
   assign lrx_type_dec      = lrx_hdr_dec[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W];
   assign lrx_stack_dec     = lrx_hdr_dec[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
-  assign lrx_seq_dec       = lrx_hdr_dec[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W];
-  assign lrx_ack_field_dec = lrx_hdr_dec[MRT_HDR_ACK_LSB+:MRT_HDR_ACK_W];
+  assign lrx_seq_dec       = lrx_hdr_dec[MRT_HDR_SEQ_LSB+:SEQ_W];
+  assign lrx_ack_field_dec = lrx_hdr_dec[MRT_HDR_ACK_LSB+:SEQ_W];
   assign lrx_nak_field_dec = lrx_hdr_dec[MRT_HDR_NAK_BIT];
   assign lrx_cr_stack_dec  = lrx_hdr_dec[MRT_HDR_CRSTACK_LSB+:MRT_HDR_CRSTACK_W];
   assign lrx_cr_count_dec  = lrx_hdr_dec[MRT_HDR_CRCOUNT_LSB+:MRT_HDR_CRCOUNT_W];
 
   // per-stack state, padded to four stacks
-  reg  [                       MRT_SEQ_W-1:0] lrx_expected;
+  reg  [                           SEQ_W-1:0] lrx_expected;
   wire [MRT_MAX_STACKS*MRT_HDR_CRCOUNT_W-1:0] lrx_cr_held;
   wire [                  MRT_MAX_STACKS-1:0] lrx_credit_ok_all;
 
@@ -430,7 +434,7 @@ module mrt_lrx (
   wire                         lrx_nop_dec;
   wire                         lrx_payload_dec;
   wire                         lrx_stack_ok_dec;
-  wire [        MRT_SEQ_W-1:0] lrx_dist_dec;
+  wire [            SEQ_W-1:0] lrx_dist_dec;
   wire                         lrx_dist_zero_dec;
   wire                         lrx_dist_ahead_dec;
   wire                         lrx_dist_behind_dec;
@@ -461,8 +465,8 @@ module mrt_lrx (
   assign lrx_stack_ok_dec = STACK_LEGAL[lrx_stack_dec];
 
   assign lrx_dist_dec = lrx_seq_dec - lrx_expected;
-  assign lrx_dist_zero_dec = (lrx_dist_dec == {MRT_SEQ_W{1'b0}});
-  assign lrx_dist_behind_dec = lrx_dist_dec[MRT_SEQ_W-1];
+  assign lrx_dist_zero_dec = (lrx_dist_dec == {SEQ_W{1'b0}});
+  assign lrx_dist_behind_dec = lrx_dist_dec[SEQ_W-1];
   assign lrx_dist_ahead_dec = ~lrx_dist_zero_dec & ~lrx_dist_behind_dec;
 
   // A payload flit with a legal stack is judged by its sequence number. A
@@ -522,10 +526,10 @@ module mrt_lrx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lrx_expected <= {MRT_SEQ_W{1'b0}};
+      lrx_expected <= {SEQ_W{1'b0}};
       lrx_ack_seq  <= ACK_AFTER_CLEAR;
     end else if (lrx_clear) begin
-      lrx_expected <= {MRT_SEQ_W{1'b0}};
+      lrx_expected <= {SEQ_W{1'b0}};
       lrx_ack_seq  <= ACK_AFTER_CLEAR;
     end else begin
       if (lrx_keep_dec) lrx_expected <= lrx_expected + 1'b1;

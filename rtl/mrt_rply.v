@@ -45,13 +45,17 @@ module mrt_rply (
   `include "mrt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Every sequence limit follows from SEQ_W, 127 unacknowledged at 8 bits and
+  // 3 at the 3 bits of the proofs.
+  parameter SEQ_W = MRT_SEQ_W;
+
   localparam EW = $clog2(SFB_DEPTH);
   localparam PTR_W = $clog2(RPLY_DEPTH);
   localparam CNT_W = PTR_W + 1;
-  localparam SW = MRT_SEQ_W;
+  localparam SW = SEQ_W;
   localparam [31:0] DEPTH_VALUE = RPLY_DEPTH;
   localparam [31:0] LAST_VALUE = RPLY_DEPTH - 1;
-  localparam [31:0] MAX_UNACKED_VALUE = MRT_MAX_UNACKED;
+  localparam [31:0] MAX_UNACKED_VALUE = (1 << (SW - 1)) - 1;
   localparam [PTR_W-1:0] PTR_LAST = LAST_VALUE[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -98,6 +102,20 @@ module mrt_rply (
   output reg rply_empty;
   output wire [EW-1:0] rply_oldest_entry;
   output wire [SW-1:0] rply_oldest_seq;
+
+  // sequence distance as a ring count
+  // The distance is zero-extended first, because SEQ_W can be narrower than
+  // the count when the proofs run a deep ring with short sequence numbers.
+  function [CNT_W-1:0] seq_count;
+    input [SW-1:0] distance;
+    /* verilator lint_off UNUSEDSIGNAL */  // the top bits are padding
+    reg [SW+CNT_W-1:0] wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      wide = {{CNT_W{1'b0}}, distance};
+      seq_count = wide[CNT_W-1:0];
+    end
+  endfunction
 
   // ring step and advance by a count of at most RPLY_DEPTH
   function [PTR_W-1:0] ptr_step;
@@ -182,7 +200,7 @@ module mrt_rply (
   assign rply_next_seq_next = rply_wipe ? {SW{1'b0}} :
       (rply_push ? rply_next_seq + SEQ_ONE : rply_next_seq);
   assign rply_ack_ptr_next = rply_wipe ? rply_wr_ptr_next : (rply_ack_take ? ptr_advance(
-      rply_ack_ptr, rply_ack_count[PTR_W:0]
+      rply_ack_ptr, seq_count(rply_ack_count)
   ) : rply_ack_ptr);
   assign rply_oldest_next = rply_wipe ? {SW{1'b0}} :
       (rply_ack_take ? lrx_rxack_seq + SEQ_ONE : rply_oldest_q);
@@ -215,7 +233,7 @@ module mrt_rply (
   // moves the ack pointer all the way round onto the free pointer.
   wire [CNT_W-1:0] rply_acked_waiting;
 
-  assign rply_acked_waiting = rply_held_q - rply_unacked[CNT_W-1:0];
+  assign rply_acked_waiting = rply_held_q - seq_count(rply_unacked);
   assign rply_free_now = rply_acked_waiting != {CNT_W{1'b0}};
   assign rply_held_next = rply_held_q + (rply_push ? CNT_ONE : {CNT_W{1'b0}}) -
       (rply_free_now ? CNT_ONE : {CNT_W{1'b0}});

@@ -1,22 +1,24 @@
-# Commit order and ACK of mrt_lrx with free headers, CRC results and verdicts.
-# prove is a k-induction at depth 8 (it closes from depth 6), cover shows the
-# commit and NAK cases are reachable.
+# Commit order, sequence classes and ACK of mrt_lrx with free headers, CRC
+# results and verdicts, by k-induction at depth 8. seq8 has 8-bit and seq3
+# 3-bit sequence numbers. cover3 shows commits, a NAK, and a commit, a
+# duplicate and a gap across the wrap at 3 bits.
 [tasks]
-prove
-cover
+seq8 prove
+seq3 prove width3
+cover3 width3
 
 [options]
 prove: mode prove
 prove: depth 8
-cover: mode cover
-cover: depth 40
+cover3: mode cover
+cover3: depth 40
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+seq8: read_slang -DFORMAL -I . -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+width3: read_slang -DFORMAL -I . -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 prep -flatten -top mrt_lrx_fv
 
 [files]

@@ -1,6 +1,7 @@
 // Formal harness for mrt_lrx: commit order and the ACK against commit_done.
 module mrt_lrx_fv #(
-    parameter NUM_STACKS = 4
+    parameter NUM_STACKS = 4,
+    parameter SEQ_W      = 8
 ) (
     input wire                  clk,
     input wire [          31:0] fv_hdr,
@@ -23,6 +24,9 @@ module mrt_lrx_fv #(
   localparam IDX_W = MRT_TAG_SKIP;
   localparam PENDING_W = 3;
   localparam [PENDING_W-1:0] PENDING_MAX = 3'd4;
+  localparam SW = SEQ_W;
+  localparam [SW-1:0] SEQ_HALF = 1 << (SW - 1);
+  localparam [SW-1:0] SEQ_TWO = 2;
 
   // reset for the first two cycles
   reg  [1:0] fv_reset_count = 2'd0;
@@ -51,23 +55,23 @@ module mrt_lrx_fv #(
                           {MRT_CRC_BEAT3_LSB{1'b0}}} : {MRT_BEAT_W{1'b0}};
 
   // sequence number of each flit, carried to its decision, and the verdict
-  reg [MRT_SEQ_W-1:0] fv_seq_held;
-  reg [MRT_SEQ_W-1:0] fv_seq_s1;
-  reg [MRT_SEQ_W-1:0] fv_seq_s2;
+  reg [MRT_HDR_W-1:0] fv_hdr_held;
+  reg [MRT_HDR_W-1:0] fv_hdr_s1;
+  reg [MRT_HDR_W-1:0] fv_hdr_s2;
   reg                 fv_close_s1;
   reg                 fv_close_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_seq_held <= {MRT_SEQ_W{1'b0}};
-      fv_seq_s1   <= {MRT_SEQ_W{1'b0}};
-      fv_seq_s2   <= {MRT_SEQ_W{1'b0}};
+      fv_hdr_held <= {MRT_HDR_W{1'b0}};
+      fv_hdr_s1   <= {MRT_HDR_W{1'b0}};
+      fv_hdr_s2   <= {MRT_HDR_W{1'b0}};
       fv_close_s1 <= 1'b0;
       fv_close_s2 <= 1'b0;
     end else begin
-      if (fv_idx == 2'd0) fv_seq_held <= fv_hdr[MRT_HDR_SEQ_LSB+:MRT_SEQ_W];
-      if (fv_close) fv_seq_s1 <= fv_seq_held;
-      fv_seq_s2   <= fv_seq_s1;
+      if (fv_idx == 2'd0) fv_hdr_held <= fv_hdr;
+      if (fv_close) fv_hdr_s1 <= fv_hdr_held;
+      fv_hdr_s2   <= fv_hdr_s1;
       fv_close_s1 <= fv_close;
       fv_close_s2 <= fv_close_s1;
     end
@@ -77,7 +81,7 @@ module mrt_lrx_fv #(
   wire                  lrx_commit_valid;
   wire                  lrx_commit_keep;
   wire [           1:0] lrx_commit_stack;
-  wire [           7:0] lrx_ack_seq;
+  wire [        SW-1:0] lrx_ack_seq;
   wire                  lrx_nak_req;
   wire                  lrx_nak_state;
   wire                  sfb_commit_done;
@@ -91,7 +95,8 @@ module mrt_lrx_fv #(
 
   /* verilator lint_off PINCONNECTEMPTY */  // only the commit and ACK side is checked
   mrt_lrx #(
-      .NUM_STACKS(NUM_STACKS)
+      .NUM_STACKS(NUM_STACKS),
+      .SEQ_W     (SEQ_W)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -150,19 +155,19 @@ module mrt_lrx_fv #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // reference: E, commits unwritten and the last flit written
-  reg [MRT_SEQ_W-1:0] fv_expected;
-  reg [MRT_SEQ_W-1:0] fv_written;
+  reg [SW-1:0] fv_expected;
+  reg [SW-1:0] fv_written;
   reg                 fv_nak_req_q;
   reg                 fv_nak_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_expected <= {MRT_SEQ_W{1'b0}};
-      fv_written  <= {MRT_SEQ_W{1'b1}};
+      fv_expected <= {SW{1'b0}};
+      fv_written  <= {SW{1'b1}};
       fv_pending  <= {PENDING_W{1'b0}};
     end else if (fv_clear) begin
-      fv_expected <= {MRT_SEQ_W{1'b0}};
-      fv_written  <= {MRT_SEQ_W{1'b1}};
+      fv_expected <= {SW{1'b0}};
+      fv_written  <= {SW{1'b1}};
       fv_pending  <= {PENDING_W{1'b0}};
     end else begin
       if (lrx_commit_keep) fv_expected <= fv_expected + 1'b1;
@@ -181,6 +186,18 @@ module mrt_lrx_fv #(
     end
   end
 
+  // the decided flit, from the harness copy of its header
+  wire [SW-1:0] fv_seq_s2 = fv_hdr_s2[MRT_HDR_SEQ_LSB+:SW];
+  wire [1:0] fv_stack_s2 = fv_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+  wire fv_payload_s2 = fv_hdr_s2[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] == MRT_TYPE_PAYLOAD;
+  wire fv_stack_ok_s2 = 32'(fv_stack_s2) < NUM_STACKS;
+  wire [SW-1:0] fv_dist_s2 = fv_seq_s2 - fv_expected;
+  wire fv_ahead_s2 = fv_dist_s2 != {SW{1'b0}} && fv_dist_s2 < SEQ_HALF;
+
+  // Framing, RS and CRC results are taken from the unit, so the harness only
+  // judges good payload flits with a legal stack by their sequence number.
+  wire fv_judged_s2 = u_dut.lrx_decide_dec && u_dut.lrx_good_dec && fv_payload_s2 && fv_stack_ok_s2;
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
@@ -193,25 +210,43 @@ module mrt_lrx_fv #(
       assert (!lrx_commit_keep || fv_seq_s2 == fv_expected);
       assert (u_dut.lrx_expected == fv_expected);
 
+      // nothing lost: the flit E with a credit is kept
+      if (fv_judged_s2 && fv_dist_s2 == {SW{1'b0}} && fv_credit_ok[fv_stack_s2] &&
+          fv_pending != PENDING_MAX) begin
+        assert (lrx_commit_keep);
+      end
+
+      // a flit ahead of E is a gap with a NAK, one behind is a duplicate without
+      if (fv_judged_s2 && fv_ahead_s2) begin
+        assert (u_dut.lrx_gap_dec && u_dut.lrx_nak_event_dec && !u_dut.lrx_duplicate_dec);
+      end
+      if (fv_judged_s2 && fv_dist_s2 >= SEQ_HALF) begin
+        assert (u_dut.lrx_duplicate_dec && !u_dut.lrx_nak_event_dec && !lrx_commit_keep);
+      end
+
       // keep only with a credit
       assert (!lrx_commit_keep || sfb_credit_ok[lrx_commit_stack]);
 
       // the ACK never passes the last flit written
-      assert (fv_written - lrx_ack_seq < 8'd128);
+      assert (SW'(fv_written - lrx_ack_seq) < SEQ_HALF);
 
       // a write of cycle t shows in the ACK in cycle t+1
       assert (lrx_ack_seq == fv_written);
 
       // the ACK covers every flit committed except those still unwritten
       assert (fv_pending <= PENDING_MAX);
-      assert (fv_expected - lrx_ack_seq - 8'd1 == {5'd0, fv_pending});
+      assert (SW'(fv_expected - lrx_ack_seq - 1'b1) == SW'(fv_pending));
 
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));
 
-      // reachable: commits with writes pending, and a NAK after two writes
-      cover (lrx_commit_keep && fv_expected == 8'd2 && fv_pending == 3'd2);
-      cover (fv_written == 8'd2 && !fv_nak_state_q && lrx_nak_req);
+      // reachable: commits with writes pending, a NAK after two writes, and
+      // a commit, a duplicate and a gap across the wrap of E
+      cover (lrx_commit_keep && fv_expected == SEQ_TWO && fv_pending == 3'd2);
+      cover (fv_written == SEQ_TWO && !fv_nak_state_q && lrx_nak_req);
+      cover (lrx_commit_keep && fv_expected == {SW{1'b1}});
+      cover (fv_judged_s2 && fv_dist_s2 >= SEQ_HALF && fv_seq_s2 > fv_expected);
+      cover (fv_judged_s2 && fv_ahead_s2 && fv_seq_s2 < fv_expected);
     end
   end
 

@@ -1,14 +1,27 @@
-# Replay ring mrt_rply at RPLY_DEPTH 3 (not a power of two) and 2-bit entries, against the harness model.
-# prove is a k-induction at depth 6, closed by the ring invariants at the end of the harness.
+# Replay ring mrt_rply against the harness model, by k-induction at depth 6.
+# seq8 has 8-bit sequence numbers and RPLY_DEPTH 3 (not a power of two).
+# seq3 has 3-bit sequence numbers and RPLY_DEPTH 5, so the limit of 3
+# unacknowledged flits comes from the sequence width and not from the ring.
+# cover3 shows a full window and a replay across the wrap at 3 bits.
+[tasks]
+seq8
+seq3 width3
+cover3 width3
+
 [options]
-mode prove
-depth 6
+seq8: mode prove
+seq8: depth 6
+seq3: mode prove
+seq3: depth 6
+cover3: mode cover
+cover3: depth 30
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . -G RPLY_DEPTH=3 -G SFB_DEPTH=4 mrt_rply.v mrt_rply_fv.sv --top mrt_rply_fv
+seq8: read_slang -DFORMAL -I . -G RPLY_DEPTH=3 -G SFB_DEPTH=4 -G SEQ_W=8 mrt_rply.v mrt_rply_fv.sv --top mrt_rply_fv
+width3: read_slang -DFORMAL -I . -G RPLY_DEPTH=5 -G SFB_DEPTH=8 -G SEQ_W=3 mrt_rply.v mrt_rply_fv.sv --top mrt_rply_fv
 prep -top mrt_rply_fv
 
 [files]

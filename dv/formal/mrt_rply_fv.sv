@@ -7,13 +7,14 @@
 // it every cycle.
 module mrt_rply_fv #(
     parameter RPLY_DEPTH = 5,
-    parameter SFB_DEPTH  = 8
+    parameter SFB_DEPTH  = 8,
+    parameter SEQ_W      = 8
 ) (
     input wire       clk,
     input wire       push_req,
     input wire       pop_req,
     input wire       ack_valid,
-    input wire [7:0] ack_seq,
+    input wire [SEQ_W-1:0] ack_seq,
     input wire       ack_nak,
     input wire       timeout,
     input wire       rewind,
@@ -24,6 +25,11 @@ module mrt_rply_fv #(
   localparam EW = $clog2(SFB_DEPTH);
   localparam [7:0] DEPTH8 = RPLY_DEPTH;
   localparam [EW-1:0] DEPTH_EW = RPLY_DEPTH;
+  localparam SW = SEQ_W;
+  localparam [7:0] MAX_UNACKED8 = (1 << (SW - 1)) - 1;
+  localparam [7:0] WINDOW8 = (DEPTH8 < MAX_UNACKED8) ? DEPTH8 : MAX_UNACKED8;
+  localparam [SW-1:0] SEQ_ZERO = {SW{1'b0}};
+  localparam [SW-1:0] SEQ_ONE = 1;
 
   /* verilator lint_off PROCASSINIT */  // the harness starts from its initial values
   // reset for the first two steps
@@ -39,10 +45,10 @@ module mrt_rply_fv #(
   // the scheduler's side: push only when allowed, pop only a valid head
   wire rply_full;
   wire rply_replay_valid;
-  wire [7:0] rply_next_seq;
+  wire [SW-1:0] rply_next_seq;
   wire [EW-1:0] rply_replay_entry;
   wire [1:0] rply_replay_stack;
-  wire [7:0] rply_replay_seq;
+  wire [SW-1:0] rply_replay_seq;
   wire rply_replay_start;
   wire rply_free_valid;
   wire [EW-1:0] rply_free_entry;
@@ -53,7 +59,7 @@ module mrt_rply_fv #(
   wire rply_proto_err;
   wire rply_empty;
   wire [EW-1:0] rply_oldest_entry;
-  wire [7:0] rply_oldest_seq;
+  wire [SW-1:0] rply_oldest_seq;
 
   reg [EW-1:0] fv_pushed = {EW{1'b0}};
   reg [EW-1:0] fv_freed = {EW{1'b0}};
@@ -62,7 +68,8 @@ module mrt_rply_fv #(
 
   mrt_rply #(
       .RPLY_DEPTH(RPLY_DEPTH),
-      .SFB_DEPTH (SFB_DEPTH)
+      .SFB_DEPTH (SFB_DEPTH),
+      .SEQ_W     (SEQ_W)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -97,26 +104,29 @@ module mrt_rply_fv #(
   );
 
   // reference model: sequence numbers and push indices of the window
-  reg [7:0] fv_next = 8'd0;
-  reg [7:0] fv_oldest = 8'd0;
-  reg [7:0] fv_send = 8'd0;
+  reg [SW-1:0] fv_next = SEQ_ZERO;
+  reg [SW-1:0] fv_oldest = SEQ_ZERO;
+  reg [SW-1:0] fv_send = SEQ_ZERO;
   reg [EW-1:0] fv_acked_index = {EW{1'b0}};
   reg fv_started = 1'b0;
-  reg [7:0] fv_start_seq = 8'd0;
+  reg [SW-1:0] fv_start_seq = SEQ_ZERO;
   reg fv_progress = 1'b0;
   reg fv_nak_seen = 1'b0;
   reg fv_proto_err = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   wire wipe = (clear | flush) & rst_n;
-  wire [7:0] fv_unacked = fv_next - fv_oldest;
-  wire [7:0] fv_count = ack_seq + 8'd1 - fv_oldest;
+  wire [SW-1:0] fv_unacked_seq = fv_next - fv_oldest;
+  wire [SW-1:0] fv_count_seq = ack_seq + SEQ_ONE - fv_oldest;
+  wire [7:0] fv_unacked = 8'(fv_unacked_seq);
+  wire [7:0] fv_count = 8'(fv_count_seq);
   wire fv_in_window = fv_count <= fv_unacked;
   wire fv_ack = ack_valid & rst_n & ~wipe & fv_in_window;
   wire fv_nak = fv_ack & ack_nak;
-  wire [7:0] fv_oldest_after = fv_ack ? ack_seq + 8'd1 : fv_oldest;
-  wire [7:0] fv_next_after = push ? fv_next + 8'd1 : fv_next;
-  wire [7:0] fv_sent_after_pop = fv_send + {7'd0, pop} - fv_oldest;
+  wire [SW-1:0] fv_oldest_after = fv_ack ? ack_seq + SEQ_ONE : fv_oldest;
+  wire [SW-1:0] fv_next_after = push ? fv_next + SEQ_ONE : fv_next;
+  wire [SW-1:0] fv_sent_after_pop_seq = fv_send + SW'(pop) - fv_oldest;
+  wire [7:0] fv_sent_after_pop = 8'(fv_sent_after_pop_seq);
   wire fv_restart = fv_nak | ((timeout | rewind) & rst_n & ~wipe);
 
   always @(posedge clk) begin
@@ -129,9 +139,9 @@ module mrt_rply_fv #(
       fv_nak_seen  <= fv_nak;
       fv_proto_err <= ack_valid & ~wipe & ~fv_in_window;
       if (wipe) begin
-        fv_next <= 8'd0;
-        fv_oldest <= 8'd0;
-        fv_send <= 8'd0;
+        fv_next <= SEQ_ZERO;
+        fv_oldest <= SEQ_ZERO;
+        fv_send <= SEQ_ZERO;
         fv_acked_index <= fv_pushed + {{(EW - 1) {1'b0}}, push};
       end else begin
         fv_next   <= fv_next_after;
@@ -140,7 +150,7 @@ module mrt_rply_fv #(
         if (fv_restart || (fv_ack && fv_count > fv_sent_after_pop)) begin
           fv_send <= fv_oldest_after;
         end else if (pop) begin
-          fv_send <= fv_send + 8'd1;
+          fv_send <= fv_send + SEQ_ONE;
         end else if (push && fv_send == fv_next) begin
           fv_send <= fv_next_after;
         end
@@ -152,7 +162,8 @@ module mrt_rply_fv #(
   wire [EW-1:0] fv_acked_held = fv_acked_index - fv_freed;
 
   // the entry pushed with sequence number s
-  wire [EW-1:0] fv_back = fv_next[EW-1:0] - rply_replay_seq[EW-1:0];
+  wire [SW-1:0] fv_back_seq = fv_next - rply_replay_seq;
+  wire [EW-1:0] fv_back = EW'(fv_back_seq);
   wire [EW-1:0] fv_head_index = fv_pushed - fv_back;
 
   always @(*) begin
@@ -160,7 +171,7 @@ module mrt_rply_fv #(
       // window
       assert (rply_next_seq == fv_next);
       assert (rply_oldest_seq == fv_oldest);
-      assert (fv_unacked <= DEPTH8);
+      assert (fv_unacked <= WINDOW8);
       assert (rply_outstanding == (fv_unacked != 8'd0));
       // replay head: exactly the descriptors after the last restart point, in order
       assert (rply_replay_valid == (fv_send != fv_next));
@@ -190,6 +201,9 @@ module mrt_rply_fv #(
       end
       assert (fv_pushed_held <= DEPTH_EW);
       assert (fv_acked_held <= fv_pushed_held);
+      // reachable: a full window and a replay, both across the wrap
+      cover (fv_unacked == MAX_UNACKED8 && fv_oldest > fv_next);
+      cover (rply_replay_start && fv_start_seq > rply_next_seq && rply_replay_seq == fv_start_seq);
     end
   end
 
@@ -205,7 +219,7 @@ module mrt_rply_fv #(
   wire [EW-1:0] fv_free_base = fv_freed + {{(EW - 1) {1'b0}}, rply_free_valid};
   wire [7:0] fv_held = 8'(EW'(fv_pushed - fv_free_base));
   wire [7:0] fv_waiting = fv_held - fv_unacked;
-  wire [7:0] fv_sent = fv_send - fv_oldest;
+  wire [7:0] fv_sent = 8'(SW'(fv_send - fv_oldest));
 
   always @(*) begin
     if (rst_n) begin
@@ -218,7 +232,7 @@ module mrt_rply_fv #(
       assert (u_dut.rply_send_seq_q == fv_send);
       assert (u_dut.rply_free_ptr < DEPTH8);
       assert (rply_empty == (fv_held == 8'd0));
-      assert (!((fv_held == DEPTH8) || (fv_unacked == 8'd127) || u_dut.rply_dropping_q) || rply_full);
+      assert (!((fv_held == DEPTH8) || (fv_unacked == MAX_UNACKED8) || u_dut.rply_dropping_q) || rply_full);
       assert (!u_dut.rply_dropping_q || 8'(u_dut.rply_keep_left_q) <= fv_held);
       for (int k = 0; k < RPLY_DEPTH; k++) begin
         if (8'(k) < fv_held) begin
@@ -227,7 +241,7 @@ module mrt_rply_fv #(
         end
         // a wipe leaves freed-to-be descriptors with stale numbers
         if (8'(k) >= fv_waiting && 8'(k) < fv_held) begin
-          assert (u_dut.rply_seq_mem[ring(u_dut.rply_free_ptr, 8'(k))] == fv_oldest - fv_waiting + 8'(k));
+          assert (u_dut.rply_seq_mem[ring(u_dut.rply_free_ptr, 8'(k))] == fv_oldest - SW'(fv_waiting) + SW'(k));
         end
       end
     end

@@ -110,9 +110,16 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
 lanes and 10 at 8 lanes from the NAK's acceptance. `make formal` proves the
 mrt_lrx properties (depth 8) and the mrt_rply properties (depth 6) by
-k-induction and checks mrt_sfb (depth 12) and mrt_rxeb (depth 400, about 35
-minutes per task) as bounded proofs. The known issues are listed in
-doc/known_issues.rst.
+k-induction, each once with 8-bit and once with 3-bit sequence numbers, and
+checks mrt_sfb (depth 12) and mrt_rxeb (depth 400, about 35 minutes per task)
+as bounded proofs. With 3-bit sequence numbers (tasks seq3) the sequence
+space wraps every 8 flits and a sender may have at most 3 flits
+unacknowledged. There mrt_lrx commits only the flit E and always commits a
+good flit E that has a credit, drops a flit 4 to 7 behind E as a duplicate
+and NAKs one 1 to 3 ahead. mrt_rply, at RPLY_DEPTH 5, never lets more than 3
+flits go unacknowledged and replays and frees its descriptors in push order.
+The cover3 tasks reach a full window, a replay, a commit, a duplicate and a
+gap across the wrap. The known issues are listed in doc/known_issues.rst.
 
 ### Synthesis
 
