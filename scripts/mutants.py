@@ -309,6 +309,15 @@ def draw(args):
     if units - files.keys():
         fail(f"no RTL for {', '.join(sorted(units - files.keys()))}")
 
+    # --files narrows the draw to the named RTL files
+    if args.files:
+        named = {name.strip() for name in args.files.split(",") if name.strip()}
+        known = {f"rtl/{path.name}" for paths in files.values() for path in paths}
+        if named - known:
+            fail(f"not a unit RTL file: {', '.join(sorted(named - known))}")
+        files = {unit: [path for path in paths if f"rtl/{path.name}" in named] for unit, paths in files.items()}
+        files = {unit: paths for unit, paths in files.items() if paths}
+
     candidates = {"control": [], "datapath": []}
     for unit, paths in files.items():
         for path in paths:
@@ -346,6 +355,8 @@ def draw(args):
     command = f"scripts/mutants.py draw {args.count} --seed {args.seed}"
     if args.units:
         command += f" --units {args.units}"
+    if args.files:
+        command += f" --files {args.files}"
     with table.open("a") as out:
         if not rows:
             out.write("# Deliberate test bugs: each row is one faulty RTL line. scripts/mutants.py run\n")
@@ -587,6 +598,7 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--units", default="")
+    draw_parser.add_argument("--files", default="", help="comma-separated RTL files, for example rtl/mrt_lrx_fix.v")
     draw_parser.add_argument("--table", default=argparse.SUPPRESS)
 
     run_parser = commands.add_parser("run")
