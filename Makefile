@@ -13,16 +13,24 @@ LINT_BUILDS ?= $(shell cat rtl/builds.txt 2>/dev/null | grep -v '^\#' | tr ' ' '
 
 all: lint test elab mutants
 
+# Each build is linted in its own job, the mrt_top builds first because they take longest.
+# A job prints its log in one piece when it ends, so that the logs do not interleave.
+LINT_JOBS ?= $(shell nproc)
+
 lint:
 	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }
-	@set -e; for build in $(LINT_BUILDS); do \
-	  top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr '@' ' '); \
+	@mkdir -p $(BUILD)/lint
+	@printf '%s\n' $(filter mrt_top%,$(LINT_BUILDS)) $(filter-out mrt_top%,$(LINT_BUILDS)) | \
+	  RTL_F=$(RTL_F) LOGS=$(BUILD)/lint xargs -P $(LINT_JOBS) -I{} bash -c '\
+	  build=$$1; top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr "@" " "); \
 	  [ "$$build" = "$$top" ] && params=""; \
-	  echo "lint verilator $$top $$params"; \
-	  verilator --lint-only -Wall -Irtl/include --top-module $$top -f $(RTL_F) $$params; \
-	  echo "lint slang $$top $$params"; \
-	  slang --quiet -Irtl/include --top $$top -f $(RTL_F) $$(echo $$params | sed 's/-G/-G /g'); \
-	done
+	  log=$$LOGS/$$build.log; \
+	  { echo "lint verilator $$top $$params" && \
+	    verilator --lint-only -Wall -Irtl/include --top-module $$top -f $$RTL_F $$params && \
+	    echo "lint slang $$top $$params" && \
+	    slang --quiet -Irtl/include --top $$top -f $$RTL_F $$(echo $$params | sed "s/-G/-G /g"); \
+	  } >$$log 2>&1; status=$$?; cat $$log; \
+	  [ $$status -eq 0 ] || { echo "FAIL lint $$top $$params"; exit 1; }' _ {}
 	@echo "format check"
 	@verible-verilog-format --verify --inplace $(RTL_SRC) rtl/include/*.vh
 	@echo "lint passed"
