@@ -41,15 +41,19 @@ test:
 test-long:
 	@LONG=1 scripts/run_tests.sh
 
+ELAB_PASSES := proc; flatten; opt_clean; check -assert; select -assert-none t:$$dlatch* t:$$sr t:$$dlatchsr
+
 elab:
 	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }
-	@mkdir -p $(BUILD)
-	@set -e; for build in $(LINT_BUILDS); do \
-	  top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr '@' ' '); \
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' $(filter mrt_top%,$(LINT_BUILDS)) $(filter-out mrt_top%,$(LINT_BUILDS)) | \
+	  RTL_F=$(RTL_F) LOGS=$(BUILD)/elab PASSES='$(ELAB_PASSES)' xargs -P $(LINT_JOBS) -I{} bash -c '\
+	  build=$$1; top=$${build%%@*}; params=$$(echo "$${build#*@}" | tr "@" " "); \
 	  [ "$$build" = "$$top" ] && params=""; \
-	  echo "elab $$top $$params"; \
-	  yosys -q -l $(BUILD)/elab_$$top.log -p "read_slang -Irtl/include -f $(RTL_F) --top $$top $$(echo $$params | sed 's/-G/-G /g'); hierarchy -top $$top; proc; flatten; opt_clean; check -assert; select -assert-none t:\$$dlatch* t:\$$sr t:\$$dlatchsr"; \
-	done
+	  log=$$LOGS/$$build.log; \
+	  yosys -q -l $$log -p "read_slang -Irtl/include -f $$RTL_F --top $$top $$(echo $$params | sed "s/-G/-G /g"); hierarchy -top $$top; $$PASSES" \
+	    >$$log.out 2>&1; status=$$?; echo "elab $$top $$params"; cat $$log.out; \
+	  [ $$status -eq 0 ] || { echo "FAIL elab $$top $$params"; exit 1; }' _ {}
 	@echo "elab passed"
 
 model:

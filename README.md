@@ -62,8 +62,11 @@ make lint test elab mutants
 ```
 
 `scripts/run_tests.sh tb_fwd` runs one run list, and `RUNS="flow stall"` in the
-environment narrows it to the named runs. `BUILD_DIR` and `JOBS` set the build
-folder and the number of parallel builds and runs.
+environment narrows it to the named runs. `BUILD_DIR` sets the build folder and
+`JOBS` the number of compiles and runs at once (all cores by default). The
+builds and runs go to one make, so the runs of a build start as soon as it is
+built, and the builds of the largest testbenches start first. `make lint` lints
+the builds of rtl/builds.txt in parallel, `LINT_JOBS` at a time.
 
 `make mutants` applies every row of the fault table dv/tests/mutants.tsv to
 its own copy of the tree, builds only the row's unit testbench and expects
