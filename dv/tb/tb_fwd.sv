@@ -699,9 +699,67 @@ module tb_fwd #(
   `include "tb_fwd_lp.svh"
 
   // ------------------------------------------------------------------------------------------
+  // test dispatch
+  // ------------------------------------------------------------------------------------------
+  // Each group of tests runs from its own initial block, started once setup is done, so
+  // that Verilator makes one coroutine per group. A single coroutine holding every test
+  // is too large for gcc to optimize.
+  localparam int TEST_GROUPS = 4;
+  bit test_start = 1'b0;
+  bit test_found = 1'b0;
+  int test_groups_done = 0;
+
+  task automatic end_test_group(input bit found);
+    test_found |= found;
+    test_groups_done++;
+  endtask
+
+  initial begin
+    bit found;
+    wait (test_start);
+    found = 1'b1;
+    case (test)
+      "flow": run_flow();
+      "stall": run_stall();
+      "nak_wrap": run_nak_wrap();
+      "timeout": run_timeout();
+      "fresh_nak": run_fresh_nak();
+      "window48": run_window48();
+      "deaf127": run_deaf127();
+      "skip_burst": run_skip_burst();
+      "reset": run_reset();
+      "random": run_random();
+      "latency": run_latency();
+      "errors": run_errors();
+      default: found = 1'b0;
+    endcase
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_fix_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_retrain_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_lp_group(test, found);
+    end_test_group(found);
+  end
+
+  // ------------------------------------------------------------------------------------------
   initial begin
     bit [31:0] counters[2][COUNTERS];
-    bit found;
     bit [31:0] word;
     string line;
     int pool;
@@ -777,27 +835,9 @@ module tb_fwd #(
     $display("%0t both hops ACTIVE after %0d cycles, widths %0d and %0d", $realtime, cycles,
              u_nbr_a.width8 ? 8 : 16, u_nbr_b.width8 ? 8 : 16);
 
-    case (test)
-      "flow": run_flow();
-      "stall": run_stall();
-      "nak_wrap": run_nak_wrap();
-      "timeout": run_timeout();
-      "fresh_nak": run_fresh_nak();
-      "window48": run_window48();
-      "deaf127": run_deaf127();
-      "skip_burst": run_skip_burst();
-      "reset": run_reset();
-      "random": run_random();
-      "latency": run_latency();
-      "errors": run_errors();
-      default: begin
-        found = 1'b0;
-        if (!found) run_fix_group(test, found);
-        if (!found) run_retrain_group(test, found);
-        if (!found) run_lp_group(test, found);
-        check(found, "unknown test");
-      end
-    endcase
+    test_start = 1'b1;
+    wait (test_groups_done == TEST_GROUPS);
+    check(test_found, "unknown test");
 
     // counters, read once
     read_counters(0, counters[0]);
