@@ -50,28 +50,33 @@ build_one() {
   IFS='|' read -r tb key opts <<<"$1"
   dir="$out/$key"
   mkdir -p "$dir"
-  # The top-level testbenches inline every test task into one coroutine, and gcc
-  # takes over 20 minutes to optimize that file, so any generated file over 8 MB
-  # is compiled without optimization first. The rest keeps the default flags.
+  # Test code runs rarely, but gcc takes minutes to optimize the large coroutines that
+  # Verilator makes of the initial blocks. Files that hold mostly initial-block code,
+  # and any file over 8 MB, are compiled without optimization first. The rest keeps
+  # the default flags. Both makes take their slots from the jobserver of the make
+  # that runs this.
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
     -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
-    big_objects=$(find "$dir" -name '*.cpp' -size +8M -printf '%f\n' | sed 's/\.cpp$/.o/') &&
-    { [ -z "$big_objects" ] ||
-      { make -s -C "$dir" -f "V$tb.mk" -j 2 $big_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
+    test_objects=$(for file in $(ls "$dir"/*.cpp | grep -v __Slow); do
+      if [ "$(stat -c %s "$file")" -gt 8388608 ] || awk '
+        /^[A-Za-z].*\(.*\{$/ { initial = /eval_initial/ }
+        { total++; in_initial += initial }
+        END { exit !(in_initial * 4 >= total * 3) }' "$file"; then
+        basename "$file" .cpp
+      fi
+    done | sed 's/$/.o/') &&
+    { [ -z "$test_objects" ] ||
+      { make -s -C "$dir" -f "V$tb.mk" $test_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
         >>"$dir/build.log" 2>&1 && rm -f "$dir"/*.gch; }; } &&
-    make -s -C "$dir" -f "V$tb.mk" -j 2 $(for object in $big_objects; do echo "-o $object"; done) sim \
+    make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) sim \
       >>"$dir/build.log" 2>&1; then
     echo "built $key"
   else
     echo "BUILD FAILED $key (see $dir/build.log)"
   fi
 }
-
-export -f build_one
-export out
-cut -d'|' -f1,3,4 "$out/runs.txt" | sort -u | xargs -P "$jobs" -I{} bash -c 'build_one "$@"' _ {}
 
 run_one() {
   IFS='|' read -r tb name key opts plus <<<"$1"
@@ -90,8 +95,58 @@ run_one() {
     echo "FAIL $tb/$name rc=$rc"
   fi
 }
-export -f run_one
-xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$out/runs.txt" | sort >"$out/results.txt"
+
+# The source size of a testbench stands in for its build time.
+source_bytes() {
+  local list=$1 first rest
+  while read -r first rest; do
+    case $first in
+      '' | '#'* | +*) ;;
+      -f) source_bytes "$rest" ;;
+      *) wc -c <"$first" ;;
+    esac
+  done <"$list" | awk '{ total += $1 } END { print total + 0 }'
+}
+
+# Builds and runs share one make, so that the runs of a build start as soon as it is
+# built and every compile and run takes a slot of the same JOBS. Every build is started
+# before any run, the largest testbenches first, so that the tail is short.
+for tb in $(cut -d'|' -f1 "$out/runs.txt" | sort -u); do
+  echo "$(source_bytes "dv/tb/$tb.f") $tb"
+done | sort -rn | while read -r _ tb; do
+  grep "^$tb|" "$out/runs.txt"
+done >"$out/runs.ordered"
+
+rm -rf "$out/verdicts"
+mkdir -p "$out/verdicts"
+{
+  echo "SHELL := /bin/bash"
+  number=0
+  goals=""
+  while IFS='|' read -r _ _ key _; do
+    number=$((number + 1))
+    goals="$goals run-$number"
+    echo "run-$number: build-$key"
+    echo "	@run_one \"\$\$(sed -n ${number}p $out/runs.ordered)\" >$out/verdicts/$number"
+  done <"$out/runs.ordered"
+  builds=""
+  while IFS= read -r build; do
+    key=$(cut -d'|' -f2 <<<"$build")
+    builds="$builds build-$key"
+    echo "build-$key:"
+    echo "	+@build_one '$build'"
+  done < <(cut -d'|' -f1,3,4 "$out/runs.ordered" | awk '!seen[$0]++')
+  echo "all:$builds$goals"
+  echo ".PHONY: all$builds$goals"
+} >"$out/jobs.mk"
+
+export -f build_one run_one
+export out
+make -s -k -j "$jobs" -f "$out/jobs.mk" all
+cat "$out"/verdicts/* 2>/dev/null | sort >"$out/results.txt"
+verdicts=$(wc -l <"$out/results.txt")
+runs=$(wc -l <"$out/runs.ordered")
+[ "$verdicts" -eq "$runs" ] || echo "FAIL $verdicts verdicts for $runs runs"
 
 passed=0
 failed=0
@@ -115,4 +170,4 @@ done <"$out/results.txt"
 echo "known failing, listed in doc/known_issues.rst: $xfailed"
 echo "skipped: long runs (*_long), run with LONG=1 or make test-long"
 echo "$passed passed, $failed failed, $skipped skipped"
-[ $failed -eq 0 ] && [ $passed -gt 0 ]
+[ $failed -eq 0 ] && [ $passed -gt 0 ] && [ "$verdicts" -eq "$runs" ]
