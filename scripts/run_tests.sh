@@ -50,8 +50,8 @@ build_one() {
   IFS='|' read -r tb key opts <<<"$1"
   dir="$out/$key"
   mkdir -p "$dir"
-  # Test code runs rarely, but gcc takes minutes to optimize the large coroutines that
-  # Verilator makes of the initial blocks. Files that hold mostly initial-block code,
+  # Test code takes little of the run time, but gcc takes minutes to optimize the large
+  # coroutines that Verilator makes of initial blocks. Files that hold mostly initial-block code,
   # and any file over 8 MB, are compiled without optimization first. The rest keeps
   # the default flags. Both makes take their slots from the jobserver of the make
   # that runs this.
