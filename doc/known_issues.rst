@@ -123,13 +123,13 @@ failing.
        from make test. The table holds 30 rows. M011 and M018 left it when
        their lines went away, and M031 (control, mrt_sfb_land.v) and M032
        (datapath, mrt_lrx_fix.v) were drawn from the correction-path files
-       with the --files option of scripts/mutants.py. In the last full run
-       27 of the first 28 rows were killed by their named run, and M006 is
-       waived as equivalent (dv/tests/mutants_waived.txt). M031 and M032 were
-       run once against their whole unit run lists (scripts/mutants.py run
-       M031 M032). M031 failed all 25 tb_sfb runs on the landing overflow
-       assertion and M032 failed the four corrected runs of tb_lrx, so both
-       are killed and no new test was needed.
+       with the --files option of scripts/mutants.py. Both were first run
+       against their whole unit run lists (scripts/mutants.py run M031 M032).
+       M031 failed all 25 tb_sfb runs on the landing overflow assertion and
+       M032 failed the four corrected runs of tb_lrx, so no new test was
+       needed, and their test column now names one of those runs. In make
+       mutants after a full make test, 29 rows are killed by their named run
+       and M006 is waived as equivalent (dv/tests/mutants_waived.txt).
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
