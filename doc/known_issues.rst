@@ -79,21 +79,40 @@ failing.
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
    * - CI run time
-     - .ci/run on a clean clone (make lint test elab mutants, 321 runs with
-       seven tb_fwd builds, 28 mutant rows) took 27 minutes on 8 cores with a
-       synthesis run alongside, far past the ten-minute aim. Verilator inlines every
-       tb_fwd test task into one coroutine, which makes one generated file of
-       about 24 MB, so scripts/run_tests.sh compiles files over 8 MB without
-       optimization. Splitting the test groups into their own processes
-       would shorten the builds.
+     - The ten-minute aim is not met. make test with JOBS=8 took 926 s and
+       5,330 CPU-s for 321 runs in 37 builds, while other jobs added a load of
+       about 2 (load average 9.5 to 10 during the run). The CPU time alone
+       fills 8 cores for 11 minutes, so make test cannot reach the aim without
+       cheaper builds. In an earlier full run under a load average of 12 to
+       14, make lint took 60 s, make elab 35 s and make mutants 287 s. We
+       changed the following. Each tb_fwd test group starts from its own
+       initial block, so Verilator makes one coroutine per group, and files
+       that hold mostly initial-block code are compiled without optimization.
+       The lp group is still one 14 MB file. One tb_fwd build with two jobs
+       now takes 275 s instead of 317 s (measured side by side), but its CPU
+       time stays near 405 s. Builds and runs share one make and its JOBS
+       slots, the largest testbenches first. The lint and elab builds run in
+       parallel. tb_fwd needs five builds instead of seven, because
+       random_small and random_stacks2 share one (NUM_STACKS 2, SFB_DEPTH 16,
+       RPLY_DEPTH 32) and the EB_DEPTH 16 runs moved to the RPLY_DEPTH 128
+       build. The EB_DEPTH 4 runs keep their own build. When they were moved
+       to the range_low parameters, range_low failed at EB_DEPTH 4 and 0 ppm
+       (the hops retrained every 43 us until the link went down) and
+       retrain_rx_reset_eb4 failed a credit check (stack 0 of port B granted
+       12 flits with none acknowledged, limit 10).
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
-       from make test. On the final RTL 27 rows are killed by their named
-       run and M006 is waived as equivalent (dv/tests/mutants_waived.txt).
-       M011 and M018 left the table because their lines are gone, so it
-       holds 28 rows, not 30. The correction-path lines have not had a draw
-       of their own yet, so their mutants are missing.
+       from make test. The table holds 30 rows. M011 and M018 left it when
+       their lines went away, and M031 (control, mrt_sfb_land.v) and M032
+       (datapath, mrt_lrx_fix.v) were drawn from the correction-path files
+       with the --files option of scripts/mutants.py. Both were first run
+       against their whole unit run lists (scripts/mutants.py run M031 M032).
+       M031 failed all 25 tb_sfb runs on the landing overflow assertion and
+       M032 failed the four corrected runs of tb_lrx, so no new test was
+       needed, and their test column now names one of those runs. In make
+       mutants after a full make test, 29 rows are killed by their named run
+       and M006 is waived as equivalent (dv/tests/mutants_waived.txt).
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
