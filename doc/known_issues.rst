@@ -80,26 +80,14 @@ failing.
        figures are not measured.
    * - CI run time
      - The ten-minute aim is not met. make test with JOBS=8 took 926 s and
-       5,330 CPU-s for 321 runs in 37 builds, while other jobs added a load of
-       about 2 (load average 9.5 to 10 during the run). The CPU time alone
-       fills 8 cores for 11 minutes, so make test cannot reach the aim without
-       cheaper builds. In an earlier full run under a load average of 12 to
-       14, make lint took 60 s, make elab 35 s and make mutants 287 s. We
-       changed the following. Each tb_fwd test group starts from its own
-       initial block, so Verilator makes one coroutine per group, and files
-       that hold mostly initial-block code are compiled without optimization.
-       The lp group is still one 14 MB file. One tb_fwd build with two jobs
-       now takes 275 s instead of 317 s (measured side by side), but its CPU
-       time stays near 405 s. Builds and runs share one make and its JOBS
-       slots, the largest testbenches first. The lint and elab builds run in
-       parallel. tb_fwd needs five builds instead of seven, because
-       random_small and random_stacks2 share one (NUM_STACKS 2, SFB_DEPTH 16,
-       RPLY_DEPTH 32) and the EB_DEPTH 16 runs moved to the RPLY_DEPTH 128
-       build. The EB_DEPTH 4 runs keep their own build. When they were moved
-       to the range_low parameters, range_low failed at EB_DEPTH 4 and 0 ppm
-       (the hops retrained every 43 us until the link went down) and
-       retrain_rx_reset_eb4 failed a credit check (stack 0 of port B granted
-       12 flits with none acknowledged, limit 10).
+       5,330 CPU-s for 321 runs in 37 builds, with a load average of 9.5 to
+       10 from other jobs, and its CPU time alone fills 8 cores for 11
+       minutes. make lint took 60 s, make elab 35 s and make mutants 287 s in
+       an earlier run under a load average of 12 to 14. Most of the build time
+       goes to the tb_fwd builds (about 405 CPU-s each, five of them). Each
+       tb_fwd test group runs from its own initial block, so Verilator makes
+       one coroutine per group, and that code is compiled without
+       optimization. The low-power group is still one 14 MB file.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
