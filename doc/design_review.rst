@@ -101,7 +101,8 @@ known-issues list carries the feature it waits for.
        duplicate and no NAK is sent.
      - low
      - A sender never has more than 127 flits unacknowledged.
-     - hop model (3-bit analogue), tb_fwd deaf127
+     - hop model (3-bit analogue), make formal mrt_rply seq3 (at most 3
+       of 8 numbers unacknowledged), tb_fwd deaf127
 
    * - DR-11
      - Landing storage in spare RAM entries does not fit the macros.

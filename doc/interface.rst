@@ -569,7 +569,9 @@ d         Payload flit      NOP
 A new payload flit is committed when its stack has a granted credit. E
 advances at the commit, and the flit is then written into the store-and-forward
 buffer. The ACK names it only once it is written. Every flit the receiver's port sends carries ack = E-1, so
-acknowledgments coalesce without extra traffic.
+acknowledgments coalesce without extra traffic. In the retimer the ACK offered
+to the transmitter names a kept flit at most 6 cycles after its commit when
+no earlier kept flit is still being written.
 
 NAK
 ~~~
@@ -585,7 +587,9 @@ Replay
 ~~~~~~
 
 A sender keeps every payload flit it sent until it is acknowledged. On an ACK
-it frees every flit up to and including the named one. On a NAK naming n it
+it frees every flit up to and including the named one. The retimer frees them
+one per cycle behind any it is still freeing, so the last one leaves its replay
+ring at most RPLY_DEPTH + 1 cycles after the ACK is received. On a NAK naming n it
 also frees up to n, then sends again every flit after n in order, then goes on
 with new flits. A NAK during a replay restarts the replay from its own point.
 A replayed flit keeps its sequence number and payload. An ACK or NAK naming a

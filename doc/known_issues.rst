@@ -71,10 +71,17 @@ failing.
      - The mrt_lrx harness ties off the correction inputs, so the queue of
        flits behind a correction is not covered by the proof. It takes the
        framing, RS and CRC result of each flit from the unit itself and
-       checks only what follows from it. Neither harness has a bound on the
-       cycles from a write in the sfb to the ACK that covers it, or from an
-       ACK to the free of its descriptor, beyond the one-cycle ACK update
-       that the mrt_lrx harness asserts.
+       checks only what follows from it. Its sfb is a stub. The ACK bound
+       (tasks ack8 and ack3) therefore rests on the stub writing every kept
+       flit within 5 cycles, and what it proves of mrt_lrx itself is that
+       the ACK names a flit in the cycle after its write. The sfb copy time
+       is not proved. mrt_lrx_chk checks the 6-cycle bound in simulation only
+       for a flit that finds no copy waiting, so flits behind a correction
+       have no ACK bound in any check. The mrt_rply bound of RPLY_DEPTH + 1
+       cycles from an ACK to the last free is proved at RPLY_DEPTH 3 and 5
+       only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
+       its ACK, not the bound itself, which needs a ring full of
+       unacknowledged flits that 3-bit numbers do not allow.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

@@ -168,6 +168,40 @@ module mrt_lrx_chk #(
   ) + 8'd1)
   else $error("mrt_lrx: sfb_commit_done not reflected in the ACK the next cycle");
 
+  // ACK bound: a kept flit that finds no copy waiting is written 4 or 5 cycles
+  // after its decision, so the ACK names it within ACK_LAG cycles
+  localparam int ACK_LAG = 6;
+  localparam int LAG_W = 4;
+
+  logic             lag_track;
+  logic [      7:0] lag_seq;
+  logic [LAG_W-1:0] lag_age;
+  logic             lag_covered;
+
+  assign lag_covered = 8'(lrx_ack_seq - lag_seq) < 8'd128;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_track <= 1'b0;
+      lag_seq   <= '0;
+      lag_age   <= '0;
+    end else if (lrx_clear) begin
+      lag_track <= 1'b0;
+    end else if (lrx_commit_keep && copies == 0) begin
+      lag_track <= 1'b1;
+      lag_seq   <= lrx_expected;
+      lag_age   <= LAG_W'(1);
+    end else if (lag_track && lag_covered) begin
+      lag_track <= 1'b0;
+    end else if (lag_track && lag_age != '1) begin
+      lag_age <= lag_age + LAG_W'(1);
+    end
+  end
+
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lag_track |-> lag_covered || lag_age < LAG_W'(ACK_LAG))
+  else $error("mrt_lrx: kept flit %0d not acknowledged %0d cycles after its decision", lag_seq, ACK_LAG);
+
   a_done_has_commit :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_commit_done |-> copies != 0 || lrx_commit_keep)
   else $error("mrt_lrx: sfb_commit_done with no commit outstanding");

@@ -86,6 +86,45 @@ module mrt_rply_chk #(
     end
   end
 
+  // Free bound: the descriptors an ACK covers leave one per cycle behind those
+  // already waiting, so the last is freed at most RPLY_DEPTH + 1 cycles after
+  // the ACK. Targets are counted in pushes acknowledged or wiped, and start
+  // the cycle after the ACK, when the window registers show it.
+  logic [7:0] chk_acked;
+  logic [7:0] chk_acked_prev;
+  logic [7:0] free_target[$];
+  int unsigned free_start[$];
+  int unsigned clock_count;
+  logic free_due;
+
+  assign chk_acked = chk_pushed - chk_unacked;
+  assign free_due  = free_target.size() != 0 && 8'(free_target[0] - chk_freed) != 8'd0 &&
+      8'(free_target[0] - chk_freed) < 8'd128;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_acked_prev <= '0;
+      clock_count <= 0;
+      free_target.delete();
+      free_start.delete();
+    end else begin
+      clock_count <= clock_count + 1;
+      chk_acked_prev <= chk_acked;
+      if (free_target.size() != 0 && !free_due) begin
+        void'(free_target.pop_front());
+        void'(free_start.pop_front());
+      end
+      if (chk_acked != chk_acked_prev) begin
+        free_target.push_back(chk_acked);
+        free_start.push_back(clock_count);
+      end
+    end
+  end
+
+  a_free_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) free_due |-> clock_count - free_start[0] <= RPLY_DEPTH)
+  else $error("mrt_rply: acknowledged descriptors not freed %0d cycles after the ACK", RPLY_DEPTH + 1);
+
   a_free_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       rply_free_valid |-> rply_free_entry == chk_shadow[chk_freed])

@@ -1,7 +1,8 @@
 // Formal harness for mrt_lrx: commit order and the ACK against commit_done.
 module mrt_lrx_fv #(
     parameter NUM_STACKS = 4,
-    parameter SEQ_W      = 8
+    parameter SEQ_W      = 8,
+    parameter COPY_MAX   = 0
 ) (
     input wire                  clk,
     input wire [          31:0] fv_hdr,
@@ -78,6 +79,8 @@ module mrt_lrx_fv #(
   end
 
   // The sfb stub writes commits in order and holds at most PENDING_MAX unwritten.
+  // With COPY_MAX set it also writes every commit at most COPY_MAX cycles
+  // after its decision, the copy time of a flit that finds no copy waiting.
   wire                  lrx_commit_valid;
   wire                  lrx_commit_keep;
   wire [           1:0] lrx_commit_stack;
@@ -90,7 +93,9 @@ module mrt_lrx_fv #(
   reg  [ PENDING_W-1:0] fv_pending;
 
   assign sfb_credit_ok = (fv_pending == PENDING_MAX) ? {NUM_STACKS{1'b0}} : fv_credit_ok;
-  assign sfb_commit_done = (fv_done || fv_pending == PENDING_MAX) && (fv_pending != 0);
+  wire                  fv_copy_late;
+
+  assign sfb_commit_done = (fv_done || fv_pending == PENDING_MAX || fv_copy_late) && (fv_pending != 0);
   assign txs_nak_sent = fv_nak_sent && lrx_nak_req;
 
   /* verilator lint_off PINCONNECTEMPTY */  // only the commit and ACK side is checked
@@ -186,6 +191,35 @@ module mrt_lrx_fv #(
     end
   end
 
+  // Cycles since the decision of each kept flit, by the low bits of its
+  // sequence number, 1 in the cycle after the decision. The oldest unwritten
+  // flit is written+1 and the oldest the ACK does not name is ack+1.
+  localparam AGE_W = 4;
+  localparam SLOT_W = 3;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] COPY_LIMIT = COPY_MAX;
+
+  reg  [ AGE_W-1:0] fv_keep_age[0:(1<<SLOT_W)-1];
+  wire [    SW-1:0] fv_unwritten_seq = fv_written + 1'b1;
+  wire [    SW-1:0] fv_unacked_seq = lrx_ack_seq + 1'b1;
+  wire [    SW-1:0] fv_unacked = fv_expected - fv_unacked_seq;
+  wire [AGE_W-1:0] fv_unwritten_age = fv_keep_age[fv_unwritten_seq[SLOT_W-1:0]];
+  wire [AGE_W-1:0] fv_unacked_age = fv_keep_age[fv_unacked_seq[SLOT_W-1:0]];
+
+  assign fv_copy_late = (COPY_MAX != 0) && fv_unwritten_age >= COPY_LIMIT;
+
+  integer slot;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < (1 << SLOT_W); slot = slot + 1) begin
+      if (lrx_commit_keep && fv_expected[SLOT_W-1:0] == slot[SLOT_W-1:0]) begin
+        fv_keep_age[slot] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (fv_keep_age[slot] != AGE_MAX) begin
+        fv_keep_age[slot] <= fv_keep_age[slot] + 1'b1;
+      end
+    end
+  end
+
   // the decided flit, from the harness copy of its header
   wire [SW-1:0] fv_seq_s2 = fv_hdr_s2[MRT_HDR_SEQ_LSB+:SW];
   wire [1:0] fv_stack_s2 = fv_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
@@ -236,6 +270,12 @@ module mrt_lrx_fv #(
       // the ACK covers every flit committed except those still unwritten
       assert (fv_pending <= PENDING_MAX);
       assert (SW'(fv_expected - lrx_ack_seq - 1'b1) == SW'(fv_pending));
+
+      // ACK bound: a kept flit is named by the ACK at most COPY_MAX + 1
+      // cycles after its decision, one cycle after its write
+      if (COPY_MAX != 0 && fv_unacked != {SW{1'b0}}) begin
+        assert (fv_unacked_age <= COPY_LIMIT);
+      end
 
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));

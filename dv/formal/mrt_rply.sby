@@ -2,7 +2,9 @@
 # seq8 has 8-bit sequence numbers and RPLY_DEPTH 3 (not a power of two).
 # seq3 has 3-bit sequence numbers and RPLY_DEPTH 5, so the limit of 3
 # unacknowledged flits comes from the sequence width and not from the ring.
-# cover3 shows a full window and a replay across the wrap at 3 bits.
+# Both check that the last descriptor an ACK covers is freed at most
+# RPLY_DEPTH + 1 cycles after it. cover3 shows a full window and a replay
+# across the wrap, and a last free RPLY_DEPTH - 1 cycles after its ACK, at 3 bits.
 [tasks]
 seq8
 seq3 width3

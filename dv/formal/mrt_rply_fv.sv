@@ -19,7 +19,8 @@ module mrt_rply_fv #(
     input wire       timeout,
     input wire       rewind,
     input wire       clear,
-    input wire       flush
+    input wire       flush,
+    input wire       pick
 );
 
   localparam EW = $clog2(SFB_DEPTH);
@@ -158,6 +159,33 @@ module mrt_rply_fv #(
     end
   end
 
+  // Free bound: one ACK picked freely, and the cycles since it while any
+  // descriptor it covers is still to be freed. The age starts at 0 in the
+  // cycle after the ACK, so the last free may come at age RPLY_DEPTH, which
+  // is RPLY_DEPTH + 1 cycles after the ACK.
+  wire [EW-1:0] fv_acked_next = wipe ? fv_pushed + {{(EW - 1) {1'b0}}, push} :
+      (fv_ack ? fv_acked_index + fv_count[EW-1:0] : fv_acked_index);
+  reg fv_track = 1'b0;
+  reg [EW-1:0] fv_track_target = {EW{1'b0}};
+  reg [7:0] fv_track_age = 8'd0;
+  wire [EW-1:0] fv_track_left_ew = fv_track_target - fv_freed;
+  wire [7:0] fv_track_left = 8'(fv_track_left_ew);
+  wire fv_track_due = fv_track && fv_track_left != 8'd0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!fv_track_due && pick && fv_acked_next != fv_acked_index) begin
+        fv_track        <= 1'b1;
+        fv_track_target <= fv_acked_next;
+        fv_track_age    <= 8'd0;
+      end else if (fv_track_due) begin
+        fv_track_age <= fv_track_age + 8'd1;
+      end else begin
+        fv_track <= 1'b0;
+      end
+    end
+  end
+
   wire [EW-1:0] fv_pushed_held = fv_pushed - fv_freed;
   wire [EW-1:0] fv_acked_held = fv_acked_index - fv_freed;
 
@@ -200,10 +228,17 @@ module mrt_rply_fv #(
         assert (fv_acked_index != fv_freed);
       end
       assert (fv_pushed_held <= DEPTH_EW);
+      // every descriptor of the picked ACK freed within RPLY_DEPTH + 1 cycles
+      if (fv_track_due) begin
+        assert (fv_track_age <= DEPTH8);
+      end
       assert (fv_acked_held <= fv_pushed_held);
       // reachable: a full window and a replay, both across the wrap
       cover (fv_unacked == MAX_UNACKED8 && fv_oldest > fv_next);
       cover (rply_replay_start && fv_start_seq > rply_next_seq && rply_replay_seq == fv_start_seq);
+      // The last free of an ACK RPLY_DEPTH - 1 cycles after it. The full
+      // bound needs a ring of unacknowledged flits, which 3-bit numbers forbid.
+      cover (fv_track_due && fv_track_age == DEPTH8 - 8'd2 && fv_track_left == 8'd1 && rply_free_valid);
     end
   end
 
@@ -234,6 +269,11 @@ module mrt_rply_fv #(
       assert (rply_empty == (fv_held == 8'd0));
       assert (!((fv_held == DEPTH8) || (fv_unacked == MAX_UNACKED8) || u_dut.rply_dropping_q) || rply_full);
       assert (!u_dut.rply_dropping_q || 8'(u_dut.rply_keep_left_q) <= fv_held);
+      // the picked ACK's descriptors are acknowledged ones, freed one per cycle
+      if (fv_track_due) begin
+        assert (fv_track_left <= 8'(EW'(fv_acked_index - fv_freed)));
+        assert (fv_track_age + fv_track_left <= DEPTH8 + 8'(rply_free_valid));
+      end
       for (int k = 0; k < RPLY_DEPTH; k++) begin
         if (8'(k) < fv_held) begin
           assert (u_dut.rply_entry_mem[ring(u_dut.rply_free_ptr, 8'(k))] == fv_free_base + EW'(k));

@@ -119,7 +119,15 @@ good flit E that has a credit, drops a flit 4 to 7 behind E as a duplicate
 and NAKs one 1 to 3 ahead. mrt_rply, at RPLY_DEPTH 5, never lets more than 3
 flits go unacknowledged and replays and frees its descriptors in push order.
 The cover3 tasks reach a full window, a replay, a commit, a duplicate and a
-gap across the wrap. The known issues are listed in doc/known_issues.rst.
+gap across the wrap.
+
+Both units also have an ACK progress bound. The mrt_lrx tasks ack8 and ack3
+let the sfb stub write every kept flit within 5 cycles of its decision, the
+copy time when no other copy waits, and prove that the ACK offered to mrt_txs
+then names it within 6 cycles. The mrt_rply tasks seq8 and seq3 prove that
+the last descriptor an ACK covers is freed at most RPLY_DEPTH + 1 cycles after
+the ACK. The bound checkers repeat both in every unit and top-level run. The
+known issues are listed in doc/known_issues.rst.
 
 ### Synthesis
 
