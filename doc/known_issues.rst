@@ -50,6 +50,28 @@ failing.
        read samples flops launched by an asynchronous clock while they may be
        changing. Best figure: depth 8 at 300 ppm of either sign at skip
        intervals of 256 to 3,333 (tb_rxeb d8_ppm*300_*).
+   * - Credit check at a link down (testbench, fixed)
+     - The credit check of the tb_fwd reference model counted the entries that
+       the retimer gives back at a link down only when the neighbor of the
+       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
+       its own link down, as the interface specification asks (Link down), and
+       neighbor B can see the new grants about 570 ns before neighbor A clears.
+       A hop that went down while the other hop's stacks held their whole share
+       toward it therefore showed up as an over-grant on the other hop, as in
+       the depth-4 runs below. With the plusargs of retrain_rx_reset_eb4 on a
+       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
+       retimer took hop A down at 214,981 ns and the check reported stack 0 of
+       port B granted 12 with none acknowledged (limit 10).
+       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
+       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
+       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
+       duplicate error. tb_fwd now watches the link-down pulse of each port,
+       and the model counts the entries as freed from that cycle. Both runs
+       still end at the watchdog for the depth-4 reason above. The check still
+       takes every credit granted before a link down as freed, so right after a
+       link down it misses an over-grant smaller than the credits the other hop
+       held at that moment. link_down, link_down_busy and link_down_arrivals
+       pass with the change.
    * - 300 ppm at a skip interval of 4,096
      - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
        and d16_ppmm300_int4096 fail, the +300 ppm runs on overflow and the
@@ -99,7 +121,8 @@ failing.
        to the range_low parameters, range_low failed at EB_DEPTH 4 and 0 ppm
        (the hops retrained every 43 us until the link went down) and
        retrain_rx_reset_eb4 failed a credit check (stack 0 of port B granted
-       12 flits with none acknowledged, limit 10).
+       12 flits with none acknowledged, limit 10). The credit check was at
+       fault (row on the credit check at a link down).
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes

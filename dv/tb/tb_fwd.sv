@@ -111,6 +111,20 @@ module tb_fwd #(
     end
   end
 
+  // link down in the retimer, queue toward the hop discarded
+  always @(posedge clk) begin
+    if (sb != null && rst_n) begin
+      if (u_dut.a_port_txbuf_flush) begin
+        $display("%0t retimer link down of hop A, queue toward A discarded", $realtime);
+        sb.hop_flushed(0);
+      end
+      if (u_dut.b_port_txbuf_flush) begin
+        $display("%0t retimer link down of hop B, queue toward B discarded", $realtime);
+        sb.hop_flushed(1);
+      end
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // checks and counters
   // ------------------------------------------------------------------------------------------

@@ -203,6 +203,16 @@ class tb_refmodel;
     end
   endfunction
 
+  // The retimer discards its queue toward the hop to `port` at its own link down and gives the
+  // entries back to the other hop's stacks at once, some hundred cycles before the neighbor
+  // receives TRN_DOWN and clears. We count them as freed from that cycle, or a full queue
+  // toward the downed hop shows up as an over-grant on the other hop.
+  function void hop_flushed(int port);
+    for (int s = 0; s < 4; s++) begin
+      if (acked[port][s] < granted[1-port][s]) acked[port][s] = granted[1-port][s];
+    end
+  endfunction
+
   // The retimer took the hop to `port` down now. Only flits sent toward it so far may be lost.
   // The neighbor clears at TRN_DOWN and again at the DETECT step that follows, and neither clear
   // marks more flits until hop_up.
