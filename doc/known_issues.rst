@@ -21,11 +21,11 @@ failing.
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
    * - Timing after floorplan only
      - make synth times mrt_top at floorplan with ideal clocks and no wire
-       parasitics, where every data path meets 2,222 ps with at least 566 ps
+       parasitics, where every data path meets 2,222 ps with at least 512 ps
        to spare (the corrected-CRC stage of mrt_lrx_fix included). No
        placement, clock tree or routing has been run on the whole design,
-       and the figures are from the design before the latest transmit, elastic
-       buffer and link-down changes.
+       and the figures are from the design before the link-down drain and
+       progress changes.
    * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails

@@ -138,19 +138,18 @@ known issues are listed in doc/known_issues.rst.
 front end, module by module) for ASAP7, with the 16 store-and-forward RAMs
 as fakeram7_64x256 macros, and times it at floorplan at the slow corner (WC)
 with ideal clocks and no wire parasitics. The figures below are from the
-design as it stood before the transmit round robin, elastic buffer
-watermark, link-down drain and progress changes described in the
-specification.
+design as it stood before the link-down drain and progress changes
+described in the specification, which add a count per stack queue.
 
 | Figure | Value |
 |---|---|
-| Cells | 866,528, of which 16 fakeram7_64x256 macros |
-| Cell area | 134,709 um2, 25 % of it sequential |
-| Worst setup slack of data paths, clk (2,222 ps) | +566 ps (mrt_lrx pending read to mrt_rply full flag) |
+| Cells | 868,931, of which 16 fakeram7_64x256 macros |
+| Cell area | 134,830 um2, 25 % of it sequential |
+| Worst setup slack of data paths, clk (2,222 ps) | +512 ps (mrt_trn active flag to an sfb queue head) |
 | Worst setup slack of data paths, a_rx_clk and b_rx_clk | +1,053 ps and +992 ps |
 | Reset recovery on the core reset net | -1,491 ps, unbuffered |
 
 The recovery figure comes from the core reset net before any buffering,
 which the flow inserts only at placement, so it is not a timing result of
-the design. Synthesis takes about 50 minutes and the floorplan step about
-15 on this machine.
+the design. Synthesis takes about an hour and the floorplan step about 20
+minutes on this machine.
