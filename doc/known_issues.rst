@@ -108,7 +108,8 @@ failing.
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.
    * - CI run time
-     - The ten-minute aim is not met. make test with JOBS=8 took 926 s and
+     - The ten-minute aim is not met. .ci/run on a clean clone took 16 min
+       37 s on 8 cores with nothing else running. make test with JOBS=8 took 926 s and
        5,330 CPU-s for 321 runs in 37 builds, with a load average of 9.5 to
        10 from other jobs, and its CPU time alone fills 8 cores for 11
        minutes. make lint took 60 s, make elab 35 s and make mutants 287 s in
