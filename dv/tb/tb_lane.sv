@@ -856,6 +856,19 @@ module tb_lane;
     foreach (expect_rx[index]) if (!expect_rx[index].skip) fail("flit beat never received");
   endtask
 
+  // fresh traffic and scoreboards, then the hop trains again
+  task automatic retrain_with_new_traffic();
+    expect_rx.delete();
+    expect_tx.delete();
+    source_queue.delete();
+    flits_queued    = 0;
+    rx_flit_beats   = 0;
+    wire_flit_beats = 0;
+    queue_random_flits();
+    link_up();
+    wait_traffic();
+  endtask
+
   // receiver reset in data mode, then the hop trains again
   task automatic rx_reset_and_retrain();
     @(negedge clk);
@@ -874,15 +887,7 @@ module tb_lane;
     source_on = 1'b0;
     if (rxln_align_lost) fail("rxln_align_lost still set outside data mode");
     if (wire_state != WIRE_OFF) fail("transmitter not idle in mode 0");
-    expect_rx.delete();
-    expect_tx.delete();
-    source_queue.delete();
-    flits_queued    = 0;
-    rx_flit_beats   = 0;
-    wire_flit_beats = 0;
-    queue_random_flits();
-    link_up();
-    wait_traffic();
+    retrain_with_new_traffic();
   endtask
 
   // Receive side leaves data mode in mid-traffic, then the hop trains again. The
@@ -911,15 +916,7 @@ module tb_lane;
     repeat (10) @(negedge clk);
     source_on = 1'b0;
     if (wire_state != WIRE_OFF) fail("transmitter not idle in mode 0");
-    expect_rx.delete();
-    expect_tx.delete();
-    source_queue.delete();
-    flits_queued    = 0;
-    rx_flit_beats   = 0;
-    wire_flit_beats = 0;
-    queue_random_flits();
-    link_up();
-    wait_traffic();
+    retrain_with_new_traffic();
   endtask
 
   // rxln_align_lost must rise once 16,384 beats have passed without a skip set
