@@ -69,7 +69,6 @@ localparam [1:0] MRT_TYPE_PAYLOAD = 2'd1;
 
 // sequence space
 localparam MRT_SEQ_W = 8;
-localparam MRT_MAX_UNACKED = 127;
 localparam MRT_STACK_W = 2;
 localparam MRT_MAX_STACKS = 4;
 localparam MRT_RESERVED_PER_STACK = 4;
