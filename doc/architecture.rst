@@ -191,12 +191,23 @@ field, kept in the queue entry) with the CRC change of every error. The CRC is
 affine, so the change for error value e at byte p is a constant linear map of
 e: for p below 244 the CRC of e alone at position p with a zero start, for p
 from 244 to 247 the bits of e at their place in the CRC field, and zero for
-the parity bytes. Each of the four error slots looks up the eight 32-bit
-columns of its byte position in constant tables (built by a function at
-elaboration) and XORs those selected by the bits of e. The sum and the
-patched header are registered, so the stage holds an 8-input table lookup, an
-8-term XOR, a 5-term XOR and a 32-bit zero test, about 16 gate levels. The
-corrected flit passes when the updated difference is zero, and a wrong
+the parity bytes.
+
+The map of one byte position is fixed by a single 32-bit weight, the change
+caused by bit 7 of the byte alone. Bit k changes the CRC by the weight
+advanced 7 - k zero steps of the CRC register, and a zero step is a multiply
+by x modulo the polynomial, so the change for e is the product of e and the
+weight modulo the polynomial. Each of the four error slots looks up the
+weight of its byte position in one constant table of 256 words (built by a
+function at elaboration) and forms the 39-bit carry-less product with e. We
+XOR the four products and the difference, then reduce the sum once, folding
+each of its 7 low bits back as a fixed 32-bit column. For example, the CRC
+byte at 244 has the weight 0x80, and e = 0x01 gives 0x80 advanced 7 steps,
+which is 0x01, the CRC bit that bit 0 of the byte carries.
+
+The sum and the patched header are registered, so the stage holds an 8-input
+table lookup, an 8-term XOR, a 5-term XOR, the fold and a 32-bit zero test.
+The corrected flit passes when the updated difference is zero, and a wrong
 correction becomes a CRC failure with the usual NAK, count and log.
 
 E advances in the decision cycle of a kept flit, so the next flit, four cycles
