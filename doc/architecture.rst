@@ -208,7 +208,9 @@ which is 0x01, the CRC bit that bit 0 of the byte carries.
 The sum and the patched header are registered, so the stage holds an 8-input
 table lookup, an 8-term XOR, a 5-term XOR, the fold and a 32-bit zero test.
 The corrected flit passes when the updated difference is zero, and a wrong
-correction becomes a CRC failure with the usual NAK, count and log.
+correction becomes a CRC failure with the usual NAK, count and log. The
+corrected header goes to ``mrt_sfb`` with the commit, so the header patch is
+computed in one place.
 
 E advances in the decision cycle of a kept flit, so the next flit, four cycles
 later, is already judged against the new value. The ACK we send
@@ -232,8 +234,9 @@ Every received beat lands in the next slot of a ring of 8 flop slots (2,048
 bits each, 16 kbit per direction, one register per slot so that synthesis
 keeps them as flops), kept or not, so the landing storage needs no flit
 identifier from ``mrt_lrx``. At the decision of a corrected flit,
-``lrx_commit_fix`` XORs its error values into its slot, so the RAM copy, the
-bypass and any landing read all see the corrected flit, CRC bytes included.
+``lrx_commit_fix`` XORs its error values into bytes 4 to 255 of its slot and
+writes ``lrx_commit_fix_hdr`` over bytes 0 to 3, so the RAM copy, the bypass
+and any landing read all see the corrected flit, CRC bytes included.
 Kept flits get an entry from the free list, are copied into the RAM as two
 beat pairs in even cycles, in decision order, and are appended to their stack
 queue. Slots are released in ring order once the copy is written and neither
@@ -573,6 +576,8 @@ lrx_commit_fix        1     out the decided flit is corrected: XOR the values in
                                 its landing slot
 lrx_commit_fix_bytes  32    out byte positions, as fdec_fix_bytes
 lrx_commit_fix_values 32    out error values, 0 in unused slots
+lrx_commit_fix_hdr    32    out corrected header of the decided flit, valid with
+                                lrx_commit_fix
 sfb_credit_ok         NS    in  a commit of stack s in this cycle is covered by a
                                 granted credit (accounts for every earlier commit)
 sfb_commit_done       1     in  pulse: the oldest committed flit is written and may

@@ -28,6 +28,7 @@ module mrt_lrx (
     lrx_commit_fix,
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
+    lrx_commit_fix_hdr,
     sfb_credit_ok,
     sfb_commit_done,
     lrx_ack_seq,
@@ -112,6 +113,7 @@ module mrt_lrx (
   output wire lrx_commit_fix;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
+  output wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
   input wire [NUM_STACKS-1:0] sfb_credit_ok;
   input wire sfb_commit_done;
 
@@ -505,6 +507,7 @@ module mrt_lrx (
   assign lrx_commit_fix = lrx_close_dec & lrx_fixed_dec & lrx_rs_ok_dec;
   assign lrx_commit_fix_bytes = lrx_fix_bytes_s11;
   assign lrx_commit_fix_values = lrx_fix_values_s11;
+  assign lrx_commit_fix_hdr = lrx_fix_hdr_s11;
 
   // symbols count as corrected once the CRC agrees
   assign lrx_fix_accept = lrx_decide_dec & lrx_fixed_dec & lrx_good_dec;

@@ -30,6 +30,7 @@ module mrt_port #(
     lrx_commit_fix,
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
+    lrx_commit_fix_hdr,
     rxbuf_credit_ok,
     rxbuf_commit_done,
     rxbuf_cr_count,
@@ -126,6 +127,7 @@ module mrt_port #(
   output wire lrx_commit_fix;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
+  output wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
   input wire [NUM_STACKS-1:0] rxbuf_credit_ok;
   input wire rxbuf_commit_done;
   input wire [NUM_STACKS*MRT_SEQ_W-1:0] rxbuf_cr_count;
@@ -353,6 +355,7 @@ module mrt_port #(
       .lrx_commit_fix       (lrx_commit_fix),
       .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
       .lrx_commit_fix_values(lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
       .sfb_credit_ok        (rxbuf_credit_ok),
       .sfb_commit_done      (rxbuf_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),

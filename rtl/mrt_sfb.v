@@ -20,6 +20,7 @@ module mrt_sfb #(
     lrx_commit_fix,
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
+    lrx_commit_fix_hdr,
     sfb_credit_ok,
     sfb_commit_done,
     sfb_q_valid,
@@ -78,6 +79,7 @@ module mrt_sfb #(
   input wire lrx_commit_fix;
   input wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   input wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
+  input wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
   output wire [NUM_STACKS-1:0] sfb_credit_ok;
   output wire sfb_commit_done;
   output wire [NUM_STACKS-1:0] sfb_q_valid;
@@ -174,6 +176,7 @@ module mrt_sfb #(
       .lrx_commit_fix       (lrx_commit_fix),
       .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
       .lrx_commit_fix_values(lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
       .sfb_keep_s0          (sfb_keep_s0),
       .sfb_alloc_entry_s0   (sfb_alloc_entry_s0),
       .sfb_alloc_stack_s0   (lrx_commit_stack),

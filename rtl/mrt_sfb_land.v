@@ -1,10 +1,10 @@
 // Landing storage of the store-and-forward buffer. Every received flit lands
 // beat by beat in the next slot of a ring of flop slots and waits there for
 // its commit decision. A corrected flit has its error values XORed into its
-// slot at its decision, ahead of any use. Kept flits are copied into the RAM
-// as two beat pairs in even cycles, in decision order, and slots are released
-// in ring order once the copy is written and neither a landing read nor the
-// bypass still uses them.
+// slot at its decision, ahead of any use, and takes the header that mrt_lrx
+// corrected. Kept flits are copied into the RAM as two beat pairs in even
+// cycles, in decision order, and slots are released in ring order once the
+// copy is written and neither a landing read nor the bypass still uses them.
 module mrt_sfb_land #(
     parameter ENTRY_W = 6,
     parameter LAND_SLOTS = 8,
@@ -19,6 +19,7 @@ module mrt_sfb_land #(
     lrx_commit_fix,
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
+    lrx_commit_fix_hdr,
     sfb_keep_s0,
     sfb_alloc_entry_s0,
     sfb_alloc_stack_s0,
@@ -54,6 +55,8 @@ module mrt_sfb_land #(
   localparam SYM_W = MRT_SYM_W;
   localparam POS_W = MRT_BYTE_IDX_W;
   localparam WORD_W = 2 * MRT_BEAT_W;
+  localparam BODY_W = MRT_FLIT_W - MRT_HDR_W;
+  localparam HDR_BYTES = MRT_HDR_W / SYM_W;
   localparam [IDX_W-1:0] IDX_CLOSE = 2'd3;
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [PTR_W-1:0] PTR_WRAP = {1'b1, {SLOT_W{1'b0}}};
@@ -69,6 +72,7 @@ module mrt_sfb_land #(
   input wire lrx_commit_fix;
   input wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   input wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
+  input wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
   input wire sfb_keep_s0;
   input wire [ENTRY_W-1:0] sfb_alloc_entry_s0;
   input wire [MRT_STACK_W-1:0] sfb_alloc_stack_s0;
@@ -134,25 +138,28 @@ module mrt_sfb_land #(
   assign sfb_close = sfb_beat_write & (sfb_beat_idx == IDX_CLOSE);
   assign sfb_land_overflow = sfb_flit_beat & sfb_land_full;
 
-  // error pattern of a corrected flit
-  wire [MRT_FLIT_W-1:0] sfb_fix_mask;
+  // error pattern of a corrected flit past the header
+  wire [BODY_W-1:0] sfb_fix_mask;
 
   genvar flit_byte;
   generate
-    for (flit_byte = 0; flit_byte < MRT_FLIT_BYTES; flit_byte = flit_byte + 1) begin : g_mask
+    for (
+        flit_byte = HDR_BYTES; flit_byte < MRT_FLIT_BYTES; flit_byte = flit_byte + 1
+    ) begin : g_mask
+      localparam integer BYTE_ID = flit_byte;
       reg [SYM_W-1:0] sfb_fix_byte;
       integer fix_slot;
 
       always @* begin
         sfb_fix_byte = {SYM_W{1'b0}};
         for (fix_slot = 0; fix_slot < MRT_FIX_SLOTS; fix_slot = fix_slot + 1) begin
-          if (lrx_commit_fix_bytes[POS_W*fix_slot+:POS_W] == flit_byte) begin
-            sfb_fix_byte = sfb_fix_byte | lrx_commit_fix_values[SYM_W*fix_slot+:SYM_W];
+          if (lrx_commit_fix_bytes[POS_W*fix_slot+:POS_W] == BYTE_ID[POS_W-1:0]) begin
+            sfb_fix_byte = sfb_fix_byte ^ lrx_commit_fix_values[SYM_W*fix_slot+:SYM_W];
           end
         end
       end
 
-      assign sfb_fix_mask[SYM_W*flit_byte+:SYM_W] = sfb_fix_byte;
+      assign sfb_fix_mask[SYM_W*(flit_byte-HDR_BYTES)+:SYM_W] = sfb_fix_byte;
     end
   endgenerate
 
@@ -170,7 +177,9 @@ module mrt_sfb_land #(
           sfb_slot_data[sfb_beat_idx*MRT_BEAT_W+:MRT_BEAT_W] <= rxeb_rd_data;
         end
         if (lrx_commit_fix && (sfb_dec_slot == SLOT_ID)) begin
-          sfb_slot_data <= sfb_slot_data ^ sfb_fix_mask;
+          sfb_slot_data <= {
+            sfb_slot_data[MRT_FLIT_W-1:MRT_HDR_W] ^ sfb_fix_mask, lrx_commit_fix_hdr
+          };
         end
       end
 

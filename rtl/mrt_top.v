@@ -143,6 +143,7 @@ module mrt_top #(
   wire                            a_lrx_commit_fix;
   wire [           MRT_FIX_W-1:0] a_lrx_commit_fix_bytes;
   wire [           MRT_FIX_W-1:0] a_lrx_commit_fix_values;
+  wire [           MRT_HDR_W-1:0] a_lrx_commit_fix_hdr;
   wire [          NUM_STACKS-1:0] a_rxbuf_credit_ok;
   wire                            a_rxbuf_commit_done;
   wire [NUM_STACKS*MRT_SEQ_W-1:0] a_rxbuf_cr_count;
@@ -206,6 +207,7 @@ module mrt_top #(
   wire                            b_lrx_commit_fix;
   wire [           MRT_FIX_W-1:0] b_lrx_commit_fix_bytes;
   wire [           MRT_FIX_W-1:0] b_lrx_commit_fix_values;
+  wire [           MRT_HDR_W-1:0] b_lrx_commit_fix_hdr;
   wire [          NUM_STACKS-1:0] b_rxbuf_credit_ok;
   wire                            b_rxbuf_commit_done;
   wire [NUM_STACKS*MRT_SEQ_W-1:0] b_rxbuf_cr_count;
@@ -287,6 +289,7 @@ module mrt_top #(
       .lrx_commit_fix       (a_lrx_commit_fix),
       .lrx_commit_fix_bytes (a_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(a_lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (a_lrx_commit_fix_hdr),
       .rxbuf_credit_ok      (a_rxbuf_credit_ok),
       .rxbuf_commit_done    (a_rxbuf_commit_done),
       .rxbuf_cr_count       (a_rxbuf_cr_count),
@@ -381,6 +384,7 @@ module mrt_top #(
       .lrx_commit_fix       (b_lrx_commit_fix),
       .lrx_commit_fix_bytes (b_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(b_lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (b_lrx_commit_fix_hdr),
       .rxbuf_credit_ok      (b_rxbuf_credit_ok),
       .rxbuf_commit_done    (b_rxbuf_commit_done),
       .rxbuf_cr_count       (b_rxbuf_cr_count),
@@ -467,6 +471,7 @@ module mrt_top #(
       .lrx_commit_fix       (a_lrx_commit_fix),
       .lrx_commit_fix_bytes (a_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(a_lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (a_lrx_commit_fix_hdr),
       .sfb_credit_ok        (a_rxbuf_credit_ok),
       .sfb_commit_done      (a_rxbuf_commit_done),
       .sfb_q_valid          (b_txbuf_q_valid),
@@ -508,6 +513,7 @@ module mrt_top #(
       .lrx_commit_fix       (b_lrx_commit_fix),
       .lrx_commit_fix_bytes (b_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(b_lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (b_lrx_commit_fix_hdr),
       .sfb_credit_ok        (b_rxbuf_credit_ok),
       .sfb_commit_done      (b_rxbuf_commit_done),
       .sfb_q_valid          (a_txbuf_q_valid),

@@ -75,6 +75,7 @@ module mrt_sfb_fv #(
       .lrx_commit_fix  (1'b0),
       .lrx_commit_fix_bytes(32'd0),
       .lrx_commit_fix_values(32'd0),
+      .lrx_commit_fix_hdr(32'd0),
       .sfb_credit_ok   (sfb_credit_ok),
       .sfb_commit_done (sfb_commit_done),
       .sfb_q_valid     (sfb_q_valid),

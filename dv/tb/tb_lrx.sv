@@ -112,6 +112,7 @@ module tb_lrx;
   logic lrx_commit_fix;
   logic [31:0] lrx_commit_fix_bytes;
   logic [31:0] lrx_commit_fix_values;
+  logic [31:0] lrx_commit_fix_hdr;
   logic [2:0] lrx_corrected_count;
   logic lrx_fix_lane_valid;
   logic [3:0] lrx_fix_lane;
@@ -163,6 +164,7 @@ module tb_lrx;
       .lrx_commit_fix       (lrx_commit_fix),
       .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
       .lrx_commit_fix_values(lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
       .sfb_credit_ok        (sfb_credit_ok),
       .sfb_commit_done      (sfb_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),
@@ -707,6 +709,8 @@ module tb_lrx;
     if (lrx_commit_fix === 1'b1 && (lrx_commit_fix_bytes !== record.fix_bytes ||
                                     lrx_commit_fix_values !== record.fix_values))
       fail("commit_fix pattern differs from the RS result");
+    if (lrx_commit_fix === 1'b1 && lrx_commit_fix_hdr !== record.hdr)
+      fail($sformatf("commit_fix header %08x, expected %08x", lrx_commit_fix_hdr, record.hdr));
     exp_corrected = '0;
     if (lrx_enable && !record.cut && record.wait_fix && record.rs_ok && record.crc_good &&
         record.formed) begin

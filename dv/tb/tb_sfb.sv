@@ -147,6 +147,7 @@ module tb_sfb;
   logic                          lrx_commit_fix = 1'b0;
   logic [                  31:0] lrx_commit_fix_bytes = '0;
   logic [                  31:0] lrx_commit_fix_values = '0;
+  logic [                  31:0] lrx_commit_fix_hdr = '0;
   logic [        NUM_STACKS-1:0] sfb_credit_ok;
   logic                          sfb_commit_done;
   logic [        NUM_STACKS-1:0] sfb_q_valid;
@@ -186,6 +187,7 @@ module tb_sfb;
       .lrx_commit_fix  (lrx_commit_fix),
       .lrx_commit_fix_bytes(lrx_commit_fix_bytes),
       .lrx_commit_fix_values(lrx_commit_fix_values),
+      .lrx_commit_fix_hdr(lrx_commit_fix_hdr),
       .sfb_credit_ok   (sfb_credit_ok),
       .sfb_commit_done (sfb_commit_done),
       .sfb_q_valid     (sfb_q_valid),
@@ -540,6 +542,7 @@ module tb_sfb;
     lrx_commit_fix = 1'b0;
     lrx_commit_fix_bytes = rand32();
     lrx_commit_fix_values = rand32();
+    lrx_commit_fix_hdr = rand32();
     rxeb_rd_valid = 1'b0;
     txs_rd_valid = 1'b0;
     sfb_clear = 1'b0;
@@ -605,6 +608,7 @@ module tb_sfb;
         lrx_commit_fix = 1'b1;
         lrx_commit_fix_bytes = dec_fix_bytes[0];
         lrx_commit_fix_values = dec_fix_values[0];
+        lrx_commit_fix_hdr = dec_data[0][31:0];
         fixes_sent++;
       end
       if (dec_keep[0]) begin
