@@ -28,10 +28,11 @@ module mrt_rxln_align (
 
   localparam OFFSET_W = 5;
   localparam STATE_W = 2;
-  localparam LANE_NUM_W = 8;
+  localparam LANE_NUM_W = MRT_TS_LANE_W;
   localparam HUNT_W = 4;
   localparam [HUNT_W-1:0] HUNT_LAST = MRT_TS_WORDS;
   localparam TS_IDX_W = 3;
+  localparam [TS_IDX_W-1:0] ID_WORD = MRT_TS_ID_WORD;
   localparam ERR_W = 11;
   localparam [ERR_W-1:0] ERR_MAX = {ERR_W{1'b1}};
   localparam [LANE_NUM_W-1:0] LAST_LANE = MRT_PHYS_LANES - 1;
@@ -163,28 +164,29 @@ module mrt_rxln_align (
   wire [LANE_NUM_W-1:0] align_id_raw_s1;
   wire                  align_id_ok_s1;
 
-  assign align_id_word_s1 = align_locked && (align_ts_idx == 3'd1);
-  assign align_id_raw_s1 = align_word_s1[7:0];
-  assign align_id_ok_s1 = (align_word_s1[31:16] == MRT_TS_ID_TAG) &&
-      (align_word_s1[15:8] == ~align_id_raw_s1) && (align_id_raw_s1 <= LAST_LANE);
+  assign align_id_word_s1 = align_locked && (align_ts_idx == ID_WORD);
+  assign align_id_raw_s1 = align_word_s1[MRT_TS_LANE_LSB+:MRT_TS_LANE_W];
+  assign align_id_ok_s1 = (align_word_s1[MRT_TS_TAG_LSB+:MRT_TS_TAG_W] == MRT_TS_ID_TAG) &&
+      (align_word_s1[MRT_TS_LANE_INV_LSB+:MRT_TS_LANE_W] == ~align_id_raw_s1) &&
+      (align_id_raw_s1 <= LAST_LANE);
 
   always @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
-      align_lane_id    <= 5'd0;
+      align_lane_id    <= {MRT_LANE_IDX_W{1'b0}};
       align_id_valid   <= 1'b0;
       align_id_changed <= 1'b0;
     end else begin
       if (align_clear || !align_locked) begin
         align_id_valid <= 1'b0;
       end else if (align_id_word_s1 && align_id_ok_s1) begin
-        align_lane_id  <= align_id_raw_s1[4:0];
+        align_lane_id  <= align_id_raw_s1[MRT_LANE_IDX_W-1:0];
         align_id_valid <= 1'b1;
       end
 
       if (align_test_start) begin
         align_id_changed <= 1'b0;
       end else if (align_test_count && align_id_word_s1 && align_id_ok_s1 && align_id_valid &&
-                   (align_id_raw_s1[4:0] != align_lane_id)) begin
+                   (align_id_raw_s1[MRT_LANE_IDX_W-1:0] != align_lane_id)) begin
         align_id_changed <= 1'b1;
       end
     end
@@ -196,9 +198,9 @@ module mrt_rxln_align (
   always @(*) begin
     if (!align_locked) begin
       align_word_bad_s1 = 1'b1;
-    end else if (align_ts_idx == 3'd1) begin
+    end else if (align_ts_idx == ID_WORD) begin
       align_word_bad_s1 = !align_id_ok_s1 ||
-          (align_id_valid && (align_id_raw_s1[4:0] != align_lane_id));
+          (align_id_valid && (align_id_raw_s1[MRT_LANE_IDX_W-1:0] != align_lane_id));
     end else begin
       align_word_bad_s1 = (align_word_s1 != ts_fill(align_ts_idx));
     end

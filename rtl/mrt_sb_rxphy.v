@@ -89,16 +89,17 @@ module mrt_sb_rxphy (
   end
 
   // serial CRC over bits 0 to 55
-  assign sbrx_crc_base = (sbrx_bit == 6'd0) ? 8'h00 : sbrx_crc;
-  assign sbrx_crc_feedback = sbrx_crc_base[7] ^ sbrx_data_s;
-  assign sbrx_crc_next = {sbrx_crc_base[6:0], 1'b0} ^ (sbrx_crc_feedback ? MRT_SB_CRC_POLY : 8'h00);
+  assign sbrx_crc_base = (sbrx_bit == 6'd0) ? {MRT_SB_CRC_W{1'b0}} : sbrx_crc;
+  assign sbrx_crc_feedback = sbrx_crc_base[MRT_SB_CRC_W-1] ^ sbrx_data_s;
+  assign sbrx_crc_next = {sbrx_crc_base[MRT_SB_CRC_W-2:0], 1'b0} ^
+      (sbrx_crc_feedback ? MRT_SB_CRC_POLY : {MRT_SB_CRC_W{1'b0}});
   assign sbrx_message = {sbrx_data_s, sbrx_shift};
 
   // bit count, partial messages dropped at idle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sbrx_bit <= 6'd0;
-      sbrx_crc <= 8'h00;
+      sbrx_crc <= {MRT_SB_CRC_W{1'b0}};
     end else if (sbrx_take) begin
       sbrx_bit <= sbrx_bit + 6'd1;
       if (sbrx_bit <= LAST_PAYLOAD_BIT) begin
@@ -111,7 +112,7 @@ module mrt_sb_rxphy (
 
   always @(posedge clk) begin
     if (sbrx_take) begin
-      sbrx_shift <= sbrx_message[63:1];
+      sbrx_shift <= sbrx_message[MRT_SB_MSG_BITS-1:1];
     end
   end
 
@@ -126,8 +127,8 @@ module mrt_sb_rxphy (
 
   always @(posedge clk) begin
     if (sbrx_take && (sbrx_bit == LAST_BIT)) begin
-      msg_payload <= sbrx_message[55:0];
-      msg_crc_ok  <= (sbrx_message[63:56] == sbrx_crc);
+      msg_payload <= sbrx_message[MRT_SB_PAYLOAD_LSB+:MRT_SB_PAYLOAD_BITS];
+      msg_crc_ok  <= (sbrx_message[MRT_SB_CRC_LSB+:MRT_SB_CRC_W] == sbrx_crc);
     end
   end
 

@@ -53,8 +53,9 @@ module mrt_sb_txphy (
   assign sbtx_bit_end = sbtx_busy && (sbtx_phase == PHASE_LAST);
 
   // serial CRC over the payload bits
-  assign sbtx_crc_feedback = sbtx_crc[7] ^ sbtx_shift[0];
-  assign sbtx_crc_next = {sbtx_crc[6:0], 1'b0} ^ (sbtx_crc_feedback ? MRT_SB_CRC_POLY : 8'h00);
+  assign sbtx_crc_feedback = sbtx_crc[MRT_SB_CRC_W-1] ^ sbtx_shift[0];
+  assign sbtx_crc_next = {sbtx_crc[MRT_SB_CRC_W-2:0], 1'b0} ^
+      (sbtx_crc_feedback ? MRT_SB_CRC_POLY : {MRT_SB_CRC_W{1'b0}});
 
   // the first CRC bit follows payload bit 55
   assign sbtx_next_data = (sbtx_bit == LAST_PAYLOAD_BIT) ? sbtx_crc_next[0] : sbtx_shift[1];
@@ -66,12 +67,12 @@ module mrt_sb_txphy (
       sbtx_phase <= PHASE_LOW_FIRST;
       sbtx_bit   <= 6'd0;
       sbtx_gap   <= 6'd0;
-      sbtx_crc   <= 8'h00;
+      sbtx_crc   <= {MRT_SB_CRC_W{1'b0}};
     end else if (sbtx_load) begin
       sbtx_busy  <= 1'b1;
       sbtx_phase <= PHASE_LOW_FIRST;
       sbtx_bit   <= 6'd0;
-      sbtx_crc   <= 8'h00;
+      sbtx_crc   <= {MRT_SB_CRC_W{1'b0}};
     end else if (sbtx_busy) begin
       sbtx_phase <= sbtx_phase + 2'd1;
       if (sbtx_bit_end) begin
@@ -93,11 +94,11 @@ module mrt_sb_txphy (
   // payload shifter, the CRC is dropped in behind bit 55
   always @(posedge clk) begin
     if (sbtx_load) begin
-      sbtx_shift <= {8'h00, load_payload};
+      sbtx_shift <= {{MRT_SB_CRC_W{1'b0}}, load_payload};
     end else if (sbtx_bit_end) begin
-      sbtx_shift <= {1'b0, sbtx_shift[63:1]};
+      sbtx_shift <= {1'b0, sbtx_shift[MRT_SB_MSG_BITS-1:1]};
       if (sbtx_bit == LAST_PAYLOAD_BIT) begin
-        sbtx_shift[7:0] <= sbtx_crc_next;
+        sbtx_shift[MRT_SB_CRC_W-1:0] <= sbtx_crc_next;
       end
     end
   end

@@ -61,6 +61,7 @@ module mrt_trn (
   localparam IDX_W = MRT_LANE_IDX_W;
   localparam SLOT_CYCLE_W = 3;
   localparam ERR_NEW_W = 2;
+  localparam ERR_SUM_W = MRT_ERR_LIMIT_W + 1;
 
   // timer thresholds, in cycles since the step began
   localparam [MRT_TRN_TIMER_W-1:0] STEP_TIMEOUT = 16'hFFFF;
@@ -360,33 +361,33 @@ module mrt_trn (
   reg                         trn_lane_lost_s1;
   wire                        trn_lane_lost;
   wire [       ERR_NEW_W-1:0] trn_err_new;
-  wire [   MRT_ERR_LIMIT_W:0] trn_err_sum;
+  wire [       ERR_SUM_W-1:0] trn_err_sum;
   wire                        trn_slot_end;
   wire                        trn_in_active;
 
   assign trn_in_active = (trn_step == MRT_LS_ACTIVE);
-  assign trn_err_new = {1'b0, trn_err_event[0]} + {1'b0, trn_err_event[1]} +
-      {1'b0, trn_err_event[2]};
-  assign trn_err_sum = {1'b0, trn_err_count} + {7'd0, trn_err_new};
+  assign trn_err_new = {1'b0, trn_err_event[MRT_EVENT_NAK_SENT]} +
+      {1'b0, trn_err_event[MRT_EVENT_NAK_RCVD]} + {1'b0, trn_err_event[MRT_EVENT_TIMEOUT]};
+  assign trn_err_sum = {1'b0, trn_err_count} + {{(ERR_SUM_W - ERR_NEW_W) {1'b0}}, trn_err_new};
   assign trn_slot_end = (trn_slot_cycle == (trn_width8 ? 3'd7 : 3'd3));
   assign trn_lane_lost = (|(trn_rx_used & ~trn_detect_s)) || rxln_align_lost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trn_err_count <= 8'd0;
+      trn_err_count <= {MRT_ERR_LIMIT_W{1'b0}};
       trn_idle_slots <= 16'd0;
       trn_slot_cycle <= 3'd0;
       trn_trigger_s1 <= 1'b0;
       trn_lane_lost_s1 <= 1'b0;
     end else begin
       if (trn_enter_active) begin
-        trn_err_count <= 8'd0;
+        trn_err_count <= {MRT_ERR_LIMIT_W{1'b0}};
       end else if (trn_progress) begin
-        trn_err_count <= {6'd0, trn_err_new};
-      end else if (trn_err_sum[8]) begin
-        trn_err_count <= 8'hFF;
+        trn_err_count <= {{(MRT_ERR_LIMIT_W - ERR_NEW_W) {1'b0}}, trn_err_new};
+      end else if (trn_err_sum[MRT_ERR_LIMIT_W]) begin
+        trn_err_count <= {MRT_ERR_LIMIT_W{1'b1}};
       end else begin
-        trn_err_count <= trn_err_sum[7:0];
+        trn_err_count <= trn_err_sum[MRT_ERR_LIMIT_W-1:0];
       end
 
       if (!trn_in_active) begin

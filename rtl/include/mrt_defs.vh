@@ -88,6 +88,14 @@ localparam [31:0] MRT_TS_FILL_6 = 32'h1E1E_4BB4;
 localparam [31:0] MRT_TS_FILL_7 = 32'h0F0F_5AA5;
 localparam MRT_TS_WORDS = 8;
 localparam MRT_TS_IDX_W = 3;
+
+// lane ID word of a training set: {tag, ~lane, lane}
+localparam MRT_TS_ID_WORD = 1;
+localparam MRT_TS_LANE_LSB = 0;
+localparam MRT_TS_LANE_W = 8;
+localparam MRT_TS_LANE_INV_LSB = 8;
+localparam MRT_TS_TAG_LSB = 16;
+localparam MRT_TS_TAG_W = 16;
 localparam [31:0] MRT_SKIP_WORD = 32'h8E3B_55C1;
 localparam [31:0] MRT_SDS_WORD = 32'hD2F0_961E;
 
@@ -133,6 +141,11 @@ localparam MRT_TRN_PHASE_W = 3;
 localparam MRT_TRN_TIMER_W = 16;
 localparam MRT_LANE_MODE_W = 2;
 localparam MRT_LINK_EVENTS = 3;
+
+// link error events, bit positions
+localparam MRT_EVENT_NAK_SENT = 0;
+localparam MRT_EVENT_NAK_RCVD = 1;
+localparam MRT_EVENT_TIMEOUT = 2;
 
 // transmit beat kinds (txs to ftx)
 localparam MRT_TXKIND_W = 2;

@@ -5,6 +5,7 @@
 // message layout on the wire
 localparam MRT_SB_MSG_BITS = 64;
 localparam MRT_SB_PAYLOAD_BITS = 56;
+localparam MRT_SB_PAYLOAD_LSB = 0;
 localparam MRT_SB_OP_LSB = 0;
 localparam MRT_SB_OP_W = 4;
 localparam MRT_SB_SEQ_LSB = 4;
