@@ -191,13 +191,26 @@ field, kept in the queue entry) with the CRC change of every error. The CRC is
 affine, so the change for error value e at byte p is a constant linear map of
 e: for p below 244 the CRC of e alone at position p with a zero start, for p
 from 244 to 247 the bits of e at their place in the CRC field, and zero for
-the parity bytes. Each of the four error slots looks up the eight 32-bit
-columns of its byte position in constant tables (built by a function at
-elaboration) and XORs those selected by the bits of e. The sum and the
-patched header are registered, so the stage holds an 8-input table lookup, an
-8-term XOR, a 5-term XOR and a 32-bit zero test, about 16 gate levels. The
-corrected flit passes when the updated difference is zero, and a wrong
-correction becomes a CRC failure with the usual NAK, count and log.
+the parity bytes.
+
+The map of one byte position is fixed by a single 32-bit weight, the change
+caused by bit 7 of the byte alone. Bit k changes the CRC by the weight
+advanced 7 - k zero steps of the CRC register, and a zero step is a multiply
+by x modulo the polynomial, so the change for e is the product of e and the
+weight modulo the polynomial. Each of the four error slots looks up the
+weight of its byte position in one constant table of 256 words (built by a
+function at elaboration) and forms the 39-bit carry-less product with e. We
+XOR the four products and the difference, then reduce the sum once, folding
+each of its 7 low bits back as a fixed 32-bit column. For example, the CRC
+byte at 244 has the weight 0x80, and e = 0x01 gives 0x80 advanced 7 steps,
+which is 0x01, the CRC bit that bit 0 of the byte carries.
+
+The sum and the patched header are registered, so the stage holds an 8-input
+table lookup, an 8-term XOR, a 5-term XOR, the fold and a 32-bit zero test.
+The corrected flit passes when the updated difference is zero, and a wrong
+correction becomes a CRC failure with the usual NAK, count and log. The
+corrected header goes to ``mrt_sfb`` with the commit, so the header patch is
+computed in one place.
 
 E advances in the decision cycle of a kept flit, so the next flit, four cycles
 later, is already judged against the new value. The ACK we send
@@ -221,8 +234,9 @@ Every received beat lands in the next slot of a ring of 8 flop slots (2,048
 bits each, 16 kbit per direction, one register per slot so that synthesis
 keeps them as flops), kept or not, so the landing storage needs no flit
 identifier from ``mrt_lrx``. At the decision of a corrected flit,
-``lrx_commit_fix`` XORs its error values into its slot, so the RAM copy, the
-bypass and any landing read all see the corrected flit, CRC bytes included.
+``lrx_commit_fix`` XORs its error values into bytes 4 to 255 of its slot and
+writes ``lrx_commit_fix_hdr`` over bytes 0 to 3, so the RAM copy, the bypass
+and any landing read all see the corrected flit, CRC bytes included.
 Kept flits get an entry from the free list, are copied into the RAM as two
 beat pairs in even cycles, in decision order, and are appended to their stack
 queue. Slots are released in ring order once the copy is written and neither
@@ -562,6 +576,8 @@ lrx_commit_fix        1     out the decided flit is corrected: XOR the values in
                                 its landing slot
 lrx_commit_fix_bytes  32    out byte positions, as fdec_fix_bytes
 lrx_commit_fix_values 32    out error values, 0 in unused slots
+lrx_commit_fix_hdr    32    out corrected header of the decided flit, valid with
+                                lrx_commit_fix
 sfb_credit_ok         NS    in  a commit of stack s in this cycle is covered by a
                                 granted credit (accounts for every earlier commit)
 sfb_commit_done       1     in  pulse: the oldest committed flit is written and may
