@@ -239,9 +239,6 @@ module mrt_port #(
   // elastic buffer
   wire trn_active;
   wire trn_width8;
-  /* verilator lint_off UNUSEDSIGNAL */  // the core-side overflow pulse feeds the counter
-  wire rxeb_wr_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rxeb_underflow;
   wire rxeb_overflow;
   wire rxeb_skip_deleted;
@@ -255,7 +252,6 @@ module mrt_port #(
       .rxeb_wr_valid     (rxeb_wr_valid),
       .rxeb_wr_tag       (rxeb_wr_tag),
       .rxeb_wr_data      (rxeb_wr_data),
-      .rxeb_wr_overflow  (rxeb_wr_overflow),
       .clk               (clk),
       .rst_n             (rst_n),
       .rxeb_rd_enable    (trn_active),

@@ -1,13 +1,12 @@
 // Receive elastic buffer: tagged beats cross from rx_clk to clk in a flop array.
 //
-// The write side publishes a gray write pointer, and the read side, which
-// takes every skip decision, estimates the fill from its synchronized copy.
-// After a start wait for the nominal fill it reads one beat per slot,
-// stepping over a skip beat at the head above the high watermark and
-// delivering it twice below the low one. Freed slots go back to the write
-// side as the sum of two gray counters, so a deletion that frees two beats in
-// one cycle still moves each code by one bit, and a beat that must be read in
-// the next cycle is freed one cycle early.
+// The write side stores every beat in the next slot and publishes a gray
+// write pointer, without looking at the read side. The read side starts a set
+// distance behind that pointer and then reads one slot per read cycle without
+// checking each read. It samples the pointer on both clk edges, which gives
+// the age of the head beat in half beats, and uses that estimate to delete or
+// repeat skip beats and to catch an overflow or underflow before a wrong beat
+// is delivered.
 module mrt_rxeb #(
     parameter EB_DEPTH = 8
 ) (
@@ -16,7 +15,6 @@ module mrt_rxeb #(
     rxeb_wr_valid,
     rxeb_wr_tag,
     rxeb_wr_data,
-    rxeb_wr_overflow,
     clk,
     rst_n,
     rxeb_rd_enable,
@@ -37,22 +35,29 @@ module mrt_rxeb #(
 
   localparam RXEB_FILL_W = 5;
   localparam RXEB_ADDR_W = $clog2(EB_DEPTH);
-  localparam RXEB_PTR_W = RXEB_ADDR_W + 1;
+  localparam RXEB_PTR_W = RXEB_ADDR_W + 2;
+  localparam RXEB_EST_W = RXEB_PTR_W + 2;
   localparam RXEB_SYNC_STAGES = 2;
 
-  // Depth 16 keeps the marks of depth 8. A low mark of 3 leaves one beat
-  // between the lowest fill and an underflow, and every beat of fill above it
-  // costs a cycle of latency, so the extra slots only add overflow margin.
-  localparam [RXEB_PTR_W-1:0] RXEB_NOMINAL = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [RXEB_PTR_W-1:0] RXEB_LOW = RXEB_NOMINAL;
-  localparam [RXEB_PTR_W-1:0] RXEB_HIGH = RXEB_NOMINAL;
+  // Fill estimate in half beats, the age of the head beat at its read less
+  // the pointer path delay, rounded down. The marks are the same at every
+  // depth and rate, and only the overflow mark moves with the depth.
+  localparam [RXEB_EST_W-1:0] RXEB_UNDER = 1;
+  localparam [RXEB_EST_W-1:0] RXEB_LOW = 3;
+  localparam [RXEB_EST_W-1:0] RXEB_HIGH = 5;
+  localparam [RXEB_EST_W-1:0] RXEB_OVER = {3'b000, {(RXEB_ADDR_W + 1) {1'b1}}};
+  localparam [RXEB_FILL_W-1:0] RXEB_FILL_MAX = {RXEB_FILL_W{1'b1}};
 
-  localparam [RXEB_PTR_W-1:0] RXEB_FULL_XOR = {1'b1, {RXEB_ADDR_W{1'b0}}};
+  // The two pointer samples stand 1.5 and 2 cycles before the read at 16
+  // lanes and 2 and 3 cycles at 8 lanes, which these offsets take out.
+  localparam [RXEB_EST_W-1:0] RXEB_EST_OFFSET_FULL = 2;
+  localparam [RXEB_EST_W-1:0] RXEB_EST_OFFSET_HALF = 1;
+
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_0 = 0;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_1 = 1;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_2 = 2;
   localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_1 = 1;
-  localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_2 = 2;
+  localparam [MRT_TAG_W-1:0] RXEB_TAG_MARK = 1 << MRT_TAG_SKIP;
 
   // write side, rx_clk
   input wire rx_clk;
@@ -60,7 +65,6 @@ module mrt_rxeb #(
   input wire rxeb_wr_valid;
   input wire [MRT_TAG_W-1:0] rxeb_wr_tag;
   input wire [MRT_BEAT_W-1:0] rxeb_wr_data;
-  output reg rxeb_wr_overflow;
 
   // read side, clk
   input wire clk;
@@ -87,14 +91,20 @@ module mrt_rxeb #(
     end
   endfunction
 
-  // beat storage, written on rx_clk and read on clk behind the pointers
+  // pointer distance as a signed half-beat count
+  function [RXEB_EST_W-1:0] rxeb_distance;
+    input [RXEB_PTR_W-1:0] ahead;
+    input [RXEB_PTR_W-1:0] behind;
+    reg [RXEB_PTR_W-1:0] difference;
+    begin
+      difference = ahead - behind;
+      rxeb_distance = {{2{difference[RXEB_PTR_W-1]}}, difference};
+    end
+  endfunction
+
+  // beat storage, written on rx_clk and read on clk by age
   reg  [ MRT_TAG_W-1:0] rxeb_mem_tag       [0:EB_DEPTH-1];
   reg  [MRT_BEAT_W-1:0] rxeb_mem_data      [0:EB_DEPTH-1];
-
-  // pointers crossing between the sides
-  reg  [RXEB_PTR_W-1:0] rxeb_wr_gray;
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_a_gray;
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_b_gray;
 
   // resets, each side also held by the other side's reset
   wire                  rxeb_wr_core_rst_n;
@@ -123,61 +133,23 @@ module mrt_rxeb #(
   // write side, rx_clk
   // ---------------------------------------------------------------------
   reg  [RXEB_PTR_W-1:0] rxeb_wr_ptr;
-  reg                   rxeb_wr_ovf_toggle;
-  wire [RXEB_PTR_W-1:0] rxeb_wr_rel_a_sync;
-  wire [RXEB_PTR_W-1:0] rxeb_wr_rel_b_sync;
-  wire [RXEB_PTR_W-1:0] rxeb_wr_rptr_s0;
-  wire                  rxeb_wr_full_s0;
-  wire                  rxeb_wr_accept_s0;
+  reg  [RXEB_PTR_W-1:0] rxeb_wr_gray;
   wire [RXEB_PTR_W-1:0] rxeb_wr_ptr_next;
 
-  mrt_sync #(
-      .WIDTH (RXEB_PTR_W),
-      .STAGES(RXEB_SYNC_STAGES)
-  ) u_wr_rel_a_sync (
-      .clk  (rx_clk),
-      .rst_n(rxeb_wr_rst_n),
-      .d    (rxeb_rd_rel_a_gray),
-      .q    (rxeb_wr_rel_a_sync)
-  );
-
-  mrt_sync #(
-      .WIDTH (RXEB_PTR_W),
-      .STAGES(RXEB_SYNC_STAGES)
-  ) u_wr_rel_b_sync (
-      .clk  (rx_clk),
-      .rst_n(rxeb_wr_rst_n),
-      .d    (rxeb_rd_rel_b_gray),
-      .q    (rxeb_wr_rel_b_sync)
-  );
-
-  // Each counter is sampled at or behind its true value, so the sum never
-  // runs ahead of the beats the read side has released.
-  assign rxeb_wr_rptr_s0   = rxeb_gray2bin(rxeb_wr_rel_a_sync) + rxeb_gray2bin(rxeb_wr_rel_b_sync);
-  assign rxeb_wr_full_s0   = ((rxeb_wr_ptr ^ rxeb_wr_rptr_s0) == RXEB_FULL_XOR);
-  assign rxeb_wr_accept_s0 = rxeb_wr_valid & ~rxeb_wr_full_s0;
-  assign rxeb_wr_ptr_next  = rxeb_wr_ptr + RXEB_STEP_1;
+  assign rxeb_wr_ptr_next = rxeb_wr_ptr + RXEB_STEP_1;
 
   always @(posedge rx_clk or negedge rxeb_wr_rst_n) begin
     if (!rxeb_wr_rst_n) begin
-      rxeb_wr_ptr <= {RXEB_PTR_W{1'b0}};
+      rxeb_wr_ptr  <= {RXEB_PTR_W{1'b0}};
       rxeb_wr_gray <= {RXEB_PTR_W{1'b0}};
-      rxeb_wr_overflow <= 1'b0;
-      rxeb_wr_ovf_toggle <= 1'b0;
-    end else begin
-      rxeb_wr_overflow <= rxeb_wr_valid & rxeb_wr_full_s0;
-      if (rxeb_wr_valid & rxeb_wr_full_s0) begin
-        rxeb_wr_ovf_toggle <= ~rxeb_wr_ovf_toggle;
-      end
-      if (rxeb_wr_accept_s0) begin
-        rxeb_wr_ptr  <= rxeb_wr_ptr_next;
-        rxeb_wr_gray <= rxeb_wr_ptr_next ^ (rxeb_wr_ptr_next >> 1);
-      end
+    end else if (rxeb_wr_valid) begin
+      rxeb_wr_ptr  <= rxeb_wr_ptr_next;
+      rxeb_wr_gray <= rxeb_wr_ptr_next ^ (rxeb_wr_ptr_next >> 1);
     end
   end
 
   always @(posedge rx_clk) begin
-    if (rxeb_wr_accept_s0) begin
+    if (rxeb_wr_valid) begin
       rxeb_mem_tag[rxeb_wr_ptr[RXEB_ADDR_W-1:0]]  <= rxeb_wr_tag;
       rxeb_mem_data[rxeb_wr_ptr[RXEB_ADDR_W-1:0]] <= rxeb_wr_data;
     end
@@ -186,64 +158,91 @@ module mrt_rxeb #(
   // ---------------------------------------------------------------------
   // read side, clk
   // ---------------------------------------------------------------------
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_ptr;
-  reg                   rxeb_rd_run;
-  reg                   rxeb_rd_held;
-  reg                   rxeb_rd_phase;
-  reg                   rxeb_rd_half_q;
-  reg                   rxeb_rd_ovf_seen;
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_a;
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_rel_b;
-  reg                   rxeb_rd_promise;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_wgray_sync;
-  wire                  rxeb_rd_ovf_sync;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_rise_gray;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_fall_gray;
 
+  // The write pointer is the phase reference. Its path to both first stages
+  // is bounded in the constraints, so the bins of the estimate sit at known
+  // ages.
   mrt_sync #(
       .WIDTH (RXEB_PTR_W),
       .STAGES(RXEB_SYNC_STAGES)
-  ) u_rd_wptr_sync (
+  ) u_rd_rise_sync (
       .clk  (clk),
       .rst_n(rxeb_rd_rst_n),
       .d    (rxeb_wr_gray),
-      .q    (rxeb_rd_wgray_sync)
+      .q    (rxeb_rd_rise_gray)
   );
 
   mrt_sync #(
-      .WIDTH (1),
-      .STAGES(RXEB_SYNC_STAGES)
-  ) u_rd_ovf_sync (
+      .WIDTH        (RXEB_PTR_W),
+      .STAGES       (RXEB_SYNC_STAGES),
+      .FIRST_ON_FALL(1)
+  ) u_rd_fall_sync (
       .clk  (clk),
       .rst_n(rxeb_rd_rst_n),
-      .d    (rxeb_wr_ovf_toggle),
-      .q    (rxeb_rd_ovf_sync)
+      .d    (rxeb_wr_gray),
+      .q    (rxeb_rd_fall_gray)
   );
 
-  // fill estimate and head of the buffer
-  wire [ RXEB_PTR_W-1:0] rxeb_rd_wptr_s0;
-  wire [ RXEB_PTR_W-1:0] rxeb_rd_fill_s0;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_ptr;
+  reg  [RXEB_PTR_W-1:0] rxeb_rd_rise_prev;
+  reg                   rxeb_rd_run;
+  reg                   rxeb_rd_wait;
+  reg                   rxeb_rd_held;
+  reg                   rxeb_rd_half_q;
+
+  // fill estimate for the read at the next edge
+  wire [RXEB_PTR_W-1:0] rxeb_rd_rise_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_fall_s0;
+  wire [RXEB_PTR_W-1:0] rxeb_rd_second_s0;
+  wire [RXEB_EST_W-1:0] rxeb_rd_est_s0;
+  wire                  rxeb_rd_under_s0;
+  wire                  rxeb_rd_over_s0;
+  wire                  rxeb_rd_below_low_s0;
+  wire                  rxeb_rd_above_high_s0;
+
+  assign rxeb_rd_rise_s0 = rxeb_gray2bin(rxeb_rd_rise_gray);
+  assign rxeb_rd_fall_s0 = rxeb_gray2bin(rxeb_rd_fall_gray);
+  assign rxeb_rd_second_s0 = rxeb_rd_half_q ? rxeb_rd_rise_prev : rxeb_rd_fall_s0;
+  assign rxeb_rd_est_s0 = rxeb_distance(
+      rxeb_rd_rise_s0, rxeb_rd_ptr
+  ) + rxeb_distance(
+      rxeb_rd_second_s0, rxeb_rd_ptr
+  ) + (rxeb_rd_half_q ? RXEB_EST_OFFSET_HALF : RXEB_EST_OFFSET_FULL);
+
+  assign rxeb_rd_under_s0 = $signed(rxeb_rd_est_s0) < $signed(RXEB_UNDER);
+  assign rxeb_rd_over_s0 = $signed(rxeb_rd_est_s0) >= $signed(RXEB_OVER);
+  assign rxeb_rd_below_low_s0 = $signed(rxeb_rd_est_s0) < $signed(RXEB_LOW);
+  assign rxeb_rd_above_high_s0 = $signed(rxeb_rd_est_s0) >= $signed(RXEB_HIGH);
+
+  // Restart point, one beat behind the falling-edge sample at 16 lanes and
+  // one beat behind the last rising-edge sample at 8 lanes, so the first
+  // read finds the estimate at 3 or 4.
+  wire [RXEB_PTR_W-1:0] rxeb_rd_restart_s0;
+
+  assign rxeb_rd_restart_s0 = rxeb_rd_half_q ? rxeb_rd_rise_s0 - RXEB_STEP_1 : rxeb_rd_fall_s0;
+
+  // head of the buffer
   wire [RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
   wire [RXEB_ADDR_W-1:0] rxeb_rd_next_addr_s0;
-  wire [RXEB_ADDR_W-1:0] rxeb_rd_third_addr_s0;
   wire                   rxeb_rd_head_skip_s0;
   wire                   rxeb_rd_slot_s0;
-  wire                   rxeb_rd_go_s0;
-  wire                   rxeb_rd_empty_s0;
+  wire                   rxeb_rd_start_s0;
 
-  assign rxeb_rd_wptr_s0 = rxeb_gray2bin(rxeb_rd_wgray_sync);
-  assign rxeb_rd_fill_s0 = rxeb_rd_wptr_s0 - rxeb_rd_ptr;
   assign rxeb_rd_head_addr_s0 = rxeb_rd_ptr[RXEB_ADDR_W-1:0];
   assign rxeb_rd_next_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_1;
-  assign rxeb_rd_third_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_2;
   assign rxeb_rd_head_skip_s0 = rxeb_mem_tag[rxeb_rd_head_addr_s0][MRT_TAG_SKIP];
-  assign rxeb_rd_slot_s0 = ~rxeb_rd_half_q | rxeb_rd_phase;
-  assign rxeb_rd_go_s0 = rxeb_rd_run | (rxeb_rd_fill_s0 >= RXEB_NOMINAL);
-  assign rxeb_rd_empty_s0 = (rxeb_rd_fill_s0 == {RXEB_PTR_W{1'b0}});
+  assign rxeb_rd_slot_s0 = rxeb_rd_run ? ~rxeb_rd_wait : 1'b1;
+  assign rxeb_rd_start_s0 = ~rxeb_rd_below_low_s0 & ~rxeb_rd_above_high_s0;
 
   // read decision
   reg                  rxeb_rd_take_s0;
   reg                  rxeb_rd_delete_s0;
   reg                  rxeb_rd_insert_s0;
   reg                  rxeb_rd_underflow_s0;
+  reg                  rxeb_rd_overflow_s0;
+  reg                  rxeb_rd_restart_now_s0;
   reg [RXEB_PTR_W-1:0] rxeb_rd_step_s0;
 
   always @* begin
@@ -251,23 +250,28 @@ module mrt_rxeb #(
     rxeb_rd_delete_s0 = 1'b0;
     rxeb_rd_insert_s0 = 1'b0;
     rxeb_rd_underflow_s0 = 1'b0;
+    rxeb_rd_overflow_s0 = 1'b0;
+    rxeb_rd_restart_now_s0 = 1'b0;
     rxeb_rd_step_s0 = RXEB_STEP_0;
 
-    if (!rxeb_rd_enable) begin
-      // drain whatever arrives, two beats a cycle at most
-      if (rxeb_rd_fill_s0 > RXEB_STEP_2) begin
-        rxeb_rd_step_s0 = RXEB_STEP_2;
-      end else begin
-        rxeb_rd_step_s0 = rxeb_rd_fill_s0;
+    if (!rxeb_rd_run || !rxeb_rd_enable) begin
+      // stopped: follow the writer at the set distance, start inside it
+      if (rxeb_rd_above_high_s0) begin
+        rxeb_rd_restart_now_s0 = 1'b1;
+      end else if (rxeb_rd_enable && rxeb_rd_start_s0) begin
+        rxeb_rd_take_s0 = 1'b1;
+        rxeb_rd_step_s0 = RXEB_STEP_1;
       end
-    end else if (rxeb_rd_slot_s0 && rxeb_rd_go_s0) begin
-      if (rxeb_rd_empty_s0) begin
+    end else if (rxeb_rd_slot_s0) begin
+      if (rxeb_rd_under_s0) begin
         rxeb_rd_underflow_s0 = 1'b1;
-      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_fill_s0 > RXEB_HIGH) begin
+      end else if (rxeb_rd_over_s0) begin
+        rxeb_rd_overflow_s0 = 1'b1;
+      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_above_high_s0) begin
         rxeb_rd_take_s0   = 1'b1;
         rxeb_rd_delete_s0 = 1'b1;
         rxeb_rd_step_s0   = RXEB_STEP_2;
-      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_fill_s0 < RXEB_LOW) begin
+      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_below_low_s0) begin
         rxeb_rd_take_s0   = 1'b1;
         rxeb_rd_insert_s0 = 1'b1;
       end else begin
@@ -277,82 +281,37 @@ module mrt_rxeb #(
     end
   end
 
-  // The beat at the head next cycle is released now if that cycle must read
-  // it: reading runs at full rate, the beat is already visible, and it is no
-  // skip that the next cycle could hold. The write side then sees the slot
-  // free one cycle earlier, which is still no earlier than the read itself,
-  // because the crossing takes two rx_clk edges. The release may grow by at
-  // most two a cycle, one on each counter.
-  reg                   rxeb_rd_promise_s0;
-  reg                   rxeb_rd_next_skip_s0;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_next_fill_s0;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_ptr_next;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_step_s0;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_a_next;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_rel_b_next;
+  wire rxeb_rd_error_s0;
 
-  assign rxeb_rd_next_fill_s0 = rxeb_rd_fill_s0 - rxeb_rd_step_s0;
-
-  always @* begin
-    case (rxeb_rd_step_s0)
-      RXEB_STEP_1: rxeb_rd_next_skip_s0 = rxeb_mem_tag[rxeb_rd_next_addr_s0][MRT_TAG_SKIP];
-      RXEB_STEP_2: rxeb_rd_next_skip_s0 = rxeb_mem_tag[rxeb_rd_third_addr_s0][MRT_TAG_SKIP];
-      default: rxeb_rd_next_skip_s0 = 1'b1;
-    endcase
-
-    rxeb_rd_promise_s0 = 1'b0;
-    if (rxeb_rd_enable && rxeb_rd_run && !rxeb_rd_half_q) begin
-      if (rxeb_rd_insert_s0) begin
-        // a held skip goes out once more next cycle whatever the fill
-        rxeb_rd_promise_s0 = 1'b1;
-      end else if (rxeb_rd_step_s0 == RXEB_STEP_1 ||
-                   (rxeb_rd_step_s0 == RXEB_STEP_2 && rxeb_rd_promise)) begin
-        rxeb_rd_promise_s0 = (rxeb_rd_next_fill_s0 != RXEB_STEP_0) &&
-            (!rxeb_rd_next_skip_s0 || rxeb_rd_next_fill_s0 >= RXEB_LOW);
-      end
-    end
-  end
-
-  assign rxeb_rd_ptr_next = rxeb_rd_ptr + rxeb_rd_step_s0;
-  assign rxeb_rd_rel_step_s0 = rxeb_rd_step_s0 + {{(RXEB_PTR_W - 1) {1'b0}}, rxeb_rd_promise_s0} -
-      {{(RXEB_PTR_W - 1) {1'b0}}, rxeb_rd_promise};
-  assign rxeb_rd_rel_a_next = rxeb_rd_rel_a + {{(RXEB_PTR_W - 1) {1'b0}},
-                                               (rxeb_rd_rel_step_s0 != RXEB_STEP_0)};
-  assign rxeb_rd_rel_b_next = rxeb_rd_rel_b + {{(RXEB_PTR_W - 1) {1'b0}},
-                                               (rxeb_rd_rel_step_s0 == RXEB_STEP_2)};
+  assign rxeb_rd_error_s0 = rxeb_rd_underflow_s0 | rxeb_rd_overflow_s0;
 
   always @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
       rxeb_rd_ptr <= {RXEB_PTR_W{1'b0}};
-      rxeb_rd_promise <= 1'b0;
-      rxeb_rd_rel_a <= {RXEB_PTR_W{1'b0}};
-      rxeb_rd_rel_b <= {RXEB_PTR_W{1'b0}};
-      rxeb_rd_rel_a_gray <= {RXEB_PTR_W{1'b0}};
-      rxeb_rd_rel_b_gray <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_rise_prev <= {RXEB_PTR_W{1'b0}};
       rxeb_rd_run <= 1'b0;
+      rxeb_rd_wait <= 1'b0;
       rxeb_rd_held <= 1'b0;
-      rxeb_rd_phase <= 1'b0;
       rxeb_rd_half_q <= 1'b0;
-      rxeb_rd_ovf_seen <= 1'b0;
     end else begin
-      rxeb_rd_ptr <= rxeb_rd_ptr_next;
-      rxeb_rd_promise <= rxeb_rd_promise_s0;
-      rxeb_rd_rel_a <= rxeb_rd_rel_a_next;
-      rxeb_rd_rel_b <= rxeb_rd_rel_b_next;
-      rxeb_rd_rel_a_gray <= rxeb_rd_rel_a_next ^ (rxeb_rd_rel_a_next >> 1);
-      rxeb_rd_rel_b_gray <= rxeb_rd_rel_b_next ^ (rxeb_rd_rel_b_next >> 1);
-      rxeb_rd_phase <= ~rxeb_rd_phase;
-      rxeb_rd_ovf_seen <= rxeb_rd_ovf_sync;
-      // the rate only changes between runs, so a promise is never broken
+      rxeb_rd_rise_prev <= rxeb_rd_rise_s0;
+      if (rxeb_rd_restart_now_s0) begin
+        rxeb_rd_ptr <= rxeb_rd_restart_s0;
+      end else begin
+        rxeb_rd_ptr <= rxeb_rd_ptr + rxeb_rd_step_s0;
+      end
+
+      // the rate only changes while stopped
       if (!rxeb_rd_run) begin
         rxeb_rd_half_q <= rxeb_rd_half;
       end
-      if (!rxeb_rd_enable || rxeb_rd_underflow_s0) begin
+      if (!rxeb_rd_enable || rxeb_rd_error_s0) begin
         rxeb_rd_run <= 1'b0;
       end else if (rxeb_rd_take_s0) begin
         rxeb_rd_run <= 1'b1;
       end
-      if (!rxeb_rd_enable) begin
+      rxeb_rd_wait <= rxeb_rd_half_q & rxeb_rd_take_s0;
+      if (!rxeb_rd_enable || rxeb_rd_error_s0) begin
         rxeb_rd_held <= 1'b0;
       end else if (rxeb_rd_take_s0) begin
         rxeb_rd_held <= rxeb_rd_insert_s0;
@@ -360,7 +319,22 @@ module mrt_rxeb #(
     end
   end
 
+  // reported fill, clamped to the status field
+  reg [RXEB_FILL_W-1:0] rxeb_rd_fill_s0;
+
+  always @* begin
+    if ($signed(rxeb_rd_est_s0) < 0) begin
+      rxeb_rd_fill_s0 = {RXEB_FILL_W{1'b0}};
+    end else if (rxeb_rd_est_s0 > {{(RXEB_EST_W - RXEB_FILL_W) {1'b0}}, RXEB_FILL_MAX}) begin
+      rxeb_rd_fill_s0 = RXEB_FILL_MAX;
+    end else begin
+      rxeb_rd_fill_s0 = rxeb_rd_est_s0[RXEB_FILL_W-1:0];
+    end
+  end
+
   // output register
+  // An overflow or underflow goes out as a skip beat in place of the beat
+  // that could be wrong, which breaks the flit at the link layer.
   always @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
       rxeb_rd_valid <= 1'b0;
@@ -371,16 +345,18 @@ module mrt_rxeb #(
       rxeb_skip_inserted <= 1'b0;
       rxeb_fill <= {RXEB_FILL_W{1'b0}};
     end else begin
-      rxeb_rd_valid <= rxeb_rd_take_s0;
-      if (rxeb_rd_take_s0) begin
+      rxeb_rd_valid <= rxeb_rd_take_s0 | rxeb_rd_error_s0;
+      if (rxeb_rd_error_s0) begin
+        rxeb_rd_tag <= RXEB_TAG_MARK;
+      end else if (rxeb_rd_take_s0) begin
         rxeb_rd_tag <= rxeb_rd_delete_s0 ? rxeb_mem_tag[rxeb_rd_next_addr_s0] :
             rxeb_mem_tag[rxeb_rd_head_addr_s0];
       end
       rxeb_underflow <= rxeb_rd_underflow_s0;
-      rxeb_overflow <= rxeb_rd_ovf_sync ^ rxeb_rd_ovf_seen;
+      rxeb_overflow <= rxeb_rd_overflow_s0;
       rxeb_skip_deleted <= rxeb_rd_delete_s0;
       rxeb_skip_inserted <= rxeb_rd_insert_s0;
-      rxeb_fill <= {{(RXEB_FILL_W - RXEB_PTR_W) {1'b0}}, rxeb_rd_fill_s0};
+      rxeb_fill <= rxeb_rd_fill_s0;
     end
   end
 

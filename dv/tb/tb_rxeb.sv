@@ -97,7 +97,6 @@ module tb_rxeb;
       .rxeb_wr_valid     (rxeb_wr_valid),
       .rxeb_wr_tag       (rxeb_wr_tag),
       .rxeb_wr_data      (rxeb_wr_data),
-      .rxeb_wr_overflow  (rxeb_wr_overflow),
       .clk               (clk),
       .rst_n             (rst_n),
       .rxeb_rd_enable    (rxeb_rd_enable),
