@@ -1,36 +1,33 @@
-// Pointer, FIFO and skip checks for mrt_rxeb.
+// Read age, pointer, skip and error checks for mrt_rxeb.
 module mrt_rxeb_chk #(
     parameter int EB_DEPTH = 8,
-    parameter int PTR_W = 4,
+    parameter int ADDR_W = 3,
+    parameter int PTR_W = 5,
+    parameter int EST_W = 7,
     parameter int TAG_W = 3,
     parameter int TAG_SKIP = 2,
     parameter int BEAT_W = 512,
-    parameter int LOW = 2,
-    parameter int HIGH = 2
+    parameter int UNDER = 1,
+    parameter int LOW = 3,
+    parameter int HIGH = 5,
+    parameter int OVER = 15
 ) (
     input logic              rx_clk,
     input logic              clk,
     input logic              rxeb_wr_rst_n,
     input logic              rxeb_rd_rst_n,
     input logic              rxeb_wr_valid,
-    input logic              rxeb_wr_full_s0,
-    input logic              rxeb_wr_accept_s0,
-    input logic              rxeb_wr_overflow,
-    input logic              rxeb_wr_ovf_toggle,
     input logic [ PTR_W-1:0] rxeb_wr_ptr,
     input logic [ PTR_W-1:0] rxeb_wr_gray,
     input logic [ PTR_W-1:0] rxeb_rd_ptr,
-    input logic [ PTR_W-1:0] rxeb_rd_rel_a_gray,
-    input logic [ PTR_W-1:0] rxeb_rd_rel_b_gray,
-    input logic [ PTR_W-1:0] rxeb_rd_rel_a,
-    input logic [ PTR_W-1:0] rxeb_rd_rel_b,
-    input logic              rxeb_rd_promise,
-    input logic [ PTR_W-1:0] rxeb_rd_fill_s0,
-    input logic [ PTR_W-1:0] rxeb_rd_step_s0,
-    input logic              rxeb_rd_head_skip_s0,
+    input logic [ EST_W-1:0] rxeb_rd_est_s0,
+    input logic              rxeb_rd_take_s0,
     input logic              rxeb_rd_delete_s0,
     input logic              rxeb_rd_insert_s0,
     input logic              rxeb_rd_underflow_s0,
+    input logic              rxeb_rd_overflow_s0,
+    input logic              rxeb_rd_head_skip_s0,
+    input logic              rxeb_rd_held,
     input logic              rxeb_rd_run,
     input logic              rxeb_rd_enable,
     input logic              rxeb_rd_half_q,
@@ -45,7 +42,13 @@ module mrt_rxeb_chk #(
 );
 
   localparam int IDX_W = TAG_SKIP;
-  localparam int QUIET_CYCLES = EB_DEPTH + 8;
+  localparam int LAST_INDEX = (1 << IDX_W) - 1;
+
+  // The read register may take a slot from half a clk period after its write
+  // to a tenth of a write period before the write that replaces it, with the
+  // path bounds of the constraints inside that window.
+  localparam real AGE_MIN = 0.5;
+  localparam real AGE_GUARD = 0.1;
 
   initial begin
     a_depth_supported :
@@ -53,11 +56,104 @@ module mrt_rxeb_chk #(
     else $fatal(1, "mrt_rxeb: EB_DEPTH %0d not supported", EB_DEPTH);
   end
 
-  // true occupancy, read across the domains (simulation and proof only)
-  logic [PTR_W-1:0] occupancy;
-  assign occupancy = rxeb_wr_ptr - rxeb_rd_ptr;
+  logic signed [EST_W-1:0] est;
+  assign est = $signed(rxeb_rd_est_s0);
 
-  // gray pointers
+  // ---------------------------------------------------------------------
+  // clock periods, each measured on its own edges
+  // ---------------------------------------------------------------------
+  realtime clk_last_rise;
+  realtime clk_period;
+  realtime rx_last_rise;
+  realtime rx_period;
+
+  initial begin
+    clk_last_rise = 0.0;
+    clk_period = 0.0;
+    rx_last_rise = 0.0;
+    rx_period = 0.0;
+  end
+
+  always @(posedge clk) begin
+    if (clk_last_rise > 0.0) clk_period = $realtime - clk_last_rise;
+    clk_last_rise = $realtime;
+  end
+
+  always @(posedge rx_clk) begin
+    if (rx_last_rise > 0.0) rx_period = $realtime - rx_last_rise;
+    rx_last_rise = $realtime;
+  end
+
+  // ---------------------------------------------------------------------
+  // slot stamps from the write pointer
+  // ---------------------------------------------------------------------
+  realtime              slot_written [EB_DEPTH];
+  logic    [ PTR_W-1:0] slot_index   [EB_DEPTH];
+  logic    [EB_DEPTH-1:0] slot_valid;
+  realtime              write_spacing;
+  realtime              last_write;
+
+  initial begin
+    slot_valid = '0;
+    write_spacing = 0.0;
+    last_write = 0.0;
+  end
+
+  always @(posedge rx_clk) begin
+    if (!rxeb_wr_rst_n) begin
+      slot_valid <= '0;
+    end else if (rxeb_wr_valid) begin
+      slot_written[rxeb_wr_ptr[ADDR_W-1:0]] <= $realtime;
+      slot_index[rxeb_wr_ptr[ADDR_W-1:0]] <= rxeb_wr_ptr;
+      slot_valid[rxeb_wr_ptr[ADDR_W-1:0]] <= 1'b1;
+      if (last_write > 0.0) write_spacing = $realtime - last_write;
+      last_write = $realtime;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // age of every read
+  // ---------------------------------------------------------------------
+  // A slot is read at the clk edge that ends a cycle with take set, the
+  // head always and the next slot too on a deletion.
+  task automatic check_read(input logic [PTR_W-1:0] index, input string what);
+    logic    [ADDR_W-1:0] slot;
+    realtime              age;
+    real                  age_clk;
+    real                  age_rx;
+    real                  span;
+    slot = index[ADDR_W-1:0];
+    if (!slot_valid[slot] || slot_index[slot] != index) begin
+      $error("mrt_rxeb: %s read of beat %0d finds beat %0d in slot %0d", what, index,
+             slot_index[slot], slot);
+      return;
+    end
+    if (clk_period == 0.0 || rx_period == 0.0) return;
+    age = $realtime - slot_written[slot];
+    age_clk = age / clk_period;
+    age_rx = age / rx_period;
+    // the slot is written again after EB_DEPTH beats, 1 or 2 write periods each
+    span = EB_DEPTH * (rxeb_rd_half_q ? 2.0 : 1.0);
+    a_read_age_min :
+    assert (age_clk >= AGE_MIN)
+    else $error("mrt_rxeb: %s read of beat %0d %0.3f clk periods after its write", what, index,
+                age_clk);
+    a_read_age_max :
+    assert (age_rx <= span - AGE_GUARD)
+    else $error("mrt_rxeb: %s read of beat %0d %0.3f rx_clk periods after its write, %0.1f allowed",
+                what, index, age_rx, span - AGE_GUARD);
+  endtask
+
+  always @(posedge clk) begin
+    if (rxeb_rd_rst_n && rxeb_wr_rst_n && rxeb_rd_take_s0) begin
+      check_read(rxeb_rd_ptr, "head");
+      if (rxeb_rd_delete_s0) check_read(PTR_W'(rxeb_rd_ptr + 1'b1), "next");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // pointers
+  // ---------------------------------------------------------------------
   a_wr_gray_one_bit :
   assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n) $countones(
       rxeb_wr_gray ^ $past(rxeb_wr_gray)
@@ -67,66 +163,9 @@ module mrt_rxeb_chk #(
   assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
       rxeb_wr_gray == (rxeb_wr_ptr ^ (rxeb_wr_ptr >> 1)));
 
-  a_rd_rel_a_gray_one_bit :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) $countones(
-      rxeb_rd_rel_a_gray ^ $past(rxeb_rd_rel_a_gray)
-  ) <= 1);
-
-  a_rd_rel_b_gray_one_bit :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) $countones(
-      rxeb_rd_rel_b_gray ^ $past(rxeb_rd_rel_b_gray)
-  ) <= 1);
-
-  a_rd_rel_gray_encodes :
+  a_rd_no_read_stopped_or_disabled :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_rel_a_gray == (rxeb_rd_rel_a ^ (rxeb_rd_rel_a >> 1)) &&
-      rxeb_rd_rel_b_gray == (rxeb_rd_rel_b ^ (rxeb_rd_rel_b >> 1)));
-
-  // released beats are the read beats plus at most the one promised
-  a_rd_release_tracks_reads :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      PTR_W'(rxeb_rd_rel_a + rxeb_rd_rel_b) == PTR_W'(rxeb_rd_ptr + PTR_W'(rxeb_rd_promise)));
-
-  a_rd_promise_kept :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_promise |-> rxeb_rd_step_s0 != '0);
-
-  // write side
-  a_wr_no_accept_when_full :
-  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
-      !(rxeb_wr_accept_s0 && rxeb_wr_full_s0));
-
-  a_wr_no_overwrite :
-  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_wr_accept_s0 |-> occupancy < PTR_W'(EB_DEPTH));
-
-  a_wr_overflow_flagged :
-  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n)
-      (rxeb_wr_valid && rxeb_wr_full_s0) |=> rxeb_wr_overflow);
-
-  a_wr_overflow_only_when_full :
-  assert property (@(posedge rx_clk) disable iff (!rxeb_wr_rst_n) rxeb_wr_overflow |-> $past(
-      rxeb_wr_valid && rxeb_wr_full_s0
-  ));
-
-  // read side
-  a_rd_fill_in_range :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_rd_fill_s0 <= PTR_W'(EB_DEPTH));
-
-  a_rd_no_read_when_empty :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_rd_step_s0 <= rxeb_rd_fill_s0);
-
-  a_rd_reads_written_beats :
-  assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      rxeb_rd_step_s0 <= occupancy);
-
-  a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rxeb_wr_rst_n || !rxeb_rd_rst_n)
-      occupancy <= PTR_W'(EB_DEPTH));
-
-  a_underflow_only_running :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_underflow_s0 |-> rxeb_rd_run);
+      (rxeb_rd_take_s0 && !rxeb_rd_run) |-> (rxeb_rd_enable && est >= LOW && est < HIGH));
 
   a_half_rate_output :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) (rxeb_rd_half_q && $past(
@@ -135,53 +174,69 @@ module mrt_rxeb_chk #(
       rxeb_rd_valid
   )) |-> !rxeb_rd_valid);
 
-  // skip decisions
-  a_delete_only_skip :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_delete_s0 |-> rxeb_rd_head_skip_s0);
-
-  a_insert_only_skip :
-  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_rd_insert_s0 |-> rxeb_rd_head_skip_s0);
-
+  // ---------------------------------------------------------------------
+  // skip decisions and errors against the estimate
+  // ---------------------------------------------------------------------
   a_delete_above_high :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_skip_deleted |-> (rxeb_fill > 5'(HIGH) && rxeb_rd_valid));
+      rxeb_rd_delete_s0 |-> (rxeb_rd_head_skip_s0 && !rxeb_rd_held && est >= HIGH && est < OVER));
 
   a_insert_below_low :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      rxeb_skip_inserted |-> (rxeb_fill < 5'(LOW) && rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP]));
+      rxeb_rd_insert_s0 |-> (rxeb_rd_head_skip_s0 && !rxeb_rd_held && est < LOW && est >= UNDER));
 
-  // output stream bookkeeping
-  logic              ovf_toggle_seen;
-  logic [       7:0] quiet_count;
+  a_underflow_flag :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_underflow_s0 |-> (rxeb_rd_run && est < UNDER));
+
+  a_overflow_flag :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_overflow_s0 |-> (rxeb_rd_run && est >= OVER));
+
+  a_no_read_outside_marks :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_take_s0 |-> (est >= UNDER && est < OVER));
+
+  a_error_is_marked :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      (rxeb_underflow || rxeb_overflow) |-> (rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP]));
+
+  logic [4:0] fill_expected;
+
+  always_ff @(posedge clk or negedge rxeb_rd_rst_n) begin
+    if (!rxeb_rd_rst_n) fill_expected <= '0;
+    else fill_expected <= (est < 0) ? 5'd0 : (est > 31) ? 5'd31 : 5'(est);
+  end
+
+  a_fill_reported :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_fill == fill_expected);
+
+  // ---------------------------------------------------------------------
+  // output stream
+  // ---------------------------------------------------------------------
   logic              order_known;
   logic [ IDX_W-1:0] last_index;
+  logic              last_was_close;
   logic              repeat_due;
   logic [BEAT_W-1:0] repeat_data;
 
   always_ff @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
-      ovf_toggle_seen <= 1'b0;
-      quiet_count <= '0;
       order_known <= 1'b0;
       last_index <= '0;
+      last_was_close <= 1'b0;
       repeat_due <= 1'b0;
       repeat_data <= '0;
     end else begin
-      ovf_toggle_seen <= rxeb_wr_ovf_toggle;
-      if (rxeb_wr_ovf_toggle != ovf_toggle_seen || rxeb_overflow) begin
-        quiet_count <= 8'(QUIET_CYCLES);
-      end else if (quiet_count != 0) begin
-        quiet_count <= quiet_count - 1'b1;
-      end
-
-      if (rxeb_underflow || !rxeb_rd_enable || quiet_count != 0 ||
-          rxeb_wr_ovf_toggle != ovf_toggle_seen || rxeb_overflow) begin
+      if (rxeb_underflow || rxeb_overflow || !rxeb_rd_enable || !rxeb_rd_run) begin
         order_known <= 1'b0;
       end else if (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP]) begin
         order_known <= 1'b1;
         last_index  <= rxeb_rd_tag[IDX_W-1:0];
+      end
+
+      if (rxeb_rd_valid) begin
+        last_was_close <= !rxeb_rd_tag[TAG_SKIP] && rxeb_rd_tag[IDX_W-1:0] == IDX_W'(LAST_INDEX);
       end
 
       if (!rxeb_rd_enable) begin
@@ -197,7 +252,7 @@ module mrt_rxeb_chk #(
 
   a_flit_beats_in_order :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
-      (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && order_known && quiet_count == 0)
+      (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && order_known && rxeb_rd_run)
       |-> rxeb_rd_tag[IDX_W-1:0] == last_index + 1'b1);
 
   a_insert_repeats_skip :
@@ -205,40 +260,57 @@ module mrt_rxeb_chk #(
       (rxeb_rd_valid && repeat_due)
       |-> (rxeb_rd_tag[TAG_SKIP] && rxeb_rd_data == repeat_data && !rxeb_skip_inserted));
 
+  // ---------------------------------------------------------------------
+  // coverage
+  // ---------------------------------------------------------------------
+  cp_eb_delete :
+  cover property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_skip_deleted);
+
+  cp_eb_insert :
+  cover property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_skip_inserted);
+
+  cp_eb_skip_after_last_low :
+  cover property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP] && !rxeb_overflow && !rxeb_underflow &&
+      !rxeb_skip_deleted && last_was_close && rxeb_fill == 5'(LOW));
+
+  cp_eb_overflow :
+  cover property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_overflow);
+
+  cp_eb_underflow :
+  cover property (@(posedge clk) disable iff (!rxeb_rd_rst_n) rxeb_underflow);
+
 endmodule
 
 bind mrt_rxeb mrt_rxeb_chk #(
     .EB_DEPTH(EB_DEPTH),
+    .ADDR_W  (RXEB_ADDR_W),
     .PTR_W   (RXEB_PTR_W),
+    .EST_W   (RXEB_EST_W),
     .TAG_W   (MRT_TAG_W),
     .TAG_SKIP(MRT_TAG_SKIP),
     .BEAT_W  (MRT_BEAT_W),
+    .UNDER   (int'(RXEB_UNDER)),
     .LOW     (int'(RXEB_LOW)),
-    .HIGH    (int'(RXEB_HIGH))
+    .HIGH    (int'(RXEB_HIGH)),
+    .OVER    (int'(RXEB_OVER))
 ) u_mrt_rxeb_chk (
     .rx_clk              (rx_clk),
     .clk                 (clk),
     .rxeb_wr_rst_n       (rxeb_wr_rst_n),
     .rxeb_rd_rst_n       (rxeb_rd_rst_n),
     .rxeb_wr_valid       (rxeb_wr_valid),
-    .rxeb_wr_full_s0     (rxeb_wr_full_s0),
-    .rxeb_wr_accept_s0   (rxeb_wr_accept_s0),
-    .rxeb_wr_overflow    (rxeb_wr_overflow),
-    .rxeb_wr_ovf_toggle  (rxeb_wr_ovf_toggle),
     .rxeb_wr_ptr         (rxeb_wr_ptr),
     .rxeb_wr_gray        (rxeb_wr_gray),
     .rxeb_rd_ptr         (rxeb_rd_ptr),
-    .rxeb_rd_rel_a_gray  (rxeb_rd_rel_a_gray),
-    .rxeb_rd_rel_b_gray  (rxeb_rd_rel_b_gray),
-    .rxeb_rd_rel_a       (rxeb_rd_rel_a),
-    .rxeb_rd_rel_b       (rxeb_rd_rel_b),
-    .rxeb_rd_promise     (rxeb_rd_promise),
-    .rxeb_rd_fill_s0     (rxeb_rd_fill_s0),
-    .rxeb_rd_step_s0     (rxeb_rd_step_s0),
-    .rxeb_rd_head_skip_s0(rxeb_rd_head_skip_s0),
+    .rxeb_rd_est_s0      (rxeb_rd_est_s0),
+    .rxeb_rd_take_s0     (rxeb_rd_take_s0),
     .rxeb_rd_delete_s0   (rxeb_rd_delete_s0),
     .rxeb_rd_insert_s0   (rxeb_rd_insert_s0),
     .rxeb_rd_underflow_s0(rxeb_rd_underflow_s0),
+    .rxeb_rd_overflow_s0 (rxeb_rd_overflow_s0),
+    .rxeb_rd_head_skip_s0(rxeb_rd_head_skip_s0),
+    .rxeb_rd_held        (rxeb_rd_held),
     .rxeb_rd_run         (rxeb_rd_run),
     .rxeb_rd_enable      (rxeb_rd_enable),
     .rxeb_rd_half_q      (rxeb_rd_half_q),
