@@ -10,14 +10,17 @@ set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The forwarded receive clocks come from the neighbors' references, and every
-# crossing goes through the synchronizer and gray-pointer wrappers, so each
+# The forwarded receive clocks come from the neighbors' references, so each
 # receive domain is asynchronous to clk. Its data inputs are timed against it.
+# The crossings are constrained one by one below, with no clock group, because
+# a clock group or a false path over the clock pair would override the max
+# delays of the elastic buffer.
+set rx_clocks {}
 foreach rx_clock {a_rx_clk b_rx_clk rx_clk} {
   set rx_port [get_ports -quiet $rx_clock]
   if {[llength $rx_port] > 0} {
     create_clock -name $rx_clock -period $period $rx_port
-    set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks $rx_clock]
+    lappend rx_clocks $rx_clock
     set rx_data [get_ports -quiet [string map {clk data} $rx_clock]*]
     if {[llength $rx_data] > 0} {
       set_input_delay -max $io_max -clock $rx_clock $rx_data
@@ -32,5 +35,69 @@ foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*
   set async_ports [get_ports -quiet $async_pattern]
   if {[llength $async_ports] > 0} {
     set_false_path -from $async_ports
+  }
+}
+
+# Crossings between the receive clocks and clk
+
+proc mrt_cells_matching {pattern inside} {
+  set matched {}
+  foreach cell [get_cells -quiet -hierarchical $pattern] {
+    if {[string match $inside [get_full_name $cell]]} {
+      lappend matched $cell
+    }
+  }
+  return $matched
+}
+
+proc mrt_cells_outside {pattern outside} {
+  set matched {}
+  foreach cell [get_cells -quiet -hierarchical $pattern] {
+    if {![string match $outside [get_full_name $cell]]} {
+      lappend matched $cell
+    }
+  }
+  return $matched
+}
+
+# Elastic buffer. The write pointer is the phase reference of the read side,
+# so its path to the first stage of both pointer synchronizers is bounded at
+# 300 ps. With the zero minimum this also limits the skew between its bits to
+# 300 ps, well under a period, since OpenSTA has no bus skew check. The beat
+# storage reaches only the read-side registers, which must see a slot 900 ps
+# after its write at most. Clock latency is left out because both clocks'
+# trees shift the pointer and the data alike.
+set rxeb_wr_pointer [get_cells -quiet -hierarchical *rxeb_wr_gray*]
+set rxeb_first_stages [concat \
+  [mrt_cells_matching *sync_first* *u_rd_rise_sync*] \
+  [mrt_cells_matching *sync_first* *u_rd_fall_sync*]]
+set rxeb_storage [get_cells -quiet -hierarchical *rxeb_mem_*]
+if {[llength $rxeb_wr_pointer] > 0 && [llength $rxeb_first_stages] > 0} {
+  set_max_delay 300 -ignore_clock_latency -from $rxeb_wr_pointer -to $rxeb_first_stages
+  set_min_delay 0 -ignore_clock_latency -from $rxeb_wr_pointer -to $rxeb_first_stages
+}
+if {[llength $rxeb_storage] > 0} {
+  set_max_delay 900 -ignore_clock_latency -from $rxeb_storage -to [get_clocks clk]
+  set_min_delay 0 -ignore_clock_latency -from $rxeb_storage -to [get_clocks clk]
+}
+
+# Every other synchronizer takes a level or a toggle, and the data register
+# of a handshake crossing is stable when the far side copies it.
+set other_first_stages [mrt_cells_outside *sync_first* *u_rd_*_sync*]
+if {[llength $other_first_stages] > 0} {
+  set_false_path -to $other_first_stages
+}
+set handshake_data [get_cells -quiet -hierarchical *cdc_src_data_q*]
+if {[llength $handshake_data] > 0} {
+  set_false_path -from $handshake_data
+}
+
+# Resets are asserted asynchronously and released through a synchronizer in
+# their own domain, so a reset driven from the other domain is not timed.
+foreach rx_clock $rx_clocks {
+  set reset_pins [get_pins -quiet -hierarchical */RESET*]
+  if {[llength $reset_pins] > 0} {
+    set_false_path -from [get_clocks clk] -to [get_clocks $rx_clock] -through $reset_pins
+    set_false_path -from [get_clocks $rx_clock] -to [get_clocks clk] -through $reset_pins
   }
 }
