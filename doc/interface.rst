@@ -87,8 +87,8 @@ Reset asserted    Effect
 ================= ======================================================================
 x_rx_rst_n alone  The receive front end of port x (alignment, deskew, descrambler, the
                   write side of its elastic buffer) is cleared and ignores x_rx_data.
-                  The core side of the elastic buffer sees the reset through a
-                  synchronizer and holds the buffer empty. The port's training logic
+                  The read side of the elastic buffer is reset with it and starts again
+                  at the set distance behind the first write pointer it sees. The port's training logic
                   sees the loss of alignment and retrains the hop. Sequence numbers,
                   replay contents and credits of both hops are kept, so no flit is lost
                   and the other hop keeps running.
@@ -287,82 +287,126 @@ Receive elastic buffer
 ----------------------
 
 Each port has an elastic buffer of EB_DEPTH beats between x_rx_clk and clk.
-Its fill, counted by the core side from the write pointer it has seen, is
-reported in x_STATUS[12:8]. When a port starts to deliver, and again after an
-underflow, the core side waits until the fill reaches the nominal fill and
-then delivers one beat per cycle, or one every second cycle at 8 lanes. A
-skip set at the head of the buffer is deleted when the fill is above the high
-watermark, delivered twice when it is below the low watermark, and delivered
-once otherwise. Flit beats are never deleted or repeated.
+The write side stores every beat it is given in the next slot and publishes a
+gray write pointer. It never looks at the read side and never drops a beat.
+The read side starts a set distance behind that pointer and from then on reads
+one slot per read cycle, every cycle at 16 lanes and every second cycle at 8
+lanes, without checking each read against the pointer. What keeps a read safe
+is the age of the beat at its read, the time from the x_rx_clk edge that
+writes it to the clk edge that delivers it on the read side.
 
-======== ======= ========= ========= ======= ====== ====== ======== =========
-EB_DEPTH Nominal Low       High      Fill in Lag    Beats  Overflow Underflow
-         fill    watermark watermark service        held   margin   margin
-======== ======= ========= ========= ======= ====== ====== ======== =========
-4        2       2         2         1 to 3  2 to 3 3 to 6 -3       0
-8        3       3         3         2 to 4  2 to 3 4 to 7 0        1
-16       3       3         3         2 to 4  2 to 3 4 to 7 8        1
-======== ======= ========= ========= ======= ====== ====== ======== =========
+The read side samples the write pointer on both edges of clk, through a
+two-stage synchronizer whose first stage takes the rising edge and one whose
+first stage takes the falling edge. At 8 lanes it uses the rising-edge sample
+and the one a cycle older. From the two samples it estimates the fill, in half
+beats, as the age of the head beat at its next read less the delay of the
+pointer path, rounded down. A half beat is half a cycle at 16 lanes and a
+cycle at 8 lanes. For example, at 16 lanes a head beat that will be 2.2 cycles
+old at its read has a fill of 4. The fill is reported in x_STATUS[12:8],
+clamped to 0 to 31.
 
-At EB_DEPTH 8 and 16 a beat takes 4 to 5 clk cycles at the nominal fill, from
-the x_rx_clk edge that writes it to the clk edge that delivers it, and one
-cycle more for each beat of fill above nominal. After x_rx_rst_n rises the
-buffer takes a beat on the first rising edge of x_rx_clk, and after rst_n
-rises it takes beats from the third rising edge of x_rx_clk on. Beats offered
-earlier are dropped without an overflow, and beats held when either reset is
-asserted are lost.
+Each read of a skip set at the head compares the fill with the watermarks:
+
+================================ ====================================================
+Fill at the read (half beats)    Action
+================================ ====================================================
+0 or less                        underflow
+1 or 2 (below the low mark 3)    skip set delivered twice, other beats once
+3 or 4                           every beat delivered once
+5 to 2 x EB_DEPTH - 2            skip set deleted, other beats once
+2 x EB_DEPTH - 1 or more         overflow
+================================ ====================================================
+
+A deleted skip set is replaced in the same cycle by the beat behind it. A skip
+set delivered twice is not looked at again on its second read. Flit beats are
+never deleted or repeated. The watermarks are the same at every depth and
+rate, so depths 8 and 16 only add overflow margin.
+
+When the port starts to deliver (x_STATUS link state active) the read side
+starts with the head beat at a fill of 3 or 4. If the fill is 5 or more it
+first moves the head to one beat behind the falling-edge sample at 16 lanes,
+or one beat behind the last rising-edge sample at 8 lanes, which gives 3 or 4
+at the next cycle. If the fill is 2 or less it waits. While the port does not
+deliver, the read side keeps following the write side this way.
+
+An underflow or overflow is detected at the read that would deliver a beat
+outside the safe window below, before the beat leaves. That read delivers a
+skip beat instead, which breaks the flit at the link layer, the error is
+counted in EB_ERR, and the read side stops. After an overflow it moves the
+head to the set distance behind the pointer as at a start, dropping the beats
+in between, and after an underflow it waits for the fill to reach 3. No beat
+is delivered twice or out of order in either case.
+
+At fills 3 and 4 a beat is delivered 1.5 to 2.6 clk cycles after its write at
+16 lanes and 3 to 5.1 cycles after it at 8 lanes.
+
+Resets
+~~~~~~
+
+Both sides of the buffer are reset when either x_rx_rst_n or rst_n is
+asserted, each side through a reset synchronizer of its own clock. After
+x_rx_rst_n rises the write side stores a beat on the first rising edge of
+x_rx_clk, and after rst_n rises it stores beats from the third rising edge of
+x_rx_clk on. Beats offered earlier are not stored, and beats held when either
+reset is asserted are lost. The read side leaves reset with the core, or on the
+second rising edge of clk after the write side when x_rx_rst_n is asserted
+alone, and starts as described above from the first write pointer it sees. If the write side has already stored beats
+beyond the set distance, the read side starts one beat behind that pointer
+and the older beats are dropped without an error.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~
 
-The columns after the watermarks are worked out from the two crossings for 16
-lanes, where a beat is written on every x_rx_clk edge. The fill is counted
-from a write pointer that reaches clk through a two-flop gray synchronizer,
-and a beat becomes visible there 2 to 3 cycles after its write, depending on
-the phase between the clocks. The buffer therefore holds the fill plus 2 to 3
-beats (the lag), and the core side can't tell which because it doesn't see
-the phase. Freed slots go back to x_rx_clk the same way, and a beat that will
-be read in the next cycle is released one cycle early. With that, no beat is
-dropped while at most EB_DEPTH - 1 beats are held at a read, so the fill must
-stay at or below EB_DEPTH - 4. A skip set met at or below the low watermark
-gets no early release, because it may be delivered twice, so the low
-watermark must also be at most EB_DEPTH - 5. A read slot that finds the fill
-at 0 is an underflow.
+A read is safe when the beat is at least half a clk period old (the storage
+to read register paths are bounded at 900 ps, setup included, against 1,111
+ps) and at least a tenth of a period (222 ps, for hold and for skew inside
+each clock tree) younger than the write that reuses its slot. The slot is
+reused EB_DEPTH beat times after the write, so the safe window is 0.5 to
+EB_DEPTH - 0.1 cycles at 16 lanes and 0.5 to 2 x EB_DEPTH - 0.1 cycles at 8
+lanes. The write pointer path to the first synchronizer stage is bounded at
+300 ps (0.135 cycle), so the fill reads the age less a delay d of 0 to 0.135
+cycle.
 
-Between two skip sets the fill drifts by the clock offset times the skip
-interval. At 300 ppm that is 0.08 beat at a skip interval of 256, 0.31 beat at
-1,024 and 0.62 beat at 2,048, and the largest offsets under Targets come to
-0.9 beat at every skip interval. While the drift stays under one beat, the
-fill goes at most one beat past a watermark before the next skip set at the
-head brings it back, which gives the fill in service. The margins count the
-beats between the fill in service and the limits above. A drift of a beat or
-more per skip interval can't be absorbed at any depth, since an interval may
-bring a single skip set and a skip set moves the fill by one beat.
+Between two skip sets at the head the age drifts by the clock offset times
+the beats in between, a drift of D beats. At 300 ppm D is 0.08 beat at a skip
+interval of 256, 0.31 beat at 1,024 and 0.62 beat at 2,048, and the largest
+offsets under Targets come to 0.9 beat at every interval. While the drift is
+positive, deletions hold the age between the deletion mark and one beat below
+it plus the drift, and while it is negative, insertions hold it between the
+insertion mark and one beat above it less the drift. The age in service,
+less d, is therefore 1.5 - D to 2.5 + D cycles at 16 lanes and 3 - 2D to
+5 + 2D cycles at 8 lanes.
 
-The low watermark of 3 is the lowest that keeps a beat of underflow margin.
-At 2 the fill would go down to 1, and the beat at the head would then be
-visible only by the part of a cycle that the drift leaves, 0.1 cycle at the
-largest offsets. Depth 16 uses the watermarks of depth 8, since every beat of
-fill costs a cycle of latency, and keeps its extra slots as overflow margin.
-At 8 lanes a beat is written every other cycle, so the same crossings hide 1
-to 2 beats and every depth has more room than the table shows.
+The flags fire only outside that band and on every read outside the safe
+window. At 16 lanes an age under 0.5 cycle gives a fill of 0 or less, and an
+age over EB_DEPTH - 0.1 cycles gives at least 2 x EB_DEPTH - 1 even with the
+full pointer delay. At 8 lanes the same holds with the cycle as the half beat.
+The band stays clear of both flags while D is under one beat, at every depth
+and rate, so the largest offsets under Targets hold at every depth. A drift
+of a beat or more per skip interval can't be absorbed at any depth, since an
+interval may bring a single skip set and a skip set moves the fill by one
+beat.
 
-Depth 4 can't hold at 16 lanes with any design that reads only beats the
-synchronized write pointer shows, whatever its watermarks. A beat is visible
-to the core side 2 + p cycles after its write at the earliest, where p (0 to
-1) is the time from the x_rx_clk edge to the next clk edge. Its slot can't be
-released before that edge, because the early release needs the beat visible
-one cycle before its read, and the release reaches the write side 3 - p
-cycles later. A slot can therefore be written again 5 writes after it was
-written at the earliest, while a 4-deep buffer written every cycle needs it
-after 4. A beat for the skip step, up to a beat of drift and a beat for the
-lag come on top of those 5, which is where the 8 slots of the default depth
-come from. At 8 lanes a slot is needed again after 8 cycles. Even with an
-early release and a fill counted to the cycle, that leaves the beat at the
-head between 2 and 7 cycles old. A skip step moves it by 2 cycles and the
-core side knows it only to the cycle, so the drift between skip sets must
-stay under one cycle (half a beat). That holds 300 ppm up to a skip interval
-of about 1,600 beats, short of the offsets under Targets.
+The margins below are the distances in clk cycles from the band (with the
+full pointer delay on the upper side) to the safe window, at 300 ppm and a
+skip interval of 1,024 (D = 0.31) and at the largest offsets (D = 0.9).
+
+======== ===== ========================= ================ ================ ================ ================
+EB_DEPTH Lanes Safe window (cycles)      Underflow margin Overflow margin  Underflow margin Overflow margin
+                                         D = 0.31         D = 0.31         D = 0.9          D = 0.9
+======== ===== ========================= ================ ================ ================ ================
+4        16    0.5 to 3.9                0.69             0.95             0.10             0.37
+4        8     0.5 to 7.9                1.88             2.15             0.70             0.97
+8        16    0.5 to 7.9                0.69             4.95             0.10             4.37
+8        8     0.5 to 15.9               1.88             10.15            0.70             8.97
+16       16    0.5 to 15.9               0.69             12.95            0.10             12.37
+16       8     0.5 to 31.9               1.88             26.15            0.70             24.97
+======== ===== ========================= ================ ================ ================ ================
+
+The mark of a deletion also covers the beat that replaces the skip set, which
+is one beat younger but never under 1.5 cycles old at 16 lanes (3 at 8
+lanes), and the second read of an inserted skip set, one beat older but inside
+the band.
 
 Link states and training
 ------------------------
@@ -662,8 +706,10 @@ stack ID >= NUM_STACKS           flit dropped, NAK, PROTO_ERR counted           
 ACK or NAK outside the window    field ignored, PROTO_ERR counted                 0x07
 credit count outside the window  field ignored, PROTO_ERR counted                 0x08
   or credit stack >= NUM_STACKS
-elastic buffer overflow          beat dropped, EB_ERR counted, flit then bad      0x09
-elastic buffer underflow         bubble, EB_ERR counted, flit then bad            0x0A
+elastic buffer overflow          skip beat delivered, EB_ERR counted, beats       0x09
+                                 dropped to the set distance, flit then bad
+elastic buffer underflow         skip beat delivered, EB_ERR counted, reading     0x0A
+                                 waits for the set distance, flit then bad
 lane loss                        retrain                                          0x0B
 retrains without progress        link down, fatal                                 0x0C
 sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
@@ -823,7 +869,7 @@ Address      Name             Access Reset      Fields
 0x020        LP_CFG           RW     0x00000400 [15:0] pending request timeout in units
                                                 of 16 cycles
 0x040        A_STATUS         RO     0          [3:0] link state, [4] width 8, [5] kept,
-                                                [12:8] elastic buffer fill
+                                                [12:8] elastic buffer fill in half beats
 0x044        A_RX_LANES       RO     0          [17:0] good receive lanes of the last
                                                 lane test, bit P for physical lane P
 0x048        A_TX_LANES       RO     0          [17:0] transmit lanes in use
@@ -978,7 +1024,7 @@ payload over 50,000 flits, with neighbor round trips of 12 flit times on port
 A and 35 on port B.
 
 The elastic buffer absorbs a clock offset of up to 900,000 / N ppm at a skip
-interval of N beats:
+interval of N beats, at every depth and at 16 and 8 lanes:
 
 ================ ==================
 SKIP_INTERVAL    Largest offset
