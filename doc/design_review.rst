@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added the
-cases R-1 to R-5. Each row gives the failing case, its severity, the fix now
+cases R-1 to R-5, and a review of the elastic buffer redesign the cases EB-1
+to EB-5. Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
 known-issues list carries the feature it waits for.
@@ -90,11 +91,11 @@ known-issues list carries the feature it waits for.
      - Depth 4 cannot absorb synchronizer lag on both sides of the elastic
        buffer.
      - medium
-     - Both skip decisions are taken on the read side. The watermarks are
-       given per depth.
-     - tb_rxeb at depths 4, 8 and 16 (depth 4 fails at 300 ppm, see the
-       known issues), make formal (mrt_rxeb); tb_fwd retrain_rx_reset_eb4
-       (+300 ppm) and retrain_rx_reset_eb16 (-300 ppm)
+     - Both skip decisions are taken on the read side, which reads at a set
+       distance behind the write pointer instead of waiting for it (EB-1 to
+       EB-5).
+     - tb_rxeb at depths 4, 8 and 16, make formal (mrt_rxeb); tb_fwd
+       retrain_rx_reset_eb4 (+300 ppm) and retrain_rx_reset_eb16 (-300 ppm)
 
    * - DR-10
      - With 128 flits outstanding and all lost, the next NOP looks like a
@@ -157,3 +158,59 @@ known-issues list carries the feature it waits for.
        gap with them instead of a NOP.
      - transmit pipeline model (10 cycles at 8 lanes), tb_txs at 8 lanes,
        tb_fwd errors_width8
+
+   * - EB-1
+     - The fill estimate changes only at whole periods from the read edge, so
+       the band can't be placed, and one watermark per depth serves neither
+       rate at depth 4 (16 lanes at a mark of 1 is 0.19 period from the
+       guard, 8 lanes at a mark of 0 reads before the write at -300 ppm).
+     - high
+     - The pointer is also sampled on the falling edge of clk, so the
+       estimate has half-beat bins half a period from the read edge. The
+       marks are set in half beats and hold at both rates. The band and its
+       margins are worked out per depth and rate in the specification.
+     - mrt_rxeb_chk read age window in every run with mrt_rxeb; tb_rxeb at
+       depths 4, 8 and 16, +-300 ppm, 16 and 8 lanes; make formal mrt_rxeb
+       d4_full, d4_half, d8_full, d8_half
+
+   * - EB-2
+     - The write pointer becomes the phase reference, but its path to the
+       synchronizer and the storage to read register paths are untimed, and
+       a clock group would override any bound on them.
+     - high
+     - The pointer path is bounded at 300 ps and the storage paths at 900 ps
+       with set_max_delay -ignore_clock_latency. Every other crossing has a
+       false path of its own and the clock groups are gone. Both bounds are
+       in the margin arithmetic.
+     - syn/constraints.sdc read by OpenSTA on a synthesized mrt_rxeb at depth
+       4 (pointer path 111 ps, storage path 809 ps); not yet in make synth
+
+   * - EB-3
+     - The skip decision reads the head's tag, which crosses from x_rx_clk
+       with no timing on the read side.
+     - medium
+     - The tag flops are timed like the data flops to every read-side flop
+       they reach, and the head is read only inside the safe window.
+     - mrt_rxeb_chk read age window for the head and, on a deletion, the
+       beat behind it; the same sta check as EB-2
+
+   * - EB-4
+     - At depth 4 one beat of estimate resolution can't flag an overflow or
+       underflow before a wrong beat is delivered.
+     - high
+     - The estimate has half-beat resolution. A read outside the safe window
+       is flagged before the beat leaves, a skip beat goes out in its place,
+       EB_ERR counts it and the read side restarts at the set distance. The
+       write side no longer drops beats.
+     - mrt_rxeb_chk (flags only at the marks, every flag on a marked beat);
+       make formal mrt_rxeb (no flag under bounded drift); tb_rxeb at skip
+       interval 4,096 and 300 ppm, where the flags fire
+
+   * - EB-5
+     - After a receive reset alone the write side runs ahead while the read
+       side leaves reset, and at depth 4 the first beats are overwritten
+       before their first read.
+     - medium
+     - The read side starts one beat behind the first pointer it sees when
+       the fill is already past the set distance.
+     - tb_rxeb rxreset and corereset runs; tb_fwd retrain_rx_reset_eb4
