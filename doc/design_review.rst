@@ -211,6 +211,6 @@ known-issues list carries the feature it waits for.
        side leaves reset, and at depth 4 the first beats are overwritten
        before their first read.
      - medium
-     - The read side starts one beat behind the first pointer it sees when
-       the fill is already past the set distance.
+     - The read side starts at the set distance behind the first pointer it
+       sees when the fill is already past it.
      - tb_rxeb rxreset and corereset runs; tb_fwd retrain_rx_reset_eb4

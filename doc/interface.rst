@@ -324,9 +324,9 @@ rate, so depths 8 and 16 only add overflow margin.
 
 When the port starts to deliver (x_STATUS link state active) the read side
 starts with the head beat at a fill of 3 or 4. If the fill is 5 or more it
-first moves the head to one beat behind the falling-edge sample at 16 lanes,
-or one beat behind the last rising-edge sample at 8 lanes, which gives 3 or 4
-at the next cycle. If the fill is 2 or less it waits. While the port does not
+first moves the head to the beat after the last one that the falling-edge
+sample shows at 16 lanes, or to the last one that the rising-edge sample shows
+at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If the fill is 2 or less it waits. While the port does not
 deliver, the read side keeps following the write side this way.
 
 An underflow or overflow is detected at the read that would deliver a beat
@@ -351,8 +351,8 @@ x_rx_clk on. Beats offered earlier are not stored, and beats held when either
 reset is asserted are lost. The read side leaves reset with the core, or on the
 second rising edge of clk after the write side when x_rx_rst_n is asserted
 alone, and starts as described above from the first write pointer it sees. If the write side has already stored beats
-beyond the set distance, the read side starts one beat behind that pointer
-and the older beats are dropped without an error.
+beyond the set distance, the read side starts at the set distance behind that
+pointer and the older beats are dropped without an error.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~

@@ -216,9 +216,9 @@ module mrt_rxeb #(
   assign rxeb_rd_below_low_s0 = $signed(rxeb_rd_est_s0) < $signed(RXEB_LOW);
   assign rxeb_rd_above_high_s0 = $signed(rxeb_rd_est_s0) >= $signed(RXEB_HIGH);
 
-  // Restart point, one beat behind the falling-edge sample at 16 lanes and
-  // one beat behind the last rising-edge sample at 8 lanes, so the first
-  // read finds the estimate at 3 or 4.
+  // Restart at the beat after the last one the falling-edge sample shows at
+  // 16 lanes, and at the last one the rising-edge sample shows at 8 lanes.
+  // Either way the estimate is 3 or 4 in the next cycle.
   wire [RXEB_PTR_W-1:0] rxeb_rd_restart_s0;
 
   assign rxeb_rd_restart_s0 = rxeb_rd_half_q ? rxeb_rd_rise_s0 - RXEB_STEP_1 : rxeb_rd_fall_s0;
