@@ -113,33 +113,25 @@ mrt_rxeb
 ~~~~~~~~
 
 The elastic buffer is a flop array of EB_DEPTH beats of 515 bits (tag and
-data), 8 beats at the default. The write side (rx_clk) publishes a gray write
-pointer. The read side (clk) takes every skip decision from its synchronized
-copy of that pointer. After reset, or after an underflow, it waits until the
-fill estimate reaches the nominal fill and then reads one beat per slot: every
-cycle at 16 lanes, every other cycle at 8 lanes (``rxeb_rd_half``, sampled
-only between runs). A skip beat at the head is stepped over when the fill is
-above the high watermark and delivered twice when it is below the low one.
+data), 8 beats at the default. The write side (rx_clk) stores every beat in the
+next slot and publishes a gray write pointer. It never looks at the read side.
+The read side (clk) samples that pointer through two synchronizers, one with
+its first stage on the falling edge, and estimates the age of the head beat in
+half beats. It starts at a set distance behind the pointer and then reads one
+slot per read cycle without waiting for the pointer: every cycle at 16 lanes,
+every other cycle at 8 lanes (``rxeb_rd_half``, sampled only while stopped).
+The same estimate decides skip deletion and insertion at the head and flags an
+overflow or underflow before a beat outside the safe window leaves. Such a
+read goes out as a skip beat, and the read side restarts at the set distance.
+The marks are the same at every depth, so depths 8 and 16 only add overflow
+margin. The marks, the safe window and the margins per depth and rate are in
+the Receive elastic buffer section of ``interface.rst``.
 
-=========== ========= ============ ===========
-EB_DEPTH    Nominal   Low mark     High mark
-=========== ========= ============ ===========
-4           2         2            2
-8, 16       3         3            3
-=========== ========= ============ ===========
-
-Depth 16 runs at the marks of depth 8 to keep the latency of depth 8, and its
-extra slots only add overflow margin. The occupancy and margins per depth,
-and why depth 4 can't hold at 16 lanes, are worked out in the Receive elastic
-buffer section of ``interface.rst``.
-
-Freed slots go back to the write side as the sum of two gray counters, so a
-deletion that frees two beats in one cycle still moves each code by one bit.
-A beat that must be read in the next cycle is released one cycle early, which
-is safe because the crossing takes two rx_clk edges. While ``rxeb_rd_enable``
-(``trn_active``) is low the read side drains whatever arrives, up to two beats
-a cycle, and delivers nothing. The output is registered. This unit may still
-change.
+The read register takes the head, or on a deletion the beat behind it, straight
+from the storage flops, so those paths and the pointer path to the first
+synchronizer stages are bounded in ``syn/constraints.sdc``. While
+``rxeb_rd_enable`` (``trn_active``) is low the read side follows the write side
+at the set distance and delivers nothing. The output is registered.
 
 mrt_fdec
 ~~~~~~~~
@@ -401,14 +393,14 @@ rxeb_wr_data         B     descrambled beat
 rxeb_rd_valid        1     a beat is delivered (clk domain)
 rxeb_rd_tag          3     {skip, beat index}
 rxeb_rd_data         B     beat
-rxeb_wr_overflow     1     pulse (rx domain): a beat was dropped, buffer full
-rxeb_rd_enable       1     read side runs (trn_active), else it drains
+rxeb_rd_enable       1     read side runs (trn_active), else it follows the
+                           write side at the set distance
 rxeb_rd_half         1     read every other cycle (8 lanes)
-rxeb_overflow        1     pulse: overflow seen in the clk domain
-rxeb_underflow       1     pulse: buffer empty in a read slot
+rxeb_overflow        1     pulse: head too old, a skip beat went out instead
+rxeb_underflow       1     pulse: head too young, a skip beat went out instead
 rxeb_skip_deleted    1     pulse: a skip beat was stepped over
 rxeb_skip_inserted   1     pulse: a skip beat was delivered twice
-rxeb_fill            5     fill estimate for the STATUS register
+rxeb_fill            5     fill estimate in half beats for the STATUS register
 ==================== ===== ===================================================
 
 A flit beat with index 3 closes a flit. A skip beat never closes a flit,
