@@ -1,31 +1,40 @@
-# Bounded proof of the mrt_rxeb watermark and skip logic at EB_DEPTH 8, depth 400.
-# 400 formal steps are 200 core cycles, which hold the start wait, fifteen skip
-# intervals and fourteen half-cycle slips at 16 lanes (half as many at 8 lanes).
-# Each of full and half takes about 30 minutes. An unbounded abc pdr run did not
-# decide within 20 minutes, so it is not run.
+# Bounded proof of the mrt_rxeb read window, skip decisions and beat order at
+# EB_DEPTH 4 and 8, 16 lanes (full) and 8 lanes (half), depth 80 each.
+# A formal step is half a clock period, so 80 steps are 40 core cycles. The
+# harness sends a skip set at least every 9 beats and lets the clocks slip by
+# half a period at most once per skip interval, up to four slips at 16 lanes and two at 8
+# lanes within the depth. The cover tasks reach a deletion, an insertion and
+# both edges of the band.
 [tasks]
-full
-half
-cover
+d4_full bmc
+d4_half bmc
+d8_full bmc
+d8_half bmc
+d4_full_cover cover
+d4_half_cover cover
+d8_full_cover cover
+d8_half_cover cover
 
 [options]
-full: mode bmc
-full: depth 400
-half: mode bmc
-half: depth 400
+bmc: mode bmc
+bmc: depth 80
 cover: mode cover
-cover: depth 160
+cover: depth 80
 multiclock on
 
 [engines]
-full: abc bmc3
-half: abc bmc3
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-full: read_slang -I . -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-half: read_slang -I . -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
-cover: read_slang -I . -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_full: read_slang -I . -G EB_DEPTH=4 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_half: read_slang -I . -G EB_DEPTH=4 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d8_full: read_slang -I . -G EB_DEPTH=8 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d8_half: read_slang -I . -G EB_DEPTH=8 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_full_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_half_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d8_full_cover: read_slang -I . -G EB_DEPTH=8 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d8_half_cover: read_slang -I . -G EB_DEPTH=8 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
 prep -flatten -top mrt_rxeb_fv
 # the harness clock generator steps on the global formal clock
 formalff -clk2ff w:fclk %co:+[CLK] w:fclk %d

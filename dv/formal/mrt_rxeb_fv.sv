@@ -13,7 +13,7 @@ module mrt_rxeb_fv #(
   `include "mrt_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SKIP_INTERVAL = 13;
+  localparam SKIP_INTERVAL = 9;
   localparam SLIP_GAP = (HALF != 0) ? 4 * SKIP_INTERVAL : 2 * SKIP_INTERVAL;
   localparam GAP_W = 7;
   localparam COUNT_W = 5;
@@ -21,12 +21,13 @@ module mrt_rxeb_fv #(
   localparam RESET_W = 3;
   localparam SEQ_W = 3;
   localparam IDX_W = MRT_TAG_SKIP;
-  localparam PTR_W = $clog2(EB_DEPTH) + 1;
+  localparam ADDR_W = $clog2(EB_DEPTH);
+  localparam PTR_W = ADDR_W + 2;
   localparam STALL_LIMIT = 6;
   localparam [MRT_TAG_W-1:0] TAG_SKIP_BEAT = 1 << MRT_TAG_SKIP;
   localparam [IDX_W-1:0] LAST_INDEX = IDX_W'(MRT_BEATS - 1);
-  localparam [4:0] LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam [4:0] HIGH = (EB_DEPTH >= 8) ? 3 : 2;
+  localparam [4:0] LOW = 3;
+  localparam [4:0] HIGH = 5;
 
   // ---------------------------------------------------------------------
   // clocks and resets, stepped by fclk
@@ -95,7 +96,9 @@ module mrt_rxeb_fv #(
 
   assign wr_valid = rx_rst_n && (HALF == 0 || wr_phase);
   assign wr_tag = wr_skip_next ? TAG_SKIP_BEAT : {1'b0, wr_index};
-  assign wr_data = {{(MRT_BEAT_W - SEQ_W) {1'b0}}, wr_skip_next ? wr_seq - 1'b1 : wr_seq};
+  assign wr_data = {
+    {(MRT_BEAT_W - SEQ_W - PTR_W) {1'b0}}, u_dut.rxeb_wr_ptr, wr_skip_next ? wr_seq - 1'b1 : wr_seq
+  };
   assign wr_skip_due = (wr_since_skip >= SKIP_INTERVAL - MRT_BEATS - 1);
 
   always @(posedge rx_clk or negedge rx_rst_n) begin
@@ -126,7 +129,6 @@ module mrt_rxeb_fv #(
   // ---------------------------------------------------------------------
   // design
   // ---------------------------------------------------------------------
-  wire                  rxeb_wr_overflow;
   wire                  rxeb_rd_valid;
   wire [ MRT_TAG_W-1:0] rxeb_rd_tag;
   /* verilator lint_off UNUSEDSIGNAL */  // only the flit number is checked
@@ -146,7 +148,6 @@ module mrt_rxeb_fv #(
       .rxeb_wr_valid     (wr_valid),
       .rxeb_wr_tag       (wr_tag),
       .rxeb_wr_data      (wr_data),
-      .rxeb_wr_overflow  (rxeb_wr_overflow),
       .clk               (clk),
       .rst_n             (rst_n),
       .rxeb_rd_enable    (1'b1),
@@ -160,6 +161,66 @@ module mrt_rxeb_fv #(
       .rxeb_skip_inserted(rxeb_skip_inserted),
       .rxeb_fill         (rxeb_fill)
   );
+
+  // ---------------------------------------------------------------------
+  // read window, in formal steps of half a period
+  // ---------------------------------------------------------------------
+  // Every beat carries the write pointer it is stored at. A read sees the writes of the steps
+  // before its own, so a beat that arrives with the count of the pointer it
+  // was read at came at least one step after its write. A read in the same
+  // step as the next write to its slot is refused on its own. Together that
+  // is the window of half a period on either side.
+  reg               clk_prev;
+  reg               rx_clk_prev;
+  reg  [ PTR_W-1:0] wr_ptr_prev;
+  reg               take_prev;
+  reg               delete_prev;
+  reg  [ PTR_W-1:0] rd_ptr_prev;
+  reg  [ PTR_W-1:0] read_index;
+  reg               read_error;
+  wire              clk_rise;
+  wire              writing;
+  wire [ADDR_W-1:0] write_slot;
+  wire              read_step;
+  wire [ADDR_W-1:0] head_slot;
+  wire              read_clash;
+
+  initial begin
+    clk_prev = 1'b0;
+    rx_clk_prev = 1'b0;
+    wr_ptr_prev = 0;
+    take_prev = 1'b0;
+    delete_prev = 1'b0;
+    rd_ptr_prev = 0;
+  end
+
+  always @(posedge fclk) begin
+    clk_prev <= clk;
+    rx_clk_prev <= rx_clk;
+    wr_ptr_prev <= u_dut.rxeb_wr_ptr;
+    take_prev <= u_dut.rxeb_rd_take_s0 && u_dut.rxeb_rd_rst_n;
+    delete_prev <= u_dut.rxeb_rd_delete_s0;
+    rd_ptr_prev <= u_dut.rxeb_rd_ptr;
+  end
+
+  assign clk_rise = clk && !clk_prev;
+  assign writing = rx_clk && !rx_clk_prev && u_dut.rxeb_wr_ptr != wr_ptr_prev;
+  assign write_slot = wr_ptr_prev[ADDR_W-1:0];
+  assign read_step = clk_rise && take_prev;
+  assign head_slot = rd_ptr_prev[ADDR_W-1:0];
+  assign read_clash = read_step && writing &&
+      (write_slot == head_slot || (delete_prev && write_slot == head_slot + 1'b1));
+
+  // the pointer each delivered beat was read at
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_index <= 0;
+      read_error <= 1'b0;
+    end else begin
+      read_index <= u_dut.rxeb_rd_delete_s0 ? u_dut.rxeb_rd_ptr + 1'b1 : u_dut.rxeb_rd_ptr;
+      read_error <= u_dut.rxeb_rd_underflow_s0 || u_dut.rxeb_rd_overflow_s0;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // output stream, checked in the clk domain
@@ -233,40 +294,32 @@ module mrt_rxeb_fv #(
   // ---------------------------------------------------------------------
   // properties
   // ---------------------------------------------------------------------
-  wire [PTR_W-1:0] occupancy;
-  wire [PTR_W-1:0] write_view;
+  wire signed [ADDR_W+3:0] est;
 
-  assign occupancy  = u_dut.rxeb_wr_ptr - u_dut.rxeb_rd_ptr;
-  assign write_view = u_dut.rxeb_wr_ptr - u_dut.rxeb_wr_rptr_s0;
+  assign est = u_dut.rxeb_rd_est_s0;
 
   always @* begin
     if (rst_n) begin
-      assert (!rxeb_wr_overflow);
       assert (!rxeb_overflow);
       assert (!rxeb_underflow);
       assert (!bad_order);
       assert (!bad_skip);
       assert (!bad_stall);
-      assert (!rxeb_skip_deleted || rxeb_fill > HIGH);
+      assert (!read_clash);
+      assert (!rxeb_rd_valid || read_error || rxeb_rd_data[SEQ_W+:PTR_W] == read_index);
+      assert (!rxeb_skip_deleted || rxeb_fill >= HIGH);
       assert (!rxeb_skip_deleted || (rxeb_rd_valid && !out_skip && out_index == 0));
       assert (!rxeb_skip_inserted || (rxeb_fill < LOW && rxeb_rd_valid && out_skip));
-      // no slot is written before the read side is done with it, and a
-      // slot released ahead of its read is read in the next cycle
-      assert (occupancy <= EB_DEPTH);
-      assert (!u_dut.rxeb_wr_accept_s0 || occupancy < EB_DEPTH);
-      assert (!u_dut.rxeb_rd_promise || u_dut.rxeb_rd_step_s0 != 0);
-      assert (PTR_W'(u_dut.rxeb_rd_rel_a + u_dut.rxeb_rd_rel_b) ==
-              PTR_W'(u_dut.rxeb_rd_ptr + u_dut.rxeb_rd_promise));
     end
   end
 
-  // the skip decisions and the extreme fills are reached
+  // the skip decisions and both edges of the band are reached
   always @* begin
     if (rst_n) begin
       cover (started && rxeb_skip_deleted);
       cover (started && rxeb_skip_inserted);
-      cover (started && write_view == EB_DEPTH - 1);
-      cover (started && rxeb_rd_valid && rxeb_fill == LOW - 1);
+      cover (started && u_dut.rxeb_rd_take_s0 && est == LOW - 1);
+      cover (started && u_dut.rxeb_rd_take_s0 && est == HIGH);
     end
   end
 
