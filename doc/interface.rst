@@ -305,15 +305,16 @@ cycle at 8 lanes. For example, at 16 lanes a head beat that will be 2.2 cycles
 old at its read has a fill of 4. The fill is reported in x_STATUS[12:8],
 clamped to 0 to 31.
 
-Each read of a skip set at the head compares the fill with the watermarks:
+Every read compares the fill with the marks below. The low and high
+watermarks are 3 and 4.
 
 ================================ ====================================================
 Fill at the read (half beats)    Action
 ================================ ====================================================
 0 or less                        underflow
-1 or 2 (below the low mark 3)    skip set delivered twice, other beats once
-3 or 4                           every beat delivered once
-5 to 2 x EB_DEPTH - 2            skip set deleted, other beats once
+1 or 2                           a skip set at the head is delivered twice
+3 or 4                           every beat is delivered once
+5 to 2 x EB_DEPTH - 2            a skip set at the head is deleted
 2 x EB_DEPTH - 1 or more         overflow
 ================================ ====================================================
 
@@ -326,8 +327,9 @@ When the port starts to deliver (x_STATUS link state active) the read side
 starts with the head beat at a fill of 3 or 4. If the fill is 5 or more it
 first moves the head to the beat after the last one that the falling-edge
 sample shows at 16 lanes, or to the last one that the rising-edge sample shows
-at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If the fill is 2 or less it waits. While the port does not
-deliver, the read side keeps following the write side this way.
+at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If
+the fill is 2 or less it waits. While the port does not deliver, the read side
+keeps following the write side this way.
 
 An underflow or overflow is detected at the read that would deliver a beat
 outside the safe window below, before the beat leaves. That read delivers a
@@ -348,11 +350,12 @@ asserted, each side through a reset synchronizer of its own clock. After
 x_rx_rst_n rises the write side stores a beat on the first rising edge of
 x_rx_clk, and after rst_n rises it stores beats from the third rising edge of
 x_rx_clk on. Beats offered earlier are not stored, and beats held when either
-reset is asserted are lost. The read side leaves reset with the core, or on the
-second rising edge of clk after the write side when x_rx_rst_n is asserted
-alone, and starts as described above from the first write pointer it sees. If the write side has already stored beats
-beyond the set distance, the read side starts at the set distance behind that
-pointer and the older beats are dropped without an error.
+reset is asserted are lost. The read side leaves reset with the core, or on
+the second rising edge of clk after the write side when x_rx_rst_n is asserted
+alone, and starts as described above from the first write pointer it sees. If
+the write side has already stored beats beyond the set distance, the read side
+starts at the set distance behind that pointer and the older beats are dropped
+without an error.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~
@@ -395,12 +398,12 @@ skip interval of 1,024 (D = 0.31) and at the largest offsets (D = 0.9).
 EB_DEPTH Lanes Safe window (cycles)      Underflow margin Overflow margin  Underflow margin Overflow margin
                                          D = 0.31         D = 0.31         D = 0.9          D = 0.9
 ======== ===== ========================= ================ ================ ================ ================
-4        16    0.5 to 3.9                0.69             0.95             0.10             0.37
-4        8     0.5 to 7.9                1.88             2.15             0.70             0.97
-8        16    0.5 to 7.9                0.69             4.95             0.10             4.37
-8        8     0.5 to 15.9               1.88             10.15            0.70             8.97
-16       16    0.5 to 15.9               0.69             12.95            0.10             12.37
-16       8     0.5 to 31.9               1.88             26.15            0.70             24.97
+4        16    0.5 to 3.9                0.69             0.95             0.10             0.36
+4        8     0.5 to 7.9                1.88             2.14             0.70             0.96
+8        16    0.5 to 7.9                0.69             4.95             0.10             4.36
+8        8     0.5 to 15.9               1.88             10.14            0.70             8.96
+16       16    0.5 to 15.9               0.69             12.95            0.10             12.36
+16       8     0.5 to 31.9               1.88             26.14            0.70             24.96
 ======== ===== ========================= ================ ================ ================ ================
 
 The mark of a deletion also covers the beat that replaces the skip set, which

@@ -2,9 +2,9 @@
 # EB_DEPTH 4 and 8, 16 lanes (full) and 8 lanes (half), depth 80 each.
 # A formal step is half a clock period, so 80 steps are 40 core cycles. The
 # harness sends a skip set at least every 9 beats and lets the clocks slip by
-# half a period at most once per skip interval, up to four slips at 16 lanes
-# and two at 8 lanes within the depth. The cover tasks reach a deletion, an
-# insertion and both edges of the band.
+# half a period at most every 9 cycles, which is half a beat per skip
+# interval at both rates. The cover tasks reach a deletion, an insertion and
+# both edges of the band.
 [tasks]
 d4_full bmc
 d4_half bmc

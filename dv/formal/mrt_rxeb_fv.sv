@@ -14,7 +14,7 @@ module mrt_rxeb_fv #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SKIP_INTERVAL = 9;
-  localparam SLIP_GAP = (HALF != 0) ? 4 * SKIP_INTERVAL : 2 * SKIP_INTERVAL;
+  localparam SLIP_GAP = 2 * SKIP_INTERVAL;
   localparam GAP_W = 7;
   localparam COUNT_W = 5;
   localparam RESET_STEPS = 4;
