@@ -50,6 +50,11 @@ module mrt_rxeb_chk #(
   localparam real AGE_MIN = 0.5;
   localparam real AGE_GUARD = 0.1;
 
+  // A read exactly on the edge of the window is allowed, and the testbench
+  // places clock edges to the femtosecond, so the comparisons leave a
+  // thousandth of a period for rounding.
+  localparam real AGE_ROUNDING = 0.001;
+
   initial begin
     a_depth_supported :
     assert (EB_DEPTH == 4 || EB_DEPTH == 8 || EB_DEPTH == 16)
@@ -135,11 +140,11 @@ module mrt_rxeb_chk #(
     // the slot is written again after EB_DEPTH beats, 1 or 2 write periods each
     span = EB_DEPTH * (rxeb_rd_half_q ? 2.0 : 1.0);
     a_read_age_min :
-    assert (age_clk >= AGE_MIN)
+    assert (age_clk >= AGE_MIN - AGE_ROUNDING)
     else $error("mrt_rxeb: %s read of beat %0d %0.3f clk periods after its write", what, index,
                 age_clk);
     a_read_age_max :
-    assert (age_rx <= span - AGE_GUARD)
+    assert (age_rx <= span - AGE_GUARD + AGE_ROUNDING)
     else $error("mrt_rxeb: %s read of beat %0d %0.3f rx_clk periods after its write, %0.1f allowed",
                 what, index, age_rx, span - AGE_GUARD);
   endtask
