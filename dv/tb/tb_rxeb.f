@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/mrt_sync.v
+dv/models/mrt_sync.sv
 rtl/mrt_rst_sync.v
 rtl/mrt_rxeb.v
 dv/chk/mrt_rxeb_chk.sv
