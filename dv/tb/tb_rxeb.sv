@@ -14,12 +14,10 @@ module tb_rxeb;
   localparam int IDX_W = MRT_TAG_SKIP;
   localparam int LAST_INDEX = MRT_BEATS - 1;
   localparam int STALL_LIMIT = 200;
-  localparam int CORE_RELEASE_EDGES = 3;
   localparam logic [MRT_TAG_W-1:0] TAG_SKIP_BEAT = MRT_TAG_W'(1 << MRT_TAG_SKIP);
 
-  // watermarks as specified for each depth
-  localparam int SPEC_LOW = (EB_DEPTH >= 8) ? 3 : 2;
-  localparam int SPEC_HIGH = (EB_DEPTH >= 8) ? 3 : 2;
+  // largest offset the buffer absorbs at a skip interval of N beats is 900,000 / N ppm
+  localparam real OFFSET_BUDGET = 900_000.0;
 
   // run options
   real   ppm;
@@ -27,13 +25,23 @@ module tb_rxeb;
   int    seed;
   int    beats;
   int    half;
+  int    segments;
+  real   phase_first;
   string mode;
+  string expect_flags;
   string config_name;
   int    errors;
 
+  // Watermarks and first edges after a reset as specified. Plusargs override
+  // them so that a change of the specification only touches the run list.
+  int    low_mark;
+  int    high_mark;
+  int    rx_reset_first_edge;
+  int    core_reset_first_edge;
+
   task automatic fail(input string what);
     errors++;
-    if (errors <= 10) $display("FAIL tb_rxeb %s: %s at %0t", config_name, what, $realtime);
+    if (errors <= 10) $display("FAIL tb_rxeb %s: %s at %0.3f ns", config_name, what, $realtime);
     if (errors == 100) begin
       $display("FAIL tb_rxeb %s: stopped after 100 errors", config_name);
       $fatal(1);
@@ -48,25 +56,30 @@ module tb_rxeb;
   logic    rst_n;
   logic    rx_rst_n;
   realtime rx_period;
-  realtime rx_start;
+  realtime rx_anchor;
+  logic    rx_run;
 
   initial begin
     clk = 1'b0;
     forever #(CLK_PERIOD / 2) clk = ~clk;
   end
 
-  // edges placed from absolute time so that rounding to 1 fs does not add up
+  // Edges are placed from an anchor in absolute time so that rounding to
+  // 1 fs does not add up. Clearing rx_run stops the clock low, and a new
+  // anchor starts it again with a rising edge there.
   /* verilator lint_off ZERODLY */  // delays computed from the offset at run time
   initial begin
     longint edge_count;
     rx_clk = 1'b0;
-    edge_count = 0;
-    wait (rx_period > 0.0);
-    #(rx_start);
     forever begin
-      rx_clk = ~rx_clk;
-      edge_count++;
-      #(rx_start + edge_count * rx_period / 2.0 - $realtime);
+      wait (rx_run);
+      edge_count = 0;
+      #(rx_anchor - $realtime);
+      while (rx_run || rx_clk) begin
+        rx_clk = ~rx_clk;
+        edge_count++;
+        #(rx_anchor + edge_count * rx_period / 2.0 - $realtime);
+      end
     end
   end
   /* verilator lint_on ZERODLY */
@@ -77,7 +90,6 @@ module tb_rxeb;
   logic                  rxeb_wr_valid;
   logic [ MRT_TAG_W-1:0] rxeb_wr_tag;
   logic [MRT_BEAT_W-1:0] rxeb_wr_data;
-  logic                  rxeb_wr_overflow;
   logic                  rxeb_rd_enable;
   logic                  rxeb_rd_half;
   logic                  rxeb_rd_valid;
@@ -89,6 +101,8 @@ module tb_rxeb;
   logic                  rxeb_skip_inserted;
   logic [           4:0] rxeb_fill;
 
+  // rxeb_wr_overflow is left open, since the read-side flags carry every error
+  /* verilator lint_off PINMISSING */
   mrt_rxeb #(
       .EB_DEPTH(EB_DEPTH)
   ) u_dut (
@@ -97,7 +111,6 @@ module tb_rxeb;
       .rxeb_wr_valid     (rxeb_wr_valid),
       .rxeb_wr_tag       (rxeb_wr_tag),
       .rxeb_wr_data      (rxeb_wr_data),
-      .rxeb_wr_overflow  (rxeb_wr_overflow),
       .clk               (clk),
       .rst_n             (rst_n),
       .rxeb_rd_enable    (rxeb_rd_enable),
@@ -111,6 +124,7 @@ module tb_rxeb;
       .rxeb_skip_inserted(rxeb_skip_inserted),
       .rxeb_fill         (rxeb_fill)
   );
+  /* verilator lint_on PINMISSING */
 
   // ---------------------------------------------------------------------
   // beat stream
@@ -141,6 +155,7 @@ module tb_rxeb;
   int                  since_skip;
   logic                skip_next;
   logic                writing;
+  int                  rx_release_edges;
   int                  core_release_edges;
   logic                await_first_write;
   logic                await_first_read;
@@ -195,12 +210,15 @@ module tb_rxeb;
     end
   end
 
-  // The write side leaves reset with rx_rst_n but follows rst_n through a
-  // two-flop synchronizer, so after rst_n it writes from the third edge on.
+  // Beats the buffer must take. The write side counts rx_clk edges from the
+  // release of rx_rst_n, and from rst_n through its own synchronizer.
   initial begin
     forever begin
       @(posedge rx_clk);
-      if (rxeb_wr_valid && rx_rst_n && rst_n && core_release_edges >= CORE_RELEASE_EDGES - 1) begin
+      if (rx_rst_n && rx_release_edges < rx_reset_first_edge) rx_release_edges++;
+      if (rst_n && core_release_edges < core_reset_first_edge) core_release_edges++;
+      if (rxeb_wr_valid && rx_release_edges >= rx_reset_first_edge &&
+          core_release_edges >= core_reset_first_edge) begin
         queue_expected.push_back('{serial: rxeb_wr_data[SERIAL_W-1:0], tag: rxeb_wr_tag,
                                  written: $realtime});
         if (await_first_write) begin
@@ -209,10 +227,11 @@ module tb_rxeb;
           await_first_read = 1'b1;
         end
       end
-      if (!rst_n) core_release_edges = 0;
-      else if (core_release_edges < CORE_RELEASE_EDGES) core_release_edges++;
     end
   end
+
+  always @(negedge rx_rst_n) rx_release_edges = 0;
+  always @(negedge rst_n) core_release_edges = 0;
 
   // ---------------------------------------------------------------------
   // scoreboard
@@ -233,6 +252,18 @@ module tb_rxeb;
   logic                last_inserted;
   logic    [IDX_W-1:0] last_flit_index;
   logic                checking;
+  longint              cycle;
+  longint              last_flag_cycle;
+  int                  flag_reach;
+  int                  overflow_flags;
+  int                  underflow_flags;
+  int                  bad_beats;
+  int                  rx_reset_cycles;
+
+  // A wrong beat must come with a flag or within flag_reach cycles after one.
+  function automatic logic flag_covers();
+    return last_flag_cycle >= 0 && cycle - last_flag_cycle <= longint'(flag_reach);
+  endfunction
 
   initial begin
     int stall_cycles;
@@ -240,8 +271,16 @@ module tb_rxeb;
     forever begin
       @(negedge clk);
       if (checking) begin
-        if (rxeb_overflow) fail("overflow pulse in the clk domain");
-        if (rxeb_underflow) fail("underflow");
+        cycle++;
+        if (rxeb_overflow || rxeb_underflow) begin
+          if (rxeb_overflow) overflow_flags++;
+          if (rxeb_underflow) underflow_flags++;
+          last_flag_cycle = cycle;
+          if (expect_flags == "clean") begin
+            fail($sformatf(
+                 "%s flag at fill %0d", rxeb_overflow ? "overflow" : "underflow", rxeb_fill));
+          end
+        end
         if (rxeb_rd_valid) begin
           stall_cycles = 0;
           check_beat();
@@ -249,16 +288,42 @@ module tb_rxeb;
           stall_cycles++;
           if (stall_cycles == STALL_LIMIT) fail("no beat delivered for 200 cycles");
         end
+        // the core side holds the buffer empty during a receive reset
+        if (!rx_rst_n) begin
+          rx_reset_cycles++;
+          if (rx_reset_cycles > 2 && rxeb_fill != 0) begin
+            fail($sformatf("fill %0d in a receive reset", rxeb_fill));
+          end
+        end else begin
+          rx_reset_cycles = 0;
+        end
       end
     end
   end
 
-  initial begin
-    forever begin
-      @(posedge rx_clk);
-      if (checking && rxeb_wr_overflow) fail("overflow pulse in the rx domain");
+  // take a beat that breaks the order, after a flag
+  task automatic take_flagged(input logic [SERIAL_W-1:0] serial);
+    int position;
+    bad_beats++;
+    position = -1;
+    foreach (queue_expected[index]) begin
+      if (queue_expected[index].serial == serial) begin
+        position = index;
+        break;
+      end
     end
-  end
+    // a beat from an old lap or a repeat is dropped here, a later one resumes the order
+    if (position >= 0) begin
+      repeat (position) void'(queue_expected.pop_front());
+      last_beat  = queue_expected.pop_front();
+      last_valid = 1'b1;
+    end else begin
+      last_valid = 1'b0;
+    end
+    last_was_repeat = 1'b0;
+    last_inserted   = 1'b0;
+    delivered++;
+  endtask
 
   task automatic check_beat();
     logic    [SERIAL_W-1:0] serial;
@@ -268,11 +333,21 @@ module tb_rxeb;
     serial  = rxeb_rd_data[SERIAL_W-1:0];
     is_skip = rxeb_rd_tag[MRT_TAG_SKIP];
     if (rxeb_rd_data !== beat_data(serial, rxeb_rd_tag)) begin
+      if (flag_covers()) begin
+        take_flagged(serial);
+        return;
+      end
       fail($sformatf("beat %0d data corrupted", serial));
     end
 
     // a skip delivered again right after itself
     if (is_skip && last_valid && last_beat.serial == serial) begin
+      if (!last_beat.tag[MRT_TAG_SKIP] || last_was_repeat || !last_inserted) begin
+        if (flag_covers()) begin
+          take_flagged(serial);
+          return;
+        end
+      end
       if (!last_beat.tag[MRT_TAG_SKIP] || last_was_repeat) fail("beat repeated");
       if (!last_inserted) fail("skip repeated without rxeb_skip_inserted");
       if (rxeb_skip_inserted || rxeb_skip_deleted) fail("skip flags on the repeated skip");
@@ -283,40 +358,48 @@ module tb_rxeb;
     end
     if (last_inserted) fail("rxeb_skip_inserted without a repeated skip");
 
-    // the first beat written after a reset is the first one delivered
+    // the first beat taken after a reset is the first one delivered
     if (await_first_read) begin
       if (serial != first_serial) begin
-        fail($sformatf("first beat after reset is %0d, written first was %0d", serial, first_serial
-             ));
+        fail($sformatf("first beat after reset is %0d, taken first was %0d", serial, first_serial));
       end
       await_first_read = 1'b0;
       restarts_checked++;
     end
 
-    // after a discard, pick up wherever the buffer resumes
+    // after reading resumes, pick up wherever the buffer resumes
     while (resync_left > 0 && queue_expected.size() > 0 && queue_expected[0].serial != serial) begin
       void'(queue_expected.pop_front());
       resync_left--;
     end
     resync_left  = 0;
 
-    // skips stepped over before this beat
+    // a flit beat out of order, or more than one skip missing
     deleted_here = 0;
-    while (queue_expected.size() > 0 && queue_expected[0].serial != serial &&
-           queue_expected[0].tag[MRT_TAG_SKIP]) begin
-      void'(queue_expected.pop_front());
+    while (deleted_here < queue_expected.size() && queue_expected[deleted_here].serial != serial &&
+           queue_expected[deleted_here].tag[MRT_TAG_SKIP]) begin
       deleted_here++;
     end
+    if (deleted_here == queue_expected.size() || queue_expected[deleted_here].serial != serial ||
+        deleted_here > 1) begin
+      if (flag_covers()) begin
+        take_flagged(serial);
+        return;
+      end
+    end
+
+    // skips stepped over before this beat
+    repeat (deleted_here) void'(queue_expected.pop_front());
     if (deleted_here > 1) fail("two skips deleted before one beat");
     if (deleted_here == 1 && !rxeb_skip_deleted) fail("skip missing without rxeb_skip_deleted");
     if (deleted_here == 0 && rxeb_skip_deleted) fail("rxeb_skip_deleted but no skip missing");
-    if (deleted_here == 1 && rxeb_fill <= 5'(SPEC_HIGH)) begin
+    if (deleted_here == 1 && rxeb_fill <= 5'(high_mark)) begin
       fail($sformatf("skip deleted at fill %0d", rxeb_fill));
     end
     deleted_seen += deleted_here;
 
     if (queue_expected.size() == 0) begin
-      fail($sformatf("beat %0d delivered but never written", serial));
+      fail($sformatf("beat %0d delivered but never taken", serial));
       return;
     end
     if (queue_expected[0].serial != serial) begin
@@ -338,12 +421,12 @@ module tb_rxeb;
     // watermark rules seen from the ports, for skips that met the decision
     if (is_skip && !rxeb_skip_deleted) begin
       if (rxeb_skip_inserted) begin
-        if (rxeb_fill >= 5'(SPEC_LOW)) fail($sformatf("skip inserted at fill %0d", rxeb_fill));
-      end else if (rxeb_fill < 5'(SPEC_LOW) || rxeb_fill > 5'(SPEC_HIGH)) begin
+        if (rxeb_fill >= 5'(low_mark)) fail($sformatf("skip inserted at fill %0d", rxeb_fill));
+      end else if (rxeb_fill < 5'(low_mark) || rxeb_fill > 5'(high_mark)) begin
         fail($sformatf("skip passed once at fill %0d", rxeb_fill));
       end
       if (last_valid && !last_beat.tag[MRT_TAG_SKIP] && last_flit_index == IDX_W'(LAST_INDEX)) begin
-        if (rxeb_fill == 5'(SPEC_LOW) && !rxeb_skip_inserted) corner_at_low++;
+        if (rxeb_fill == 5'(low_mark) && !rxeb_skip_inserted) corner_at_low++;
         if (rxeb_skip_inserted) corner_below_low++;
       end
     end else begin
@@ -364,7 +447,7 @@ module tb_rxeb;
   endtask
 
   // ---------------------------------------------------------------------
-  // disturbances in the middle of traffic
+  // starts, resets and pauses in the middle of traffic
   // ---------------------------------------------------------------------
   task automatic flush_expected();
     queue_expected.delete();
@@ -372,6 +455,40 @@ module tb_rxeb;
     last_inserted = 1'b0;
     await_first_write = 1'b1;
     await_first_read = 1'b0;
+  endtask
+
+  // Start the receive clock with its rising edge the given fraction of a
+  // period after a rising edge of clk, then leave both resets and start
+  // the stream as at power-up.
+  task automatic start_at_phase(input real phase);
+    realtime next_rise;
+    next_rise = ($floor($realtime / CLK_PERIOD - 0.5) + 3.5) * CLK_PERIOD;
+    rx_anchor = next_rise + phase * CLK_PERIOD;
+    rx_run = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge rx_clk);
+    rx_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    rxeb_rd_enable = 1'b1;
+    checking = 1'b1;
+    @(negedge rx_clk);
+    writing = 1'b1;
+  endtask
+
+  // stop the stream, reset both sides, stop the receive clock and start again
+  task automatic restart_at_phase(input real phase);
+    @(posedge rx_clk);
+    writing = 1'b0;
+    repeat (2) @(negedge clk);
+    checking = 1'b0;
+    rxeb_rd_enable = 1'b0;
+    rst_n = 1'b0;
+    rx_rst_n = 1'b0;
+    flush_expected();
+    rx_run = 1'b0;
+    repeat (4) @(negedge clk);
+    start_at_phase(phase);
   endtask
 
   /* verilator lint_off ZERODLY */  // random placement between clock edges
@@ -406,20 +523,36 @@ module tb_rxeb;
     rxeb_rd_enable = 1'b1;
   endtask
 
+  function automatic real wrap(input real phase);
+    return phase - $floor(phase);
+  endfunction
+
   // ---------------------------------------------------------------------
   // run
   // ---------------------------------------------------------------------
   initial begin
+    real   phase;
+    real   offset_limit;
+    string phases_text;
     ppm = 0.0;
     interval = 1024;
     seed = 1;
     beats = 100000;
     half = 0;
+    segments = 1;
+    phase_first = -1.0;
     mode = "normal";
+    expect_flags = "";
     errors = 0;
+    low_mark = (EB_DEPTH >= 8) ? 3 : 2;
+    high_mark = (EB_DEPTH >= 8) ? 3 : 2;
+    rx_reset_first_edge = 1;
+    core_reset_first_edge = 3;
     rst_n = 1'b0;
     rx_rst_n = 1'b0;
-    rx_period = 0.0;
+    rx_period = CLK_PERIOD;
+    rx_anchor = 0.0;
+    rx_run = 1'b0;
     rxeb_wr_valid = 1'b0;
     rxeb_wr_tag = '0;
     rxeb_wr_data = '0;
@@ -429,8 +562,9 @@ module tb_rxeb;
     since_skip = 0;
     skip_next = 1'b0;
     writing = 1'b0;
+    rx_release_edges = 0;
     core_release_edges = 0;
-    await_first_write = 1'b0;
+    await_first_write = 1'b1;
     await_first_read = 1'b0;
     first_serial = '0;
     restarts_checked = 0;
@@ -449,57 +583,88 @@ module tb_rxeb;
     last_inserted = 1'b0;
     last_flit_index = '0;
     checking = 1'b0;
+    cycle = 0;
+    last_flag_cycle = -1;
+    overflow_flags = 0;
+    underflow_flags = 0;
+    bad_beats = 0;
+    rx_reset_cycles = 0;
 
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("interval=%d", interval));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("beats=%d", beats));
     void'($value$plusargs("half=%d", half));
+    void'($value$plusargs("segments=%d", segments));
+    void'($value$plusargs("phase=%f", phase_first));
     void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("expect=%s", expect_flags));
+    void'($value$plusargs("low_mark=%d", low_mark));
+    void'($value$plusargs("high_mark=%d", high_mark));
+    void'($value$plusargs("rx_reset_first_edge=%d", rx_reset_first_edge));
+    void'($value$plusargs("core_reset_first_edge=%d", core_reset_first_edge));
+    void'($urandom(seed));
+
+    // within the specified offset no flag may show, past it every wrong beat needs one
+    offset_limit = OFFSET_BUDGET / real'(interval);
+    if (expect_flags == "")
+      expect_flags = (ppm <= offset_limit && -ppm <= offset_limit) ? "clean" : "any";
+    flag_reach = 2 * EB_DEPTH * ((half != 0) ? 2 : 1) + 8;
+    if (mode == "hold") segments = 2;
+    if (segments < 1) segments = 1;
+    if (phase_first < 0.0) phase_first = $urandom_range(999_999) * 1.0e-6;
+
     config_name = $sformatf(
-        "depth=%0d ppm=%0.1f interval=%0d half=%0d mode=%s seed=%0d",
+        "depth=%0d ppm=%0.1f interval=%0d half=%0d mode=%s expect=%s seed=%0d",
         EB_DEPTH,
         ppm,
         interval,
         half,
         mode,
+        expect_flags,
         seed
     );
-    void'($urandom(seed));
     rxeb_rd_half = (half != 0);
-
-    // rx_clk runs (1 + ppm) times as fast as clk and starts at a random phase
-    rx_start = $urandom_range(999_999) * 1.0e-6 * CLK_PERIOD;
     rx_period = CLK_PERIOD / (1.0 + ppm * 1.0e-6);
+    if (expect_flags != "clean" && expect_flags != "any" && expect_flags != "flagged") begin
+      fail({"unknown expectation ", expect_flags});
+    end
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge rx_clk);
-    rx_rst_n = 1'b1;
-    repeat (4) @(negedge clk);
-    rxeb_rd_enable = 1'b1;
-    checking = 1'b1;
-    @(negedge rx_clk);
-    writing = 1'b1;
+    // The hold run keeps 0 ppm with the receive edge within 10 ps of the
+    // rising edge of clk for half the run and of the falling edge for the
+    // other half, so whichever edge a synchronizer samples on, the write
+    // pointer changes in its resolution window at every write.
+    phases_text = "";
+    for (int segment = 0; segment < segments; segment++) begin
+      if (mode == "hold") begin
+        phase = wrap(
+            0.5 * segment + $urandom_range(20_000) * 1.0e-3 * 1ps / CLK_PERIOD - 10ps / CLK_PERIOD);
+      end else begin
+        phase = wrap(phase_first + real'(segment) / real'(segments));
+      end
+      phases_text = {phases_text, $sformatf(" %0.4f", phase)};
+      if (segment == 0) start_at_phase(phase);
+      else restart_at_phase(phase);
 
-    if (mode == "normal" || mode == "corner" || mode == "gap") begin
-      wait (delivered >= beats);
-    end else if (mode == "rxreset" || mode == "corereset") begin
-      for (int round = 0; round < 4; round++) begin
-        wait (delivered >= (round + 1) * beats / 5);
-        if (mode == "rxreset") reset_receive_side($urandom_range(20, 3));
-        else reset_core_side($urandom_range(20, 3));
+      if (mode == "normal" || mode == "corner" || mode == "gap" || mode == "hold") begin
+        wait (delivered >= (segment + 1) * beats / segments);
+      end else if (mode == "rxreset" || mode == "corereset") begin
+        for (int round = 0; round < 8; round++) begin
+          wait (delivered >= (round + 1) * beats / 9);
+          if (mode == "rxreset") reset_receive_side($urandom_range(20, 3));
+          else reset_core_side($urandom_range(20, 3));
+        end
+        wait (delivered >= beats);
+      end else if (mode == "enable") begin
+        for (int round = 0; round < 4; round++) begin
+          wait (delivered >= (round + 1) * beats / 5);
+          pause_reading($urandom_range(40, 1));
+        end
+        wait (delivered >= beats);
+      end else begin
+        fail($sformatf("unknown mode %s", mode));
+        break;
       end
-      wait (delivered >= beats);
-      if (restarts_checked != 4) fail($sformatf("%0d of 4 restarts checked", restarts_checked));
-    end else if (mode == "enable") begin
-      for (int round = 0; round < 4; round++) begin
-        wait (delivered >= (round + 1) * beats / 5);
-        pause_reading($urandom_range(40, 1));
-      end
-      wait (delivered >= beats);
-    end else begin
-      fail($sformatf("unknown mode %s", mode));
     end
 
     repeat (4) @(negedge clk);
@@ -507,6 +672,14 @@ module tb_rxeb;
     if (inserted_seen != inserted_flagged) fail("skip repeats and rxeb_skip_inserted disagree");
     if (ppm > 0.0 && deleted_seen == 0) fail("no skip deleted at a positive offset");
     if (ppm < 0.0 && inserted_seen == 0) fail("no skip inserted at a negative offset");
+    if (restarts_checked != segments + ((mode == "rxreset" || mode == "corereset") ? 8 : 0)) begin
+      fail($sformatf("%0d starts and restarts checked", restarts_checked));
+    end
+    if (expect_flags == "flagged" && ppm > 0.0 && overflow_flags == 0)
+      fail("never flagged an overflow");
+    if (expect_flags == "flagged" && ppm < 0.0 && underflow_flags == 0) begin
+      fail("never flagged an underflow");
+    end
     if ((mode == "corner" || mode == "gap") && (corner_at_low == 0 || corner_below_low == 0)) begin
       fail($sformatf(
            "corner missed: skip after a closing beat at the low watermark %0d times, below it %0d times",
@@ -514,10 +687,17 @@ module tb_rxeb;
            corner_below_low
            ));
     end
+    if (mode == "hold" && mrt_sync_model_pkg::resolved_old + mrt_sync_model_pkg::resolved_new < beats / 4) begin
+      fail("write pointer not held in a synchronizer window");
+    end
     $display(
         "INFO tb_rxeb %s: %0d beats, %0d skips deleted, %0d inserted, latency %0.2f to %0.2f cycles, corner %0d/%0d",
         config_name, delivered, deleted_seen, inserted_seen, latency_min / CLK_PERIOD,
         latency_max / CLK_PERIOD, corner_at_low, corner_below_low);
+    $display(
+        "INFO tb_rxeb %s: phases%s, %0d overflow and %0d underflow flags, %0d beats out of order, synchronizer draws %0d old %0d new",
+        config_name, phases_text, overflow_flags, underflow_flags, bad_beats,
+        mrt_sync_model_pkg::resolved_old, mrt_sync_model_pkg::resolved_new);
     if (errors == 0) begin
       $display("PASS tb_rxeb %s", config_name);
       $finish;
