@@ -6,17 +6,8 @@ package mrt_sync_model_pkg;
   longint unsigned resolved_new = 0;
 endpackage
 
-// Testbench model of the mrt_sync wrapper in which an input bit that changes
-// close to the sampling edge resolves randomly.
-//
-// A bit whose last change lies within WINDOW_PS of the first stage's sampling
-// edge, on either side, is taken at its old or its new value with equal odds.
-// Changes in the same time step as the edge count as inside the window, so a
-// pointer launched by a clock edge that meets the sampling edge flickers from
-// cycle to cycle as it would in silicon. The draw comes from the model's own
-// generator, seeded from +sync_seed (else +seed) and the instance path, so a
-// run repeats exactly and the testbench's random sequence is left alone.
-// +sync_window_ps overrides the window.
+// Testbench model of mrt_sync whose first stage takes a bit that changes
+// within WINDOW_PS of its sampling edge at the old or the new value at random.
 module mrt_sync #(
     parameter                  WIDTH         = 1,
     parameter                  STAGES        = 2,
@@ -61,6 +52,7 @@ module mrt_sync #(
     string path;
     real   window_ps;
     logic  sample_edge;
+    // own generator, so that a run repeats and the testbench's draws stay as they were
     if (!$value$plusargs("sync_seed=%d", seed) && !$value$plusargs("seed=%d", seed)) seed = 1;
     path = $sformatf("%m");
     random_state = path_hash(path) ^ {32'h5EED_0000, seed};
@@ -75,6 +67,9 @@ module mrt_sync #(
     first_next = RESET_VALUE;
     foreach (sync_stage[stage]) sync_stage[stage] = RESET_VALUE;
 
+    // A change in the same time step as the edge counts as inside the window,
+    // so a pointer launched by a clock edge that meets the sampling edge
+    // flickers from cycle to cycle.
     forever begin
       @(clk or rst_n or d);
 

@@ -374,14 +374,14 @@ module tb_rxeb;
     end
     resync_left  = 0;
 
-    // a flit beat out of order, or more than one skip missing
+    // a flit beat out of order, or a skip missing without its deletion
     deleted_here = 0;
     while (deleted_here < queue_expected.size() && queue_expected[deleted_here].serial != serial &&
            queue_expected[deleted_here].tag[MRT_TAG_SKIP]) begin
       deleted_here++;
     end
     if (deleted_here == queue_expected.size() || queue_expected[deleted_here].serial != serial ||
-        deleted_here > 1) begin
+        deleted_here > 1 || (deleted_here == 1 && !rxeb_skip_deleted)) begin
       if (flag_covers()) begin
         take_flagged(serial);
         return;
