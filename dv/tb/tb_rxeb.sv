@@ -612,6 +612,10 @@ module tb_rxeb;
     flag_reach = 2 * EB_DEPTH * ((half != 0) ? 2 : 1) + 8;
     if (mode == "hold") segments = 2;
     if (segments < 1) segments = 1;
+    if (segments > 1 && (mode == "rxreset" || mode == "corereset" || mode == "enable")) begin
+      fail($sformatf("mode %s runs in one segment", mode));
+      segments = 1;
+    end
     if (phase_first < 0.0) phase_first = $urandom_range(999_999) * 1.0e-6;
 
     config_name = $sformatf(
