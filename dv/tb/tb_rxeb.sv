@@ -277,8 +277,8 @@ module tb_rxeb;
           if (rxeb_underflow) underflow_flags++;
           last_flag_cycle = cycle;
           if (expect_flags == "clean") begin
-            fail($sformatf(
-                 "%s flag at fill %0d", rxeb_overflow ? "overflow" : "underflow", rxeb_fill));
+            if (rxeb_overflow) fail($sformatf("overflow flag at fill %0d", rxeb_fill));
+            else fail($sformatf("underflow flag at fill %0d", rxeb_fill));
           end
         end
         if (rxeb_rd_valid) begin
