@@ -6,7 +6,18 @@ cd "$root" || exit 1
 out=${BUILD_DIR:-build/tests}
 jobs=${JOBS:-$(nproc)}
 known=dv/tests/known_failing.txt
+coverage=${COVERAGE:-0}
 mkdir -p "$out/logs"
+
+# Line, branch and cover-property points of the shipped RTL only. The testbench and the
+# checkers carry no line points, but the checkers keep their cover properties.
+coverage_opts=""
+if [ "$coverage" = 1 ]; then
+  rm -rf "$out/coverage"
+  mkdir -p "$out/coverage"
+  printf '`verilator_config\ncoverage_off -file "dv/*"\n' >"$out/coverage.vlt"
+  coverage_opts="--coverage-line --coverage-user $out/coverage.vlt"
+fi
 
 if [ $# -gt 0 ]; then
   lists=""
@@ -58,7 +69,7 @@ build_one() {
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
-    -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
+    $coverage_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
     test_objects=$(for file in $(ls "$dir"/*.cpp | grep -v __Slow); do
       if [ "$(stat -c %s "$file")" -gt 8388608 ] || awk '
         /^[A-Za-z].*\(.*\{$/ { initial = /eval_initial/ }
@@ -73,6 +84,9 @@ build_one() {
     make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) sim \
       >>"$dir/build.log" 2>&1; then
     echo "built $key"
+    # CPU time of the compile, for the run-time budget
+    times >"$dir/times.txt"
+    tail -1 "$dir/times.txt" | sed "s/^/cpu build /" >>"$dir/build.log"
   else
     echo "BUILD FAILED $key (see $dir/build.log)"
   fi
@@ -86,8 +100,13 @@ run_one() {
     echo "FAIL $tb/$name no build"
     return
   fi
+  # Every run starts from its own random flop values, seeded from its name so that it reproduces.
+  seed=$(printf '%s' "$tb/$name" | cksum | awk '{ print $1 % 2147483646 + 1 }')
+  echo "verilator seed $seed" >"$log"
   # shellcheck disable=SC2086
-  timeout "${RUN_TIMEOUT:-900}" "$out/$key/sim" +verilator+rand+reset+2 $plus >"$log" 2>&1
+  /usr/bin/time -f "cpu run %U %S" -a -o "$log" timeout "${RUN_TIMEOUT:-900}" "$out/$key/sim" \
+    +verilator+rand+reset+2 +verilator+seed+$seed +verilator+coverage+file+"$out/coverage/$tb.$name.dat" \
+    $plus >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log" && ! grep -q -e '^FAIL' -e '%Error' "$log"; then
     echo "PASS $tb/$name"
@@ -141,7 +160,7 @@ mkdir -p "$out/verdicts"
 } >"$out/jobs.mk"
 
 export -f build_one run_one
-export out
+export out coverage_opts
 make -s -k -j "$jobs" -f "$out/jobs.mk" all
 cat "$out"/verdicts/* 2>/dev/null | sort >"$out/results.txt"
 verdicts=$(wc -l <"$out/results.txt")
