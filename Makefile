@@ -9,7 +9,7 @@ TOP ?= mrt_top
 # shipped builds: name and parameter overrides
 LINT_BUILDS ?= $(shell cat rtl/builds.txt 2>/dev/null | grep -v '^\#' | tr ' ' '@')
 
-.PHONY: all lint test test-long elab model formal synth pnr mutants clean
+.PHONY: all lint test test-long elab coverage model formal synth pnr mutants clean
 
 all: lint test elab mutants
 
@@ -35,8 +35,12 @@ lint:
 	@verible-verilog-format --verify --inplace $(RTL_SRC) rtl/include/*.vh
 	@echo "lint passed"
 
+# the test builds carry coverage points, which make coverage reads
 test:
-	@scripts/run_tests.sh
+	@COVERAGE=1 scripts/run_tests.sh
+
+coverage:
+	@scripts/coverage_report.py $${BUILD_DIR:-build/tests}
 
 test-long:
 	@LONG=1 scripts/run_tests.sh
