@@ -58,7 +58,7 @@ doc/known_issues.rst lists missed targets, weaknesses and failing tests.
 CI runs `.ci/run`, which installs what it needs and then runs
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `scripts/run_tests.sh tb_fwd` runs one run list, and `RUNS="flow stall"` in the
@@ -68,13 +68,31 @@ builds and runs go to one make, so the runs of a build start as soon as it is
 built, and the builds of the largest testbenches start first. `make lint` lints
 the builds of rtl/builds.txt in parallel, `LINT_JOBS` at a time.
 
+Every run starts from random flop values (`+verilator+rand+reset+2`) with
+its own `+verilator+seed`, a checksum of its testbench and run name, so the
+initial state differs from run to run and a failure reproduces. The seed is
+the first line of the run's log.
+
+`make test` builds every testbench with Verilator's line and branch points
+(`--coverage-line`) and cover properties (`--coverage-user`) on the RTL
+alone, and each run writes its own data file to `build/tests/coverage`.
+`make coverage` merges them with `verilator_coverage`, prints the line and
+branch figures of every RTL file, unit and the total, and fails below 90 % of
+either in a unit or the total. It also prints the count of every cover point
+(`cp_` name) of doc/test_plan.rst and fails if one is absent or zero.
+Excluded lines are listed with their reasons in
+dv/tests/coverage_exclusions.txt. scripts/coverage_report.py states what
+counts as a line and a branch, and leaves the merged data and annotated
+sources in the build folder. `scripts/run_tests.sh` alone builds without
+coverage unless `COVERAGE=1` is set.
+
 `make mutants` applies every row of the fault table dv/tests/mutants.tsv to
 its own copy of the tree, builds only the row's unit testbench and expects
 the named run to fail. It takes the unmutated results from the `make test`
 just before it.
 
-Other targets run outside CI: `make model` (rumur protocol models),
-`make formal` (SymbiYosys), `make test-long` (the long target runs),
+`make formal` runs the SymbiYosys proofs of dv/formal. Other targets run
+outside CI: `make model` (rumur protocol models), `make test-long` (the long target runs),
 `make synth` (synthesis of mrt_top and timing at floorplan) and `make pnr`
 (place and route, unit by unit, of the blocks in syn/pnr_blocks.txt, from
 the one config and SDC).
