@@ -103,10 +103,11 @@ run_one() {
   # Every run starts from its own random flop values, seeded from its name so that it reproduces.
   seed=$(printf '%s' "$tb/$name" | cksum | awk '{ print $1 % 2147483646 + 1 }')
   echo "verilator seed $seed" >"$log"
+  data=""
+  [ -n "$coverage_opts" ] && data="+verilator+coverage+file+$out/coverage/$tb.$name.dat"
   # shellcheck disable=SC2086
   /usr/bin/time -f "cpu run %U %S" -a -o "$log" timeout "${RUN_TIMEOUT:-900}" "$out/$key/sim" \
-    +verilator+rand+reset+2 +verilator+seed+$seed +verilator+coverage+file+"$out/coverage/$tb.$name.dat" \
-    $plus >>"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+$seed $data $plus >>"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log" && ! grep -q -e '^FAIL' -e '%Error' "$log"; then
     echo "PASS $tb/$name"
