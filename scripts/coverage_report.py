@@ -2,7 +2,7 @@
 """Line, branch and cover point report of the RTL from the coverage data of make test."""
 
 # What the figures count, from Verilator's points (page v_line, v_branch and v_user):
-#   line   a source line of rtl/*.v named in the S field of a line or branch point. It is hit
+#   line   a source line of rtl/*.v or rtl/include/*.vh named in the S field of a line or branch point. It is hit
 #          when every point naming it has a nonzero count, summed over instances and runs.
 #   branch one v_branch point (an if, else or case arm, an implied else included), summed
 #          over instances and runs. Points of different builds at the same file, line,
@@ -19,6 +19,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 LIMIT = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+SOURCE = re.compile(r"^rtl/(include/\w+\.vh|\w+\.v)$")
 PLAN_ROW = re.compile(r"^\s*(?:\*\s+-\s+|\|\s*)?``(cp_\w+)``")
 WRAPPERS = {"sync", "rst", "cdc", "ram", "clkgate"}
 
@@ -31,6 +32,8 @@ def fail(message):
 
 
 def unit_of(path):
+    if path.startswith("rtl/include/"):
+        return "include"
     name = Path(path).stem.split("_")[1]
     if name in WRAPPERS:
         return "wrappers"
@@ -48,8 +51,8 @@ def read_exclusions(path):
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
-        match = re.match(r"^(rtl/\w+\.v):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
-        if not match or not (ROOT / match[1]).exists():
+        match = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        if not match or not SOURCE.match(match[1]) or not (ROOT / match[1]).exists():
             fail(f"{path.name}:{number}: unparsed or unknown file: {text}")
             continue
         first, last = int(match[2]), int(match[3] or match[2])
@@ -79,7 +82,7 @@ def read_points(path, lines, branches, covers):
             covers[fields.get("o", "")] += count
             continue
         source = fields.get("f", "")
-        if kind not in ("line", "branch") or not re.match(r"^rtl/\w+\.v$", source):
+        if kind not in ("line", "branch") or not SOURCE.match(source):
             continue
         point = (source, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
         if kind == "branch":
