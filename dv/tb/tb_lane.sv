@@ -71,11 +71,15 @@ module tb_lane;
   logic rx_rst_n = 1'b1;
   /* verilator lint_on SYNCASYNCNET */
 
-  // Drop both resets just after time zero so every asynchronous reset sees an edge
+  // Drop both resets just after time zero so every asynchronous reset sees an edge.
+  // The flops hold random values until then, so the monitors start at the drop.
+  bit reset_applied = 1'b0;
+
   initial begin
     #1ps;
     rst_n = 1'b0;
     rx_rst_n = 1'b0;
+    reset_applied = 1'b1;
   end
   int rx_phase_ps;
   longint cycles = 0;
@@ -464,7 +468,7 @@ module tb_lane;
   endtask
 
   always @(negedge rx_clk) begin
-    if (rxeb_wr_valid) begin
+    if (rxeb_wr_valid && reset_applied) begin
       if (expect_rx.size() == 0) begin
         fail("rxeb write with nothing sent");
       end else begin
