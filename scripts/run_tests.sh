@@ -56,6 +56,14 @@ for list in $lists; do
   done <"$list"
 done
 
+# Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
+# build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
+unoptimized() {
+  case " tb_csr tb_lane tb_lpc tb_lrx tb_sb tb_sfb tb_trn tb_wrappers " in
+    *" $1 "*) echo "OPT_FAST=-O0 VK_PCH_I_FAST=" ;;
+  esac
+}
+
 # compile each distinct build once
 build_one() {
   IFS='|' read -r tb key opts <<<"$1"
@@ -81,8 +89,8 @@ build_one() {
     { [ -z "$test_objects" ] ||
       { make -s -C "$dir" -f "V$tb.mk" $test_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
         >>"$dir/build.log" 2>&1 && rm -f "$dir"/*.gch; }; } &&
-    make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) sim \
-      >>"$dir/build.log" 2>&1; then
+    make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) \
+      $(unoptimized "$tb") sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
     # CPU time of the compile, for the run-time budget
     times >"$dir/times.txt"
@@ -160,7 +168,7 @@ mkdir -p "$out/verdicts"
   echo ".PHONY: all$builds$goals"
 } >"$out/jobs.mk"
 
-export -f build_one run_one
+export -f build_one run_one unoptimized
 export out coverage_opts
 make -s -k -j "$jobs" -f "$out/jobs.mk" all
 cat "$out"/verdicts/* 2>/dev/null | sort >"$out/results.txt"
