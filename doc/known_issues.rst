@@ -104,9 +104,31 @@ failing.
        only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
        its ACK, not the bound itself, which needs a ring full of
        unacknowledged flits that 3-bit numbers do not allow.
+   * - Receive latency after a random initial state (tb_lane identity, spares)
+     - Every run now starts from random flop values drawn from its own seed.
+       With the seeds of their names (549609993 and 1189539285, the first
+       line of the log) tb_lane identity and spares write every beat 0 to
+       the elastic buffer one cycle earlier than the testbench expects (9
+       instead of 10 cycles after the offer in identity, 11 instead of 12 in
+       spares) and fail. The same build passes identity with
+       ``+verilator+rand+reset+0`` and the same seed, and with
+       ``+verilator+seed+1`` to ``3``, ``7`` and ``8``, but fails with ``4``
+       and ``6``. So some state that sets the latency, in the lane path or
+       in the testbench, is not cleared by reset. It has not been traced to
+       a flop.
    * - Coverage target
-     - make coverage does not exist yet, so line, branch and cover point
-       figures are not measured.
+     - make coverage has not been run on a full make test. The one full make
+       test with coverage was stopped after 50 minutes under a load average
+       of 30 to 40 from other jobs, with its tb_fwd builds at 18 of 73
+       objects. scripts/coverage_report.py on the runs of the nine unit
+       testbenches tb_csr, tb_fdec, tb_lane, tb_lpc, tb_lrx, tb_sb, tb_sfb,
+       tb_trn and tb_wrappers (124 runs with data) gives 98.9 % of lines and
+       98.6 % of branches over the units they reach, and at least 95 % of
+       either in every one of them. The lowest are rxln (95.7 % of lines,
+       95.4 % of branches) and ftx (95.7 % and 96.0 %). rxeb, txs, rply,
+       mrt_port and mrt_top are reached only by tb_rxeb, tb_txs, tb_top and
+       tb_fwd, which were not run with coverage, so they have no figure.
+       make coverage fails while doc/test_plan.rst is missing.
    * - CI run time
      - The ten-minute aim is not met. .ci/run on a clean clone took 16 min
        37 s on 8 cores with nothing else running. make test with JOBS=8 took 926 s and
@@ -118,6 +140,13 @@ failing.
        tb_fwd test group runs from its own initial block, so Verilator makes
        one coroutine per group, and that code is compiled without
        optimization. The low-power group is still one 14 MB file.
+       CI now also runs make coverage and make formal, and every make test
+       build carries coverage points. Neither .ci/run nor the whole make test
+       has been timed since. Under a load average of 25 to 40 the nine unit testbenches
+       took 2,181 CPU-s for 19 builds with coverage, and their 126 runs 48
+       CPU-s. They are now compiled without optimization (tb_fdec excepted,
+       whose runs are long). That took a tb_sfb build from 183 to 76 CPU-s,
+       while its runs went from 0.2 to 1.0 s and 0.4 to 2.0 s.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
