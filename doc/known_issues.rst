@@ -113,9 +113,12 @@ failing.
        spares) and fail. The same build passes identity with
        ``+verilator+rand+reset+0`` and the same seed, and with
        ``+verilator+seed+1`` to ``3``, ``7`` and ``8``, but fails with ``4``
-       and ``6``. So some state that sets the latency, in the lane path or
-       in the testbench, is not cleared by reset. It has not been traced to
-       a flop.
+       and ``6``. In a failing identity run the mrt_rxln deskew leaves its
+       check state one cycle earlier than in a passing one, and the training
+       set word index of every lane is one word apart at the same time, while
+       both runs reach the check state in the same cycle. So some state that
+       sets the phase of the training sets, in the lane path or in the
+       testbench, is not cleared by reset. It has not been traced to a flop.
    * - Coverage target
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average
