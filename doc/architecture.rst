@@ -113,33 +113,25 @@ mrt_rxeb
 ~~~~~~~~
 
 The elastic buffer is a flop array of EB_DEPTH beats of 515 bits (tag and
-data), 8 beats at the default. The write side (rx_clk) publishes a gray write
-pointer. The read side (clk) takes every skip decision from its synchronized
-copy of that pointer. After reset, or after an underflow, it waits until the
-fill estimate reaches the nominal fill and then reads one beat per slot: every
-cycle at 16 lanes, every other cycle at 8 lanes (``rxeb_rd_half``, sampled
-only between runs). A skip beat at the head is stepped over when the fill is
-above the high watermark and delivered twice when it is below the low one.
+data), 8 beats at the default. The write side (rx_clk) stores every beat in the
+next slot and publishes a gray write pointer. It never looks at the read side.
+The read side (clk) samples that pointer through two synchronizers, one with
+its first stage on the falling edge, and estimates the age of the head beat in
+half beats. It starts at a set distance behind the pointer and then reads one
+slot per read cycle without waiting for the pointer: every cycle at 16 lanes,
+every other cycle at 8 lanes (``rxeb_rd_half``, sampled only while stopped).
+The same estimate decides skip deletion and insertion at the head and flags an
+overflow or underflow before a beat outside the safe window leaves. Such a
+read goes out as a skip beat, and the read side restarts at the set distance.
+The marks are the same at every depth, so depths 8 and 16 only add overflow
+margin. The marks, the safe window and the margins per depth and rate are in
+the Receive elastic buffer section of ``interface.rst``.
 
-=========== ========= ============ ===========
-EB_DEPTH    Nominal   Low mark     High mark
-=========== ========= ============ ===========
-4           2         2            2
-8, 16       3         3            3
-=========== ========= ============ ===========
-
-Depth 16 runs at the marks of depth 8 to keep the latency of depth 8, and its
-extra slots only add overflow margin. The occupancy and margins per depth,
-and why depth 4 can't hold at 16 lanes, are worked out in the Receive elastic
-buffer section of ``interface.rst``.
-
-Freed slots go back to the write side as the sum of two gray counters, so a
-deletion that frees two beats in one cycle still moves each code by one bit.
-A beat that must be read in the next cycle is released one cycle early, which
-is safe because the crossing takes two rx_clk edges. While ``rxeb_rd_enable``
-(``trn_active``) is low the read side drains whatever arrives, up to two beats
-a cycle, and delivers nothing. The output is registered. This unit may still
-change.
+The read register takes the head, or on a deletion the beat behind it, straight
+from the storage flops, so those paths and the pointer path to the first
+synchronizer stages are bounded in ``syn/constraints.sdc``. While
+``rxeb_rd_enable`` (``trn_active``) is low the read side follows the write side
+at the set distance and delivers nothing. The output is registered.
 
 mrt_fdec
 ~~~~~~~~
@@ -191,13 +183,26 @@ field, kept in the queue entry) with the CRC change of every error. The CRC is
 affine, so the change for error value e at byte p is a constant linear map of
 e: for p below 244 the CRC of e alone at position p with a zero start, for p
 from 244 to 247 the bits of e at their place in the CRC field, and zero for
-the parity bytes. Each of the four error slots looks up the eight 32-bit
-columns of its byte position in constant tables (built by a function at
-elaboration) and XORs those selected by the bits of e. The sum and the
-patched header are registered, so the stage holds an 8-input table lookup, an
-8-term XOR, a 5-term XOR and a 32-bit zero test, about 16 gate levels. The
-corrected flit passes when the updated difference is zero, and a wrong
-correction becomes a CRC failure with the usual NAK, count and log.
+the parity bytes.
+
+The map of one byte position is fixed by a single 32-bit weight, the change
+caused by bit 7 of the byte alone. Bit k changes the CRC by the weight
+advanced 7 - k zero steps of the CRC register, and a zero step is a multiply
+by x modulo the polynomial, so the change for e is the product of e and the
+weight modulo the polynomial. Each of the four error slots looks up the
+weight of its byte position in one constant table of 256 words (built by a
+function at elaboration) and forms the 39-bit carry-less product with e. We
+XOR the four products and the difference, then reduce the sum once, folding
+each of its 7 low bits back as a fixed 32-bit column. For example, the CRC
+byte at 244 has the weight 0x80, and e = 0x01 gives 0x80 advanced 7 steps,
+which is 0x01, the CRC bit that bit 0 of the byte carries.
+
+The sum and the patched header are registered, so the stage holds an 8-input
+table lookup, an 8-term XOR, a 5-term XOR, the fold and a 32-bit zero test.
+The corrected flit passes when the updated difference is zero, and a wrong
+correction becomes a CRC failure with the usual NAK, count and log. The
+corrected header goes to ``mrt_sfb`` with the commit, so the header patch is
+computed in one place.
 
 E advances in the decision cycle of a kept flit, so the next flit, four cycles
 later, is already judged against the new value. The ACK we send
@@ -221,8 +226,9 @@ Every received beat lands in the next slot of a ring of 8 flop slots (2,048
 bits each, 16 kbit per direction, one register per slot so that synthesis
 keeps them as flops), kept or not, so the landing storage needs no flit
 identifier from ``mrt_lrx``. At the decision of a corrected flit,
-``lrx_commit_fix`` XORs its error values into its slot, so the RAM copy, the
-bypass and any landing read all see the corrected flit, CRC bytes included.
+``lrx_commit_fix`` XORs its error values into bytes 4 to 255 of its slot and
+writes ``lrx_commit_fix_hdr`` over bytes 0 to 3, so the RAM copy, the bypass
+and any landing read all see the corrected flit, CRC bytes included.
 Kept flits get an entry from the free list, are copied into the RAM as two
 beat pairs in even cycles, in decision order, and are appended to their stack
 queue. Slots are released in ring order once the copy is written and neither
@@ -401,14 +407,14 @@ rxeb_wr_data         B     descrambled beat
 rxeb_rd_valid        1     a beat is delivered (clk domain)
 rxeb_rd_tag          3     {skip, beat index}
 rxeb_rd_data         B     beat
-rxeb_wr_overflow     1     pulse (rx domain): a beat was dropped, buffer full
-rxeb_rd_enable       1     read side runs (trn_active), else it drains
+rxeb_rd_enable       1     read side runs (trn_active), else it follows the
+                           write side at the set distance
 rxeb_rd_half         1     read every other cycle (8 lanes)
-rxeb_overflow        1     pulse: overflow seen in the clk domain
-rxeb_underflow       1     pulse: buffer empty in a read slot
+rxeb_overflow        1     pulse: head too old, a skip beat went out instead
+rxeb_underflow       1     pulse: head too young, a skip beat went out instead
 rxeb_skip_deleted    1     pulse: a skip beat was stepped over
 rxeb_skip_inserted   1     pulse: a skip beat was delivered twice
-rxeb_fill            5     fill estimate for the STATUS register
+rxeb_fill            5     fill estimate in half beats for the STATUS register
 ==================== ===== ===================================================
 
 A flit beat with index 3 closes a flit. A skip beat never closes a flit,
@@ -562,6 +568,8 @@ lrx_commit_fix        1     out the decided flit is corrected: XOR the values in
                                 its landing slot
 lrx_commit_fix_bytes  32    out byte positions, as fdec_fix_bytes
 lrx_commit_fix_values 32    out error values, 0 in unused slots
+lrx_commit_fix_hdr    32    out corrected header of the decided flit, valid with
+                                lrx_commit_fix
 sfb_credit_ok         NS    in  a commit of stack s in this cycle is covered by a
                                 granted credit (accounts for every earlier commit)
 sfb_commit_done       1     in  pulse: the oldest committed flit is written and may

@@ -30,6 +30,7 @@ module mrt_port #(
     lrx_commit_fix,
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
+    lrx_commit_fix_hdr,
     rxbuf_credit_ok,
     rxbuf_commit_done,
     rxbuf_cr_count,
@@ -126,6 +127,7 @@ module mrt_port #(
   output wire lrx_commit_fix;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
+  output wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
   input wire [NUM_STACKS-1:0] rxbuf_credit_ok;
   input wire rxbuf_commit_done;
   input wire [NUM_STACKS*MRT_SEQ_W-1:0] rxbuf_cr_count;
@@ -239,9 +241,6 @@ module mrt_port #(
   // elastic buffer
   wire trn_active;
   wire trn_width8;
-  /* verilator lint_off UNUSEDSIGNAL */  // the core-side overflow pulse feeds the counter
-  wire rxeb_wr_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rxeb_underflow;
   wire rxeb_overflow;
   wire rxeb_skip_deleted;
@@ -255,7 +254,6 @@ module mrt_port #(
       .rxeb_wr_valid     (rxeb_wr_valid),
       .rxeb_wr_tag       (rxeb_wr_tag),
       .rxeb_wr_data      (rxeb_wr_data),
-      .rxeb_wr_overflow  (rxeb_wr_overflow),
       .clk               (clk),
       .rst_n             (rst_n),
       .rxeb_rd_enable    (trn_active),
@@ -353,6 +351,7 @@ module mrt_port #(
       .lrx_commit_fix       (lrx_commit_fix),
       .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
       .lrx_commit_fix_values(lrx_commit_fix_values),
+      .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
       .sfb_credit_ok        (rxbuf_credit_ok),
       .sfb_commit_done      (rxbuf_commit_done),
       .lrx_ack_seq          (lrx_ack_seq),
