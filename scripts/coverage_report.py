@@ -2,8 +2,9 @@
 """Line, branch and cover point report of the RTL from the coverage data of make test."""
 
 # What the figures count, from Verilator's points (page v_line, v_branch and v_user):
-#   line   a source line of rtl/*.v or rtl/include/*.vh named in the S field of a line or branch point. It is hit
-#          when every point naming it has a nonzero count, summed over instances and runs.
+#   line   a source line of rtl/*.v or rtl/include/*.vh named in the S field of a line or
+#          branch point. It is hit when every point naming it has a nonzero count, summed
+#          over instances and runs.
 #   branch one v_branch point (an if, else or case arm, an implied else included), summed
 #          over instances and runs. Points of different builds at the same file, line,
 #          column and kind are one branch.
