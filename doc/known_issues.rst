@@ -144,7 +144,8 @@ failing.
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average
        of 30 to 40 from other jobs, with its tb_fwd builds at 18 of 73
-       objects. scripts/coverage_report.py on the runs of the nine unit
+       objects. On the RTL before the free-running elastic buffer was
+       merged, scripts/coverage_report.py on the runs of the nine unit
        testbenches tb_csr, tb_fdec, tb_lane, tb_lpc, tb_lrx, tb_sb, tb_sfb,
        tb_trn and tb_wrappers (124 runs with data) gives 98.9 % of lines and
        98.6 % of branches over the units they reach, and at least 95 % of

@@ -43,8 +43,23 @@ def unit_of(path):
     return name
 
 
+def span_of(source, where):
+    """Lines of 'first-last', or of the function of that name up to its endfunction."""
+    if where[0].isdigit():
+        first, _, last = where.partition("-")
+        return range(int(first), int(last or first) + 1)
+    rows = source.read_text().splitlines()
+    for start, row in enumerate(rows):
+        if re.match(rf"^\s*function\b.*\b{where}\s*;", row):
+            for end in range(start, len(rows)):
+                if re.match(r"^\s*endfunction\b", rows[end]):
+                    return range(start + 1, end + 2)
+    return range(0)
+
+
 def read_exclusions(path):
-    """file -> set of excluded lines, from lines 'rtl/file.v:first[-last] reason'."""
+    """file -> set of excluded lines, from lines 'rtl/file.v:first[-last] reason' or
+    'rtl/file.v:function reason'."""
     excluded = defaultdict(set)
     if not path.exists():
         fail(f"missing {path.relative_to(ROOT)}")
@@ -52,12 +67,14 @@ def read_exclusions(path):
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
-        match = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        match = re.match(r"^(rtl/\S+):(\d+(?:-\d+)?|[A-Za-z_]\w*)\s+(\S.*)$", text)
         if not match or not SOURCE.match(match[1]) or not (ROOT / match[1]).exists():
             fail(f"{path.name}:{number}: unparsed or unknown file: {text}")
             continue
-        first, last = int(match[2]), int(match[3] or match[2])
-        excluded[match[1]].update(range(first, last + 1))
+        lines = span_of(ROOT / match[1], match[2])
+        if not lines:
+            fail(f"{path.name}:{number}: no function {match[2]} in {match[1]}")
+        excluded[match[1]].update(lines)
     return excluded
 
 
