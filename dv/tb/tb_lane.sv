@@ -928,7 +928,8 @@ module tb_lane;
   bit lost_checked = 1'b0;
 
   always @(negedge rx_clk) begin
-    if (rxeb_wr_valid) beats_since_skip = (rxeb_wr_tag[2]) ? 0 : beats_since_skip + 1;
+    if (rxeb_wr_valid && reset_applied)
+      beats_since_skip = (rxeb_wr_tag[2]) ? 0 : beats_since_skip + 1;
   end
 
   always @(negedge clk) begin
@@ -970,6 +971,10 @@ module tb_lane;
         dead[tx_lane] ? " dead" : ""
     );
 
+    // Open the channel only once clk runs. rx_clk is a net whose random start
+    // value can make a falling edge at time zero, and that edge would pop a
+    // word that was never pushed and shorten every lane by one word.
+    @(posedge clk);
     channel_on = 1'b1;
     repeat (5) @(negedge clk);
     if (tx_idle !== '1 || tx_data !== '0) fail("transmitter not idle in reset");
