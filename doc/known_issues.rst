@@ -125,21 +125,6 @@ failing.
        only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
        its ACK, not the bound itself, which needs a ring full of
        unacknowledged flits that 3-bit numbers do not allow.
-   * - Receive latency after a random initial state (tb_lane identity, spares)
-     - Every run now starts from random flop values drawn from its own seed.
-       With the seeds of their names (549609993 and 1189539285, the first
-       line of the log) tb_lane identity and spares write every beat 0 to
-       the elastic buffer one cycle earlier than the testbench expects (9
-       instead of 10 cycles after the offer in identity, 11 instead of 12 in
-       spares) and fail. The same build passes identity with
-       ``+verilator+rand+reset+0`` and the same seed, and with
-       ``+verilator+seed+1`` to ``3``, ``7`` and ``8``, but fails with ``4``
-       and ``6``. In a failing identity run the mrt_rxln deskew leaves its
-       check state one cycle earlier than in a passing one, and the training
-       set word index of every lane is one word apart at the same time, while
-       both runs reach the check state in the same cycle. So some state that
-       sets the phase of the training sets, in the lane path or in the
-       testbench, is not cleared by reset. It has not been traced to a flop.
    * - Coverage target
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average
