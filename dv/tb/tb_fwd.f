@@ -16,6 +16,7 @@ dv/chk/mrt_rxln_chk.sv
 dv/chk/mrt_sb_chk.sv
 dv/chk/mrt_sfb_chk.sv
 dv/chk/mrt_trn_chk.sv
+dv/chk/mrt_top_chk.sv
 dv/chk/mrt_txs_chk.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_nbr_link_base.sv
