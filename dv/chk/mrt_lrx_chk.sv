@@ -220,6 +220,96 @@ module mrt_lrx_chk #(
   ) && lrx_nak_state)
   else $error("mrt_lrx: second NAK while in NAK state");
 
+  // cover points
+
+  // Pulses that are not on the port list above are read from the bound unit.
+  logic       cov_crc;
+  logic       cov_uncorrectable;
+  logic       cov_gap;
+  logic       cov_no_credit;
+  logic       cov_type;
+  logic       cov_stack;
+  logic       cov_credit;
+  logic       cov_nop_seq;
+  logic       cov_duplicate;
+  logic       cov_rxack_valid;
+  logic       cov_cr_valid;
+  logic [31:0] cov_fix_bytes;
+  logic [2:0] cov_fix_count;
+
+  assign cov_crc = mrt_lrx.lrx_err_crc;
+  assign cov_uncorrectable = mrt_lrx.lrx_err_uncorrectable;
+  assign cov_gap = mrt_lrx.lrx_err_gap;
+  assign cov_no_credit = mrt_lrx.lrx_err_no_credit;
+  assign cov_type = mrt_lrx.lrx_err_type;
+  assign cov_stack = mrt_lrx.lrx_err_stack;
+  assign cov_credit = mrt_lrx.lrx_err_credit;
+  assign cov_nop_seq = mrt_lrx.lrx_err_nop_seq;
+  assign cov_duplicate = mrt_lrx.lrx_duplicate;
+  assign cov_rxack_valid = mrt_lrx.lrx_rxack_valid;
+  assign cov_cr_valid = mrt_lrx.lrx_cr_valid;
+  assign cov_fix_bytes = mrt_lrx.fdec_fix_bytes;
+  assign cov_fix_count = mrt_lrx.fdec_fix_count;
+
+  cp_err_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_crc);
+
+  cp_err_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_uncorrectable);
+
+  cp_err_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_gap);
+
+  cp_err_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_no_credit);
+
+  cp_err_type :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_type);
+
+  cp_err_stack :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_stack);
+
+  cp_err_credit_window :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_credit);
+
+  cp_err_nop_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_nop_seq);
+
+  cp_err_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_duplicate);
+
+  // Corrected header bytes of the flit at the queue head, noted when the
+  // correction result meets it and used at its decision. The ACK field is in
+  // header bytes 1 and 2, the credit field in bytes 2 and 3.
+  logic [3:0] fix_hdr_now;
+  logic [3:0] fix_hdr_q;
+  logic [3:0] fix_hdr;
+
+  always_comb begin
+    fix_hdr_now = '0;
+    if (fdec_fix_valid) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        if (slot < int'(cov_fix_count) && cov_fix_bytes[slot*8+:8] < 8'd4)
+          fix_hdr_now[cov_fix_bytes[slot*8+:2]] = 1'b1;
+      end
+    end
+    fix_hdr = fdec_fix_valid ? fix_hdr_now : fix_hdr_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_hdr_q <= '0;
+    else if (lrx_commit_valid || lrx_clear) fix_hdr_q <= '0;
+    else if (fdec_fix_valid) fix_hdr_q <= fix_hdr_now;
+  end
+
+  cp_fix_hdr_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_valid && cov_rxack_valid && (fix_hdr[1] || fix_hdr[2]));
+
+  cp_fix_hdr_credit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_valid && cov_cr_valid && (fix_hdr[2] || fix_hdr[3]));
+
 endmodule
 
 bind mrt_lrx mrt_lrx_chk #(

@@ -141,6 +141,24 @@ module mrt_rply_chk #(
         rply_replay_seq
     );
 
+  // cover points
+
+  // Pulses that are not on the port list above are read from the bound unit.
+  logic cov_nak_rcvd;
+  logic cov_proto_err;
+  logic cov_replay_wraps;
+
+  assign cov_nak_rcvd = mrt_rply.rply_nak_rcvd;
+  assign cov_proto_err = mrt_rply.rply_proto_err;
+  assign cov_replay_wraps = rply_replay_valid && rply_replay_seq > 8'(rply_next_seq - 8'd1);
+
+  // the replay still had to cross from 255 to 0 when the NAK came
+  cp_nak_replay_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_nak_rcvd && $past(cov_replay_wraps));
+
+  cp_err_ack_window :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_proto_err);
+
 endmodule
 
 bind mrt_rply mrt_rply_chk #(

@@ -116,6 +116,25 @@ module mrt_rxln_chk (
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) lfsr_all_nonzero(rxln_lfsr_q))
   else $error("mrt_rxln: a descrambler LFSR is zero");
 
+  // cover points
+  function automatic int delay_spread(logic [LANES*DELAY_W-1:0] delay, logic [LANES-1:0] used);
+    int low = 3;
+    int high = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (used[lane]) begin
+        if (int'(delay[DELAY_W*lane+:DELAY_W]) < low) low = int'(delay[DELAY_W*lane+:DELAY_W]);
+        if (int'(delay[DELAY_W*lane+:DELAY_W]) > high) high = int'(delay[DELAY_W*lane+:DELAY_W]);
+      end
+    end
+    return high - low;
+  endfunction
+
+  // Two words between the earliest and the latest lane take more than 32 UI of
+  // skew, up to the 64 UI limit.
+  cp_skew_max :
+  cover property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxln_deskew_set && rxln_active_rx && delay_spread(rxln_delay_q, rxln_used) >= 2);
+
 endmodule
 
 bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (

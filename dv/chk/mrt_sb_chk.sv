@@ -171,6 +171,10 @@ module mrt_sb_chk (
   a_high_two_cycles :
   assert property ($rose(sb_tx_clk) |=> sb_tx_clk ##1 !sb_tx_clk);
 
+  // cover points
+  cp_err_sb_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) sb_err);
+
 endmodule
 
 bind mrt_sb mrt_sb_chk u_mrt_sb_chk (

@@ -371,6 +371,10 @@ module mrt_sfb_chk #(
       txs_rd_valid && sfb_rd_ready |-> ent_occ[txs_rd_entry])
   else $error("mrt_sfb: read of free entry %0d", txs_rd_entry);
 
+  // cover points
+  cp_sfb_full :
+  cover property (@(posedge clk) disable iff (!rst_n) sfb_free_count == '0);
+
 endmodule
 
 bind mrt_sfb mrt_sfb_chk #(

@@ -18,7 +18,18 @@ module mrt_trn_chk (
     input logic        trn_hop_clear,
     input logic        trn_retrain_start,
     input logic        trn_link_down,
-    input logic        trn_fatal
+    input logic        trn_fatal,
+    input logic        csr_trn_retrain,
+    input logic [ 7:0] csr_trn_err_limit,
+    input logic [15:0] csr_trn_idle_limit,
+    input logic [17:0] rx_detect,
+    input logic [ 2:0] trn_err_event,
+    input logic        trn_progress,
+    input logic        trn_good_flit,
+    input logic        rxln_align_lost,
+    input logic        sb_trn_rx_valid,
+    input logic [51:0] sb_trn_rx_msg,
+    input logic        trn_lane_loss
 );
 
   default clocking @(posedge clk);
@@ -101,6 +112,116 @@ module mrt_trn_chk (
       trn_width8
   ));
 
+  // cover points
+  localparam int RECENT = 32;
+  localparam int AGE_W = 8;
+  localparam int IDLE_W = 20;
+  localparam int SLOT_CYCLES = 4;
+  localparam logic [3:0] OP_TRN = 4'h5;
+  localparam logic [3:0] TRN_DETECT = 4'd0;
+
+  // physical receive lanes carrying a logical lane
+  logic [17:0] used_rx;
+
+  always_comb begin
+    used_rx = '0;
+    for (int logical = 0; logical < 16; logical++) begin
+      if ((!trn_width8 || logical < 8) && trn_rx_map[logical*5+:5] < 5'd18)
+        used_rx[trn_rx_map[logical*5+:5]] = 1'b1;
+    end
+  end
+
+  // The retrain cause is not a port, so each trigger is tracked by the age of
+  // its last event and a retrain start is matched to the events just before it.
+  logic [AGE_W-1:0] ctrl_age;
+  logic [AGE_W-1:0] nbr_detect_age;
+  logic [AGE_W-1:0] lane_detect_age;
+  logic [AGE_W-1:0] align_age;
+  logic [IDLE_W-1:0] idle_cycles;
+  logic [9:0] err_count;
+  logic [17:0] detect_q;
+  logic nbr_detect;
+  logic lane_dropped;
+
+  assign nbr_detect = sb_trn_rx_valid && sb_trn_rx_msg[3:0] == OP_TRN && sb_trn_rx_msg[7:4] == TRN_DETECT;
+  assign lane_dropped = trn_active && |(detect_q & ~rx_detect & used_rx);
+
+  function automatic logic [AGE_W-1:0] age_step(input logic event_now, input logic [AGE_W-1:0] age);
+    if (event_now) return '0;
+    if (age == '1) return age;
+    return age + AGE_W'(1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_age <= '1;
+      nbr_detect_age <= '1;
+      lane_detect_age <= '1;
+      align_age <= '1;
+      idle_cycles <= '0;
+      err_count <= '0;
+      detect_q <= '0;
+    end else begin
+      ctrl_age <= age_step(csr_trn_retrain && trn_active, ctrl_age);
+      nbr_detect_age <= age_step(nbr_detect, nbr_detect_age);
+      lane_detect_age <= age_step(lane_dropped, lane_detect_age);
+      align_age <= age_step(rxln_align_lost, align_age);
+      detect_q <= rx_detect;
+      if (!trn_active || trn_good_flit) idle_cycles <= '0;
+      else if (idle_cycles != '1) idle_cycles <= idle_cycles + IDLE_W'(1);
+      if (!trn_active || trn_progress) err_count <= '0;
+      else if (err_count < 10'd1000) err_count <= err_count + 10'($countones(trn_err_event));
+    end
+  end
+
+  logic other_ctrl;
+  logic other_nbr;
+  logic other_lane;
+  logic other_align;
+
+  assign other_ctrl  = ctrl_age < AGE_W'(RECENT);
+  assign other_nbr   = nbr_detect_age < AGE_W'(RECENT);
+  assign other_lane  = lane_detect_age < AGE_W'(RECENT);
+  assign other_align = align_age < AGE_W'(RECENT);
+
+  cp_retrain_err_limit :
+  cover property (trn_retrain_start && csr_trn_err_limit != 0 &&
+      err_count >= 10'(csr_trn_err_limit) && !other_ctrl && !other_nbr && !other_lane && !other_align);
+
+  cp_retrain_idle :
+  cover property (trn_retrain_start && csr_trn_idle_limit != 0 &&
+      idle_cycles >= IDLE_W'(csr_trn_idle_limit) * IDLE_W'(SLOT_CYCLES) &&
+      !other_ctrl && !other_nbr && !other_lane && !other_align);
+
+  cp_retrain_lane_detect :
+  cover property (trn_retrain_start && other_lane && !other_ctrl && !other_nbr);
+
+  cp_retrain_align_lost :
+  cover property (trn_retrain_start && other_align && !other_ctrl && !other_nbr && !other_lane);
+
+  cp_retrain_ctrl :
+  cover property (trn_retrain_start && other_ctrl && !other_nbr && !other_lane && !other_align);
+
+  cp_retrain_nbr_detect :
+  cover property (trn_retrain_start && other_nbr && !other_ctrl && !other_lane && !other_align);
+
+  cp_err_lane_loss :
+  cover property (trn_lane_loss);
+
+  cp_err_no_progress :
+  cover property (trn_fatal);
+
+  // a reversed receive map that carries a logical lane on spare lane 16 or 17
+  function automatic bit map_reversed(input logic [79:0] map, input logic width8);
+    for (int logical = 0; logical + 1 < (width8 ? 8 : 16); logical++) begin
+      if (map[logical*5+:5] <= map[(logical+1)*5+:5]) return 0;
+    end
+    return 1;
+  endfunction
+
+  cp_reversal_spare :
+  cover property (trn_active && map_reversed(trn_rx_map, trn_width8) && (used_rx[16] || used_rx[17]));
+
 endmodule
 
 bind mrt_trn mrt_trn_chk u_mrt_trn_chk (
@@ -122,5 +243,16 @@ bind mrt_trn mrt_trn_chk u_mrt_trn_chk (
     .trn_hop_clear    (trn_hop_clear),
     .trn_retrain_start(trn_retrain_start),
     .trn_link_down    (trn_link_down),
-    .trn_fatal        (trn_fatal)
+    .trn_fatal        (trn_fatal),
+    .csr_trn_retrain  (csr_trn_retrain),
+    .csr_trn_err_limit(csr_trn_err_limit),
+    .csr_trn_idle_limit(csr_trn_idle_limit),
+    .rx_detect        (rx_detect),
+    .trn_err_event    (trn_err_event),
+    .trn_progress     (trn_progress),
+    .trn_good_flit    (trn_good_flit),
+    .rxln_align_lost  (rxln_align_lost),
+    .sb_trn_rx_valid  (sb_trn_rx_valid),
+    .sb_trn_rx_msg    (sb_trn_rx_msg),
+    .trn_lane_loss    (trn_lane_loss)
 );

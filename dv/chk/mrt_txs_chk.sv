@@ -33,7 +33,9 @@ module mrt_txs_chk #(
     input logic                    txs_load_next,
     input logic                    txs_src_nop,
     input logic                    txs_src_landing,
-    input logic                    txs_src_have
+    input logic                    txs_src_have,
+    input logic                    txs_push_valid,
+    input logic [             1:0] txs_push_stack
 );
 
   localparam int NS = NUM_STACKS;
@@ -246,6 +248,55 @@ module mrt_txs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
 
+  // cover points
+  localparam int MAX_STACKS = 4;
+
+  // downstream credit left per stack: the last count accepted less the first
+  // transmissions since the hop was cleared
+  logic [7:0] cov_granted[MAX_STACKS];
+  logic [7:0] cov_sent[MAX_STACKS];
+  logic [MAX_STACKS-1:0] cov_queued;
+  logic [MAX_STACKS-1:0] cov_starved;
+
+  always_comb begin
+    cov_queued = MAX_STACKS'(sfb_q_valid);
+    for (int s = 0; s < MAX_STACKS; s++) cov_starved[s] = s < NS && cov_queued[s] && cov_granted[s] == cov_sent[s];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MAX_STACKS; s++) begin
+        cov_granted[s] <= '0;
+        cov_sent[s] <= '0;
+      end
+    end else if (txs_clear) begin
+      for (int s = 0; s < MAX_STACKS; s++) begin
+        cov_granted[s] <= '0;
+        cov_sent[s] <= '0;
+      end
+    end else begin
+      if (lrx_cr_valid) cov_granted[lrx_cr_stack] <= lrx_cr_count;
+      if (txs_push_valid) cov_sent[txs_push_stack] <= cov_sent[txs_push_stack] + 8'd1;
+    end
+  end
+
+  // a stack with a queued flit and no credit while another stack's flit goes out
+  cp_credit_out_s0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_starved[0] && txs_push_valid && txs_push_stack != 2'd0);
+
+  cp_credit_out_s1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_starved[1] && txs_push_valid && txs_push_stack != 2'd1);
+
+  cp_credit_out_s2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_starved[2] && txs_push_valid && txs_push_stack != 2'd2);
+
+  cp_credit_out_s3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_starved[3] && txs_push_valid && txs_push_stack != 2'd3);
+
 endmodule
 
 bind mrt_txs mrt_txs_chk #(
@@ -282,5 +333,7 @@ bind mrt_txs mrt_txs_chk #(
     .txs_load_next    (txs_load_next),
     .txs_src_nop      (txs_src_nop),
     .txs_src_landing  (txs_src_landing),
-    .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}])
+    .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}]),
+    .txs_push_valid   (txs_push_valid),
+    .txs_push_stack   (txs_push_stack)
 );
