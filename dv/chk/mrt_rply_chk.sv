@@ -159,6 +159,13 @@ module mrt_rply_chk #(
   cp_err_ack_window :
   cover property (@(posedge clk) disable iff (!rst_n) cov_proto_err);
 
+  // parameter ends, each with a flit pushed
+  cp_param_rply_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) RPLY_DEPTH == 32 && txs_push_valid);
+
+  cp_param_rply_128 :
+  cover property (@(posedge clk) disable iff (!rst_n) RPLY_DEPTH == 128 && txs_push_valid);
+
 endmodule
 
 bind mrt_rply mrt_rply_chk #(

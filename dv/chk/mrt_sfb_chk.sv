@@ -375,6 +375,19 @@ module mrt_sfb_chk #(
   cp_sfb_full :
   cover property (@(posedge clk) disable iff (!rst_n) sfb_free_count == '0);
 
+  // parameter ends, each with a flit kept
+  cp_param_stacks_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) NUM_STACKS == 1 && sfb_keep_s0);
+
+  cp_param_stacks_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) NUM_STACKS == 4 && sfb_keep_s0);
+
+  cp_param_sfb_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) SFB_DEPTH == 16 && sfb_keep_s0);
+
+  cp_param_sfb_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) SFB_DEPTH == 64 && sfb_keep_s0);
+
 endmodule
 
 bind mrt_sfb mrt_sfb_chk #(

@@ -1,8 +1,5 @@
-// Top-level cover points of mrt_top: resets in mid-traffic and the parameter ends.
+// Top-level cover points of mrt_top: resets in mid-traffic and the elastic buffer depths.
 module mrt_top_chk #(
-    parameter int NUM_STACKS = 4,
-    parameter int SFB_DEPTH = 64,
-    parameter int RPLY_DEPTH = 64,
     parameter int EB_DEPTH = 8
 ) (
     input logic        clk,
@@ -10,8 +7,7 @@ module mrt_top_chk #(
     input logic        a_rx_rst_n,
     input logic        b_rx_rst_n,
     input logic        a_commit_keep,
-    input logic        b_commit_keep,
-    input logic [12:0] cfg_skip_interval
+    input logic        b_commit_keep
 );
 
   localparam int TRAFFIC_WINDOW = 1024;
@@ -47,49 +43,21 @@ module mrt_top_chk #(
   cover property (@(posedge clk)
       $fell(rst_n) && a_rx_rst_n && b_rx_rst_n && $past(traffic));
 
-  cp_param_stacks_1 :
-  cover property (@(posedge clk) disable iff (!rst_n) NUM_STACKS == 1 && commit_now);
-
-  cp_param_stacks_4 :
-  cover property (@(posedge clk) disable iff (!rst_n) NUM_STACKS == 4 && commit_now);
-
-  cp_param_sfb_16 :
-  cover property (@(posedge clk) disable iff (!rst_n) SFB_DEPTH == 16 && commit_now);
-
-  cp_param_sfb_64 :
-  cover property (@(posedge clk) disable iff (!rst_n) SFB_DEPTH == 64 && commit_now);
-
-  cp_param_rply_32 :
-  cover property (@(posedge clk) disable iff (!rst_n) RPLY_DEPTH == 32 && commit_now);
-
-  cp_param_rply_128 :
-  cover property (@(posedge clk) disable iff (!rst_n) RPLY_DEPTH == 128 && commit_now);
-
   cp_param_eb_4 :
   cover property (@(posedge clk) disable iff (!rst_n) EB_DEPTH == 4 && commit_now);
 
   cp_param_eb_16 :
   cover property (@(posedge clk) disable iff (!rst_n) EB_DEPTH == 16 && commit_now);
 
-  cp_param_skip_256 :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_skip_interval == 13'd256 && commit_now);
-
-  cp_param_skip_4096 :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_skip_interval == 13'd4096 && commit_now);
-
 endmodule
 
 bind mrt_top mrt_top_chk #(
-    .NUM_STACKS(NUM_STACKS),
-    .SFB_DEPTH (SFB_DEPTH),
-    .RPLY_DEPTH(RPLY_DEPTH),
-    .EB_DEPTH  (EB_DEPTH)
+    .EB_DEPTH(EB_DEPTH)
 ) u_mrt_top_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .a_rx_rst_n       (a_rx_rst_n),
     .b_rx_rst_n       (b_rx_rst_n),
     .a_commit_keep    (u_port_a.lrx_commit_keep),
-    .b_commit_keep    (u_port_b.lrx_commit_keep),
-    .cfg_skip_interval(cfg_skip_interval)
+    .b_commit_keep    (u_port_b.lrx_commit_keep)
 );

@@ -35,7 +35,8 @@ module mrt_txs_chk #(
     input logic                    txs_src_landing,
     input logic                    txs_src_have,
     input logic                    txs_push_valid,
-    input logic [             1:0] txs_push_stack
+    input logic [             1:0] txs_push_stack,
+    input logic [            12:0] cfg_skip_interval
 );
 
   localparam int NS = NUM_STACKS;
@@ -297,6 +298,13 @@ module mrt_txs_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       cov_starved[3] && txs_push_valid && txs_push_stack != 2'd3);
 
+  // ends of the skip interval, each with a flit pushed
+  cp_param_skip_256 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_skip_interval == 13'd256 && txs_push_valid);
+
+  cp_param_skip_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_skip_interval == 13'd4096 && txs_push_valid);
+
 endmodule
 
 bind mrt_txs mrt_txs_chk #(
@@ -335,5 +343,6 @@ bind mrt_txs mrt_txs_chk #(
     .txs_src_landing  (txs_src_landing),
     .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}]),
     .txs_push_valid   (txs_push_valid),
-    .txs_push_stack   (txs_push_stack)
+    .txs_push_stack   (txs_push_stack),
+    .cfg_skip_interval(cfg_skip_interval)
 );
