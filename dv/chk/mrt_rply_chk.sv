@@ -146,15 +146,22 @@ module mrt_rply_chk #(
   // Pulses that are not on the port list above are read from the bound unit.
   logic cov_nak_rcvd;
   logic cov_proto_err;
-  logic cov_replay_wraps;
+  logic cov_window_wraps;
+  logic cov_nak_in_replay;
 
   assign cov_nak_rcvd = mrt_rply.rply_nak_rcvd;
   assign cov_proto_err = mrt_rply.rply_proto_err;
-  assign cov_replay_wraps = rply_replay_valid && rply_replay_seq > 8'(rply_next_seq - 8'd1);
+  assign cov_window_wraps = rply_oldest_q > 8'(rply_next_seq - 8'd1);
 
-  // the replay still had to cross from 255 to 0 when the NAK came
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cov_nak_in_replay <= 1'b0;
+    else cov_nak_in_replay <= cov_nak_rcvd && rply_replay_valid;
+  end
+
+  // a NAK taken during a replay, after which the flits to send again run from
+  // 255 across to 0
   cp_nak_replay_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) cov_nak_rcvd && $past(cov_replay_wraps));
+  cover property (@(posedge clk) disable iff (!rst_n) cov_nak_in_replay && cov_window_wraps);
 
   cp_err_ack_window :
   cover property (@(posedge clk) disable iff (!rst_n) cov_proto_err);

@@ -174,6 +174,17 @@ module mrt_trn_chk (
     end
   end
 
+  // a retrain trigger counts only in ACTIVE, so the wake from low power is left out
+  logic active_q;
+  logic was_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else active_q <= trn_active;
+  end
+
+  assign was_active = trn_active || active_q;
+
   logic other_ctrl;
   logic other_nbr;
   logic other_lane;
@@ -185,25 +196,25 @@ module mrt_trn_chk (
   assign other_align = align_age < AGE_W'(RECENT);
 
   cp_retrain_err_limit :
-  cover property (trn_retrain_start && csr_trn_err_limit != 0 &&
+  cover property (trn_retrain_start && was_active && csr_trn_err_limit != 0 &&
       err_count >= 10'(csr_trn_err_limit) && !other_ctrl && !other_nbr && !other_lane && !other_align);
 
   cp_retrain_idle :
-  cover property (trn_retrain_start && csr_trn_idle_limit != 0 &&
+  cover property (trn_retrain_start && was_active && csr_trn_idle_limit != 0 &&
       idle_cycles >= IDLE_W'(csr_trn_idle_limit) * IDLE_W'(SLOT_CYCLES) &&
       !other_ctrl && !other_nbr && !other_lane && !other_align);
 
   cp_retrain_lane_detect :
-  cover property (trn_retrain_start && other_lane && !other_ctrl && !other_nbr);
+  cover property (trn_retrain_start && was_active && other_lane && !other_ctrl && !other_nbr);
 
   cp_retrain_align_lost :
-  cover property (trn_retrain_start && other_align && !other_ctrl && !other_nbr && !other_lane);
+  cover property (trn_retrain_start && was_active && other_align && !other_ctrl && !other_nbr && !other_lane);
 
   cp_retrain_ctrl :
-  cover property (trn_retrain_start && other_ctrl && !other_nbr && !other_lane && !other_align);
+  cover property (trn_retrain_start && was_active && other_ctrl && !other_nbr && !other_lane && !other_align);
 
   cp_retrain_nbr_detect :
-  cover property (trn_retrain_start && other_nbr && !other_ctrl && !other_lane && !other_align);
+  cover property (trn_retrain_start && was_active && other_nbr && !other_ctrl && !other_lane && !other_align);
 
   cp_err_lane_loss :
   cover property (trn_lane_loss);
