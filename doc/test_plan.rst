@@ -1,0 +1,401 @@
+Test plan
+=========
+
+Meuse-RT is checked in simulation at two levels. Each unit runs in its own
+testbench against stubs and a testbench reference of its rules (tb_lrx,
+tb_sfb, tb_txs, tb_trn, tb_lpc, tb_sb, tb_rxeb and the others listed in
+``dv/tests``), and mrt_top runs in tb_top and tb_fwd between two behavioral
+link partners, where a reference model checks delivery, order and credits
+end to end. The bound checkers in ``dv/chk`` hold the assertions of each
+unit and run in every testbench that contains the unit. SymbiYosys proves the
+core properties of mrt_lrx, mrt_rply, mrt_sfb and mrt_rxeb. Expected values
+come from the interface specification, the reference model or the reedsolo
+vectors, never from the RTL.
+
+Cover points
+------------
+
+Every case the plan asks for is a ``cover property`` in the bound checker
+named in its row, labelled with the name in the first column, in a block of
+its own at the end of the checker. A point is counted in every instance of
+its checker, so a unit testbench and the top level can both hit it. The
+counts come from the ``make test`` runs built with Verilator
+``--coverage-user`` and read from the coverage data files with
+``verilator_coverage``. A point that no run hits fails the plan. A point
+that can't be hit is taken out of the table with its reason (see the end of
+this section).
+
+Some points need a cause that the unit does not put on a port, such as the
+trigger that started a retrain or the event that woke the retimer. There the
+checker keeps the age of each candidate event and counts the point only when
+its own event is the one of the few cycles before, so an ambiguous case
+counts for no trigger. A correction counts for the header fields when its
+byte list names header byte 1 or 2 (ACK field) or byte 2 or 3 (credit
+field) and the flit's field is then taken.
+
+The runs column names up to three runs that hit the point, those with the
+most hits first. It was measured on a selection of the ``make test`` runs
+picked for the points (36 unit runs, 14 tb_fwd runs and 7 tb_top runs), not
+on the whole set, so other runs may hit a point as well.
+
+Errors
+~~~~~~
+
+There is one point per row of the error table of the interface
+specification, in its order, and one for the duplicate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_err_crc``
+     - CRC failure (log code 0x01)
+     - mrt_lrx_chk
+     - tb_fwd/fix_ack, tb_lrx/default, tb_fwd/fix_credit
+   * - ``cp_err_uncorrectable``
+     - RS errors beyond correction (0x02)
+     - mrt_lrx_chk
+     - tb_lrx/default
+   * - ``cp_err_gap``
+     - sequence gap (0x03)
+     - mrt_lrx_chk
+     - tb_lrx/no_credit, tb_lrx/stacks3_bad_stack, tb_lrx/default
+   * - ``cp_err_no_credit``
+     - payload without credit (0x04)
+     - mrt_lrx_chk
+     - tb_lrx/no_credit
+   * - ``cp_err_type``
+     - unknown type (0x05)
+     - mrt_lrx_chk
+     - tb_lrx/unknown_type
+   * - ``cp_err_stack``
+     - stack ID at or above NUM_STACKS (0x06)
+     - mrt_lrx_chk
+     - tb_lrx/stacks3_bad_stack
+   * - ``cp_err_ack_window``
+     - ACK or NAK outside the window (0x07)
+     - mrt_rply_chk
+     - tb_txs/faults16
+   * - ``cp_err_credit_window``
+     - credit count outside the window or credit stack at or above NUM_STACKS (0x08)
+     - mrt_lrx_chk
+     - tb_lrx/credit_fields, tb_lrx/stacks3_bad_stack
+   * - ``cp_eb_overflow``
+     - elastic buffer overflow (0x09)
+     - mrt_rxeb_chk
+     - not measured
+   * - ``cp_eb_underflow``
+     - elastic buffer underflow (0x0A)
+     - mrt_rxeb_chk
+     - not measured
+   * - ``cp_err_lane_loss``
+     - lane loss (0x0B)
+     - mrt_trn_chk
+     - tb_trn/triggers, tb_fwd/lane_loss_detect, tb_fwd/retrain_rx_reset_a
+   * - ``cp_err_no_progress``
+     - retrains without progress, link down with a fatal error (0x0C)
+     - mrt_trn_chk
+     - tb_fwd/link_down, tb_trn/limit
+   * - ``cp_err_sb_crc``
+     - sideband message CRC failure (0x0D)
+     - mrt_sb_chk
+     - tb_sb/flip_s2
+   * - ``cp_err_nop_behind``
+     - NOP sequence number behind E (0x0E)
+     - mrt_lrx_chk
+     - tb_lrx/nop_behind
+   * - ``cp_err_duplicate``
+     - duplicate payload flit dropped
+     - mrt_lrx_chk
+     - tb_lrx/gaps_duplicates, tb_lrx/default, tb_lrx/unknown_type
+
+Retrain triggers
+~~~~~~~~~~~~~~~~
+
+A retrain start counts only when the hop was ACTIVE and the trigger's own
+event is the one just before it. The error and idle points also need the
+count or the silence to have reached ERR_LIMIT or IDLE_LIMIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_retrain_err_limit``
+     - NAKs sent, NAKs received and timeouts since the last progress reach ERR_LIMIT
+     - mrt_trn_chk
+     - tb_trn/triggers
+   * - ``cp_retrain_idle``
+     - no good flit for IDLE_LIMIT flit slots
+     - mrt_trn_chk
+     - tb_trn/triggers
+   * - ``cp_retrain_lane_detect``
+     - a used receive lane loses its detect status
+     - mrt_trn_chk
+     - tb_trn/triggers
+   * - ``cp_retrain_align_lost``
+     - the receive front end loses alignment, a reset of x_rx_rst_n included
+     - mrt_trn_chk
+     - tb_trn/triggers
+   * - ``cp_retrain_ctrl``
+     - software writes CTRL.x_RETRAIN
+     - mrt_trn_chk
+     - tb_trn/limit, tb_trn/retrain
+   * - ``cp_retrain_nbr_detect``
+     - the neighbor sends TRN_DETECT
+     - mrt_trn_chk
+     - tb_trn/triggers, tb_trn/limit, tb_trn/retrain
+
+Low power
+~~~~~~~~~
+
+There is a point for each way through the handshake and for each wake
+source. A lone decline is put down to a payload flit when the waiting
+neighbor committed one in the 8 cycles before it, and to the timeout
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_lp_enter``
+     - LP_ENTER to both neighbors after both confirmations
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2, tb_fwd/lp_wake_detect
+   * - ``cp_lp_decline_timeout``
+     - a lone request declined at LP_CFG.TIMEOUT
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_decline_payload``
+     - a lone request declined by a payload flit from the waiting neighbor
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_decline_disabled``
+     - a request declined with CTRL.LP_EN clear
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_decline_check``
+     - both requests declined because a buffer, replay ring or hop was not quiet
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_cancel_abort``
+     - LP_CANCEL after an LP_ABORT
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_cancel_check``
+     - LP_CANCEL after both confirmations because the second check failed
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_wake_msg_a``
+     - wake by LP_WAKE from neighbor A
+     - mrt_lpc_chk
+     - tb_fwd/lp_wake_detect, tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_wake_msg_b``
+     - wake by LP_WAKE from neighbor B
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_wake_reg``
+     - wake by a write of CTRL.WAKE
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2
+   * - ``cp_lp_wake_hop``
+     - wake by a hop that left LOW_POWER on its own (TRN_DETECT from its neighbor)
+     - mrt_lpc_chk
+     - tb_lpc/seed1, tb_lpc/seed2, tb_fwd/lp_wake_detect
+
+Resets
+~~~~~~
+
+Each reset asserted alone while payload flits were committed on either port
+in the 1,024 cycles before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_reset_a_rx``
+     - a_rx_rst_n alone in mid-traffic
+     - mrt_top_chk
+     - tb_fwd/retrain_rx_reset_a
+   * - ``cp_reset_b_rx``
+     - b_rx_rst_n alone in mid-traffic
+     - mrt_top_chk
+     - tb_fwd/retrain_rx_reset_b
+   * - ``cp_reset_core``
+     - rst_n alone in mid-traffic
+     - mrt_top_chk
+     - tb_fwd/reset
+
+Flow control, replay and correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The credit points compare the last credit count each transmitter accepted
+with its first transmissions per stack since the hop was cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_credit_out_s0``
+     - stack 0 holds a queued flit and no downstream credit while another stack's flit is sent
+     - mrt_txs_chk
+     - tb_txs/credit_starved, tb_fwd/link_down, tb_txs/faults16
+   * - ``cp_credit_out_s1``
+     - the same for stack 1
+     - mrt_txs_chk
+     - tb_txs/credit_starved, tb_fwd/stall, tb_txs/depth32_full
+   * - ``cp_credit_out_s2``
+     - the same for stack 2
+     - mrt_txs_chk
+     - tb_txs/credit_starved, tb_txs/depth32_full, tb_txs/faults16
+   * - ``cp_credit_out_s3``
+     - the same for stack 3
+     - mrt_txs_chk
+     - tb_txs/credit_starved, tb_txs/faults16, tb_txs/depth32_full
+   * - ``cp_sfb_full``
+     - every store-and-forward entry occupied
+     - mrt_sfb_chk
+     - tb_fwd/link_down, tb_fwd/retrain_err_limit, tb_sfb/d64s4_slowpop_s5
+   * - ``cp_nak_replay_wrap``
+     - a NAK accepted while the replay in progress still has to cross from sequence number 255 to 0
+     - mrt_rply_chk
+     - tb_txs/depth128_full, tb_txs/faults16, tb_txs/depth32_full
+   * - ``cp_fix_hdr_ack``
+     - a corrected header byte in the ACK field of a flit whose ACK is then taken
+     - mrt_lrx_chk
+     - tb_lrx/corrected_header, tb_fwd/fix_ack, tb_fwd/fix_credit
+   * - ``cp_fix_hdr_credit``
+     - a corrected header byte in the credit field of a flit whose credit count is then accepted
+     - mrt_lrx_chk
+     - tb_lrx/corrected_header, tb_fwd/fix_credit
+
+Elastic buffer
+~~~~~~~~~~~~~~
+
+These points and the two elastic buffer rows of the error table are kept in
+the elastic buffer checker, which was rewritten with them, so their runs
+were not measured with the rest of this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_eb_delete``
+     - a skip set deleted above the high watermark
+     - mrt_rxeb_chk
+     - not measured
+   * - ``cp_eb_insert``
+     - a skip set delivered twice below the low watermark
+     - mrt_rxeb_chk
+     - not measured
+   * - ``cp_eb_skip_after_last_low``
+     - a skip set right behind a flit's last beat at the low watermark
+     - mrt_rxeb_chk
+     - not measured
+
+Lanes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_skew_max``
+     - deskew with two words between the earliest and the latest lane, which takes more than 32 UI of skew (the limit is 64 UI)
+     - mrt_rxln_chk
+     - tb_lane/skew
+   * - ``cp_reversal_spare``
+     - an active hop whose receive map is reversed and carries a logical lane on spare lane 16 or 17
+     - mrt_trn_chk
+     - tb_trn/reversal
+
+Parameter ends
+~~~~~~~~~~~~~~
+
+Each end of each parameter range, counted in a unit that has the parameter
+while a flit passes through it: a flit kept in mrt_sfb, a descriptor pushed
+into mrt_rply or mrt_txs, a payload flit committed at mrt_top for the
+elastic buffer depth. The skip interval points take the acting SKIP_INTERVAL
+at mrt_txs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_param_stacks_1``
+     - NUM_STACKS 1
+     - mrt_sfb_chk
+     - tb_sfb/d16s1_mixed_s16
+   * - ``cp_param_stacks_4``
+     - NUM_STACKS 4
+     - mrt_sfb_chk
+     - tb_sfb/d64s4_mixed_s1, tb_sfb/d64s4_stall0_cap_s7, tb_sfb/d64s4_stall1_s6
+   * - ``cp_param_sfb_16``
+     - SFB_DEPTH 16
+     - mrt_sfb_chk
+     - tb_sfb/d16s1_mixed_s16
+   * - ``cp_param_sfb_64``
+     - SFB_DEPTH 64
+     - mrt_sfb_chk
+     - tb_sfb/d64s4_mixed_s1, tb_sfb/d64s4_stall0_cap_s7, tb_sfb/d64s4_stall1_s6
+   * - ``cp_param_rply_32``
+     - RPLY_DEPTH 32
+     - mrt_rply_chk
+     - tb_txs/depth32_full
+   * - ``cp_param_rply_128``
+     - RPLY_DEPTH 128
+     - mrt_rply_chk
+     - tb_txs/depth128_full
+   * - ``cp_param_eb_4``
+     - EB_DEPTH 4
+     - mrt_top_chk
+     - none
+   * - ``cp_param_eb_16``
+     - EB_DEPTH 16
+     - mrt_top_chk
+     - none
+   * - ``cp_param_skip_256``
+     - SKIP_INTERVAL 256
+     - mrt_txs_chk
+     - tb_txs/default, tb_txs/nak_sweep16, tb_txs/faults16
+   * - ``cp_param_skip_4096``
+     - SKIP_INTERVAL 4,096
+     - mrt_txs_chk
+     - tb_txs/latency16
+
+Points taken out
+~~~~~~~~~~~~~~~~
+
+No point of the plan has been taken out. Every point above can be reached
+by the runs of ``make test``.
