@@ -342,10 +342,8 @@ Parameter ends
 Each end of each parameter range, counted in a unit that has the parameter
 while a flit passes through it: a flit kept in mrt_sfb, a descriptor pushed
 into mrt_rply or mrt_txs, a good flit received at mrt_top for the elastic
-buffer depth. Every depth-4 run with payload fails on the known depth-4
-issue, and a failing run writes no coverage data, so the depth-4 point is
-hit by tb_top/eb4_width8_both, which runs both hops at 8 lanes with NOPs
-only. The skip interval points take the acting SKIP_INTERVAL at mrt_txs.
+buffer depth. The skip interval points take the acting SKIP_INTERVAL at
+mrt_txs.
 
 .. list-table::
    :header-rows: 1

@@ -45,8 +45,8 @@ module mrt_top_chk #(
   cover property (@(posedge clk)
       $fell(rst_n) && a_rx_rst_n && b_rx_rst_n && $past(traffic));
 
-  // The depth ends count good flits of either kind, because the only depth-4
-  // runs that pass carry no payload.
+  // The depth ends count good flits of either kind, so that runs without
+  // payload count too.
   cp_param_eb_4 :
   cover property (@(posedge clk) disable iff (!rst_n) EB_DEPTH == 4 && (a_good_flit || b_good_flit));
 
