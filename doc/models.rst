@@ -338,8 +338,72 @@ The ACK during a replay runs as tb_txs ack_in_replay16 and ack_in_replay8. A
 late NAK there names the sender's oldest flit while the receiver model
 already holds newer ones, and the ACK follows 3 or 4 cycles later. The run
 fails if no ACK passes the replay position, and the testbench fails any read
-of a freed entry. The corrupted NOP on an idle hop runs, without the
-low-power step, as tb_lrx idle_nak. The two replay worst cases have no
-directed test yet. tb_txs nak_sweep16 and nak_sweep8 hold the 12-cycle bound
-for NAKs at random offsets, but they do not set up the exact traces above.
-The low-power cases wait for low power.
+of a freed entry. The corrupted NOP on an idle hop runs as tb_lrx idle_nak at
+the unit and, with the low-power step and the lost flit after the wake, as
+tb_fwd lp_nop. The flit in flight at the grant runs as tb_fwd
+lp_flit_at_grant, in the changed form given in the known issues.
+
+The two replay worst cases run in tb_txs, each also at the other width. The
+testbench learns the spacing of the interval skip sets in a warm-up of 3,000
+cycles and then places NAKs that name the flit before the oldest, so every
+unacknowledged flit goes again. In replay_worst8 and replay_worst16_busy
+(case 1) the port is busy with payload, and the NAK is accepted 0 to 7 cycles
+(0 to 3 at 16 lanes) after a flit reached the wire, in the last, second-last
+or third-last flit slot before the interval skip set. The interval is then due
+at the first or second boundary after the NAK, or not at all. In
+replay_worst16 and replay_worst8_read (case 2) one flit is queued into an idle
+port without the bypass, at each cycle offset into a NOP slot in turn, and the
+NAK is accepted 0 to 3 cycles after the first skip set that the port sends
+while the flit is read. Every slot and offset gets at least three NAKs. A run
+fails if a replayed flit reaches the wire more than 12 cycles after the NAK's
+acceptance or if a slot and offset is never reached, and it prints the trace
+of the worst NAK of each. Delays are counted to the wire, that is, with the 3
+cycles of mrt_ftx after the beat leaves mrt_txs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - lanes
+     - NAK placed against
+     - worst replay (cycles)
+     - model worst
+   * - ``replay_worst8``
+     - 8
+     - a flit on the wire
+     - 12
+     - 10
+   * - ``replay_worst8_read``
+     - 8
+     - skip sets during a read
+     - 10
+     - 10
+   * - ``replay_worst16``
+     - 16
+     - skip sets during a read
+     - 8
+     - 8
+   * - ``replay_worst16_busy``
+     - 16
+     - a flit on the wire
+     - 10
+     - 8
+
+Every case holds the 12-cycle bound, but with a flit on the wire the RTL is up
+to 2 cycles slower than the model at both widths, and at 8 lanes it meets the
+bound with no cycle to spare. In the worst trace at 8 lanes (slot 1, offset 6)
+a flit whose first beat reaches the wire 2 cycles after the NAK still goes
+out, where the model takes back a unit in its output pipeline (decision 13).
+It runs from 2 to 10, the interval skip set follows at 10 and the replay at
+12. The worst trace at 16 lanes (slot 0, offset 2) has no such flit. The
+interval skip set goes at 2 and skip sets follow until the replay at 10, so
+there the replay read itself comes later than in the model, which issues it
+in the cycle after the NAK. The sfb stub of tb_txs takes a read at most every
+4 cycles, and we have not checked whether that is the cause.
+
+The exact traces of the model do not occur in the RTL. There the interval does
+not fall due while the port sends skip sets, so an extra skip set is never
+followed by an interval one. With the model's 8-lane stimulus (slot 1, offset
+2) the port sends one skip set at 6 and the replayed flit at 8. At the ports
+of mrt_top the replay bound of 26 and 32 cycles is still held only by the NAK
+checks of the tb_fwd runs.

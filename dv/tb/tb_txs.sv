@@ -40,6 +40,8 @@ module tb_txs;
   int ack_hold_len = 0;
   int ack_in_replay = 0;
   int ack_in_replay_seen = 0;
+  int worst_case = 0;
+  int worst_rounds = 3;
 
   // clock and reset
   logic clk;
@@ -358,6 +360,7 @@ module tb_txs;
     logic [7:0] cr_count;
     bit oow;
     bit timeout;
+    bit directed;
   } ret_item_t;
   ret_item_t ret_q[$];
 
@@ -368,6 +371,38 @@ module tb_txs;
   bit replay_check_seq = 0;
   int replay_worst = 0;
   int replay_count = 0;
+
+  // directed replay worst cases: a NAK placed against a flit on the wire (case 1) or against
+  // the skip sets sent while a chosen flit is read (case 2), at each cycle offset and at each of
+  // the last three flit slots before an interval skip set
+  localparam int WARMUP = 3000;
+  localparam int SLOTS = 3;
+  localparam int OFFSETS = 8;
+  localparam int WIRE_DELAY = 3;
+  localparam int ST_ARMED = 0;
+  localparam int ST_INJECTED = 1;
+  localparam int ST_SCHEDULED = 2;
+  localparam int ST_DRIVEN = 3;
+  localparam int ST_REPLAY = 4;
+  int units_since_skip = 0;
+  int skip_gap = 0;
+  int case_state = ST_ARMED;
+  int case_round = 0;
+  int case_slot = 0;
+  int case_offset = 0;
+  int case_ref = 0;
+  int case_drive = 0;
+  int case_accept = 0;
+  int case_abandoned = 0;
+  int case_no_wait = 0;
+  int case_attempt = 0;
+  int unit_seen = 0;
+  int case_count[SLOTS][OFFSETS];
+  int case_worst[SLOTS][OFFSETS];
+  string case_trace[SLOTS][OFFSETS];
+  // recent starts on the offer side: cycle and kind (0 NOP, 1 payload, 2 skip set)
+  int start_cycle[$];
+  int start_kind[$];
 
   // bypass latency
   bit byp_waiting = 0;
@@ -502,7 +537,9 @@ module tb_txs;
     if (txs_q_pop && !txs_rd_valid) byp_left = 0;
 
     // commits from upstream
-    if (!produce_stop && !flushed_hold() && chance(load_pct) && free_list.size() > 0) begin
+    if (!produce_stop && !flushed_hold() && worst_case != 2 && chance(
+            load_pct
+        ) && free_list.size() > 0) begin
       logic [1:0] stack;
       int entry;
       stack = 2'(below(NS));
@@ -600,6 +637,7 @@ module tb_txs;
       end else if (txs_beat_kind == 2'd2) begin
         skips++;
         if (exp_idx != 0) fail("skip set inside a flit");
+        note_skip();
       end else if (txs_beat_kind == 2'd1) begin
         if (int'(txs_beat_idx) != exp_idx) fail("beat index out of order");
         asm_flit[BEAT_W*txs_beat_idx+:BEAT_W] = txs_beat_data;
@@ -607,6 +645,7 @@ module tb_txs;
         if (txs_beat_idx == 0) begin
           logic [31:0] hdr;
           hdr = txs_beat_data[31:0];
+          note_unit(hdr[1:0] == 2'd1);
           if (hdr[1:0] == 2'd0) begin
             slots_nop++;
             check_header(hdr, 1'b1);
@@ -667,7 +706,216 @@ module tb_txs;
       if (replay_check_seq && seq != replay_expect) begin
         fail($sformatf("replay starts at %0d, expected %0d", seq, replay_expect));
       end
+      if (case_state == ST_REPLAY) case_done(waited);
     end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // directed replay worst cases
+  // ---------------------------------------------------------------------
+  function automatic int unit_cycles();
+    return (lanes == 16) ? 4 : 8;
+  endfunction
+
+  function automatic int case_offsets();
+    return (worst_case == 2) ? 4 : unit_cycles();
+  endfunction
+
+  // case 2 sends skip sets of its own while the flit is read, so it has one slot
+  function automatic int case_slots();
+    return (worst_case == 2) ? 1 : SLOTS;
+  endfunction
+
+  // the slot and offset with the fewest NAKs so far
+  task automatic pick_case();
+    int fewest;
+    fewest = -1;
+    for (int slot = 0; slot < case_slots(); slot++) begin
+      for (int offset = 0; offset < case_offsets(); offset++) begin
+        if (fewest < 0 || case_count[slot][offset] < fewest) begin
+          fewest = case_count[slot][offset];
+          case_slot = slot;
+          case_offset = offset;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit cases_done();
+    for (int slot = 0; slot < case_slots(); slot++) begin
+      for (int offset = 0; offset < case_offsets(); offset++) begin
+        if (case_count[slot][offset] < worst_rounds) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic case_abandon();
+    case_abandoned++;
+    case_attempt++;
+    case_state = ST_ARMED;
+  endtask
+
+  task automatic note_start(input int kind);
+    start_cycle.push_back(cyc);
+    start_kind.push_back(kind);
+    if (start_cycle.size() > 12) begin
+      void'(start_cycle.pop_front());
+      void'(start_kind.pop_front());
+    end
+  endtask
+
+  // The interval skip set closes a run of skip_gap flit slots, so a NAK in slot
+  // skip_gap - case_slot finds the interval due case_slot boundaries later.
+  function automatic bit at_case_slot();
+    return cyc >= WARMUP && skip_gap > 0 && units_since_skip == skip_gap - case_slot;
+  endfunction
+
+  task automatic note_skip();
+    if (cyc < WARMUP && units_since_skip > skip_gap) skip_gap = units_since_skip;
+    units_since_skip = 0;
+    note_start(2);
+    // case 2: the first skip set while the chosen flit is read
+    if (worst_case == 2 && case_state == ST_INJECTED) begin
+      case_ref   = cyc;
+      case_drive = cyc + WIRE_DELAY - 1 + case_offset;
+      case_state = ST_SCHEDULED;
+    end
+  endtask
+
+  task automatic note_unit(input bit payload);
+    units_since_skip++;
+    unit_seen = cyc;
+    note_start(int'(payload));
+    // case 1: a flit or NOP starts, and the NAK follows it onto the wire
+    if (worst_case == 1 && case_state == ST_ARMED && at_case_slot() && !replay_wait &&
+        tb_oldest != tb_next) begin
+      case_ref   = cyc;
+      case_drive = cyc + WIRE_DELAY - 1 + case_offset;
+      case_state = ST_SCHEDULED;
+    end
+    // case 2: the chosen flit went out without a wait
+    if (worst_case == 2 && case_state == ST_INJECTED && payload) begin
+      case_no_wait++;
+      case_abandon();
+    end
+  endtask
+
+  task automatic step_case();
+    if (worst_case == 0 || produce_stop) return;
+    if (case_state == ST_ARMED) pick_case();
+
+    // case 2: one flit into an idle port, read from the RAM
+    // The flit goes in away from the interval skip set, so the first skip set after it is one
+    // sent for the read, and at every cycle offset into a NOP slot in turn.
+    if (worst_case == 2 && case_state == ST_ARMED && cyc >= WARMUP && skip_gap > 0 &&
+        units_since_skip >= 2 && units_since_skip <= skip_gap - 3 &&
+        cyc == unit_seen + case_attempt % unit_cycles() && !replay_wait &&
+        tb_oldest == tb_next && byp_left == 0 && free_list.size() > 0 && stack_q[0].size() == 0 &&
+        cr_used[0] < cr_limit[0]) begin
+      int entry;
+      entry = free_list.pop_front();
+      flit_mem[entry] = make_flit(8'd0, 24'(next_id[0]));
+      next_id[0]++;
+      produced[0]++;
+      entry_state[entry] = ST_QUEUED;
+      stack_q[0].push_back(entry);
+      case_state = ST_INJECTED;
+    end
+
+    // the NAK names the flit before the oldest, so every unacknowledged flit goes again
+    if (case_state == ST_SCHEDULED && cyc == case_drive) begin
+      if (tb_oldest != tb_next && !replay_wait) begin
+        ret_item_t item;
+        item.arrive = cyc;
+        item.ack = tb_oldest - 1;
+        item.nak = 1'b1;
+        item.cr_stack = 0;
+        item.cr_count = 8'(rx_granted[0]);
+        item.oow = 0;
+        item.timeout = 0;
+        item.directed = 1;
+        ret_q.push_front(item);
+        case_state = ST_DRIVEN;
+      end else begin
+        case_abandon();
+      end
+    end else if (case_state == ST_SCHEDULED && cyc > case_drive) begin
+      case_abandon();
+    end else if (case_state == ST_DRIVEN && cyc > case_drive + 50) begin
+      case_abandon();
+    end else if (case_state == ST_REPLAY && !replay_wait) begin
+      // an ACK took every flit of the replay
+      case_abandon();
+    end else if (case_state == ST_INJECTED && cyc > WARMUP && stack_q[0].size() == 0 &&
+                 tb_oldest == tb_next) begin
+      case_abandon();
+    end
+  endtask
+
+  // the NAK goes out in the planned cycle, or the attempt is dropped
+  task automatic case_driven();
+    if (case_state != ST_DRIVEN) return;
+    if (cyc != case_drive) begin
+      case_abandon();
+      return;
+    end
+    case_accept = cyc;
+    case_state  = ST_REPLAY;
+  endtask
+
+  // The trace gives each start on the wire in cycles from the NAK's acceptance. An offer seen
+  // in cycle c was made in c - 1 and is on the wire WIRE_DELAY cycles later.
+  task automatic case_done(input int waited);
+    int on_wire;
+    string trace;
+    on_wire = waited + WIRE_DELAY;
+    trace   = "";
+    foreach (start_cycle[k]) begin
+      int at;
+      at = start_cycle[k] - 1 + WIRE_DELAY - case_accept;
+      if (k == start_cycle.size() - 1) begin
+        trace = {trace, $sformatf(" %0d:replay", at)};
+      end else if (at > -unit_cycles()) begin
+        trace = {
+          trace,
+          $sformatf(
+              " %0d:%s", at, (start_kind[k] == 2) ? "skip" : (start_kind[k] == 1) ? "flit" : "nop"
+          )
+        };
+      end
+    end
+    case_count[case_slot][case_offset]++;
+    if (on_wire > case_worst[case_slot][case_offset]) begin
+      case_worst[case_slot][case_offset] = on_wire;
+      case_trace[case_slot][case_offset] = trace;
+    end
+    case_round++;
+    case_attempt++;
+    case_state = ST_ARMED;
+  endtask
+
+  task automatic report_cases();
+    int worst;
+    int model;
+    worst = 0;
+    model = (lanes == 16) ? 8 : 10;
+    $display(
+        "interval skip set every %0d flit slots, %0d NAKs placed, %0d abandoned, %0d reads without a wait",
+        skip_gap, case_round, case_abandoned, case_no_wait);
+    if (skip_gap == 0) fail("no interval skip set in the warm-up");
+    for (int slot = 0; slot < case_slots(); slot++) begin
+      for (int offset = 0; offset < case_offsets(); offset++) begin
+        $display("  slot %0d, offset %0d: %0d NAKs, worst %0d cycles, trace%s", slot, offset,
+                 case_count[slot][offset], case_worst[slot][offset], case_trace[slot][offset]);
+        if (case_count[slot][offset] < worst_rounds) fail("directed NAK case not reached");
+        if (case_worst[slot][offset] > worst) worst = case_worst[slot][offset];
+      end
+    end
+    $display(
+        "replay worst case %0d: %0d cycles from the NAK to the wire at %0d lanes (bound 12, model %0d)",
+        worst_case, worst, lanes, model);
+    if (worst > 12) fail("replay later than 12 cycles after the NAK");
   endtask
 
   task automatic check_flit(input logic [FLIT_W-1:0] flit);
@@ -772,6 +1020,7 @@ module tb_txs;
       if (chance(5)) item.cr_count = item.cr_count - 8'(1 + below(100));
       item.oow = 0;
       item.timeout = 0;
+      item.directed = 0;
       ret_q.push_back(item);
       ret_next = cyc + 4 + below(6);
     end
@@ -784,6 +1033,7 @@ module tb_txs;
       item.cr_count = 8'(rx_granted[0]);
       item.oow = 0;
       item.timeout = 0;
+      item.directed = 0;
       ret_q.push_front(item);
       if (ack_in_replay > 0) push_ack_in_replay();
     end
@@ -800,6 +1050,7 @@ module tb_txs;
       item.cr_count = 8'(rx_granted[0]);
       item.oow = 1;
       item.timeout = 0;
+      item.directed = 0;
       ret_q.push_front(item);
     end
   endtask
@@ -844,6 +1095,7 @@ module tb_txs;
     end else if (ret_q.size() > 0 && ret_q[0].arrive <= cyc && down == 0 && !return_stop) begin
       ret_item_t item;
       item = ret_q.pop_front();
+      if (item.directed) case_driven();
       lrx_rxack_valid <= 1'b1;
       lrx_rxack_seq <= item.ack;
       lrx_rxack_nak <= item.nak;
@@ -1083,6 +1335,7 @@ module tb_txs;
       step_ftx();
       step_sfb();
       step_receiver();
+      step_case();
       step_return();
       step_local();
       step_link();
@@ -1115,6 +1368,8 @@ module tb_txs;
     void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
     void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
     void'($value$plusargs("ack_in_replay=%d", ack_in_replay));
+    void'($value$plusargs("worst_case=%d", worst_case));
+    void'($value$plusargs("worst_rounds=%d", worst_rounds));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
@@ -1123,6 +1378,13 @@ module tb_txs;
       free_list.push_back(e);
     end
     for (int k = 0; k < 8; k++) rd_at[k] = -1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        case_count[slot][offset] = 0;
+        case_worst[slot][offset] = 0;
+        case_trace[slot][offset] = "";
+      end
+    end
     for (int s = 0; s < NS; s++) begin
       next_id[s] = 0;
       picks[s]   = 0;
@@ -1136,7 +1398,9 @@ module tb_txs;
     repeat (5) @(posedge clk);
     link_start = 1;
 
-    while (cyc < cycles && errors == 0) @(posedge clk);
+    while ((cyc < cycles || (worst_case != 0 && !cases_done())) && errors == 0 &&
+           cyc < cycles + 20000)
+    @(posedge clk);
     produce_stop = 1;
     // let everything drain
     begin
@@ -1205,6 +1469,7 @@ module tb_txs;
       $display("ACKs that passed the replay position: %0d", ack_in_replay_seen);
       if (ack_in_replay_seen == 0) fail("no ACK passed the replay position");
     end
+    if (worst_case != 0) report_cases();
     if (flush_ack && flush_mixed == 0) begin
       fail("no link down with acknowledged flits still in the ring");
     end
