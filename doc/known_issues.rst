@@ -139,13 +139,21 @@ failing.
        range_skip256 and range_skip4096 pass. range_eb4 fails with the
        elastic buffer at depth 4 (row above).
    * - Counterexamples of the models as directed tests
-     - doc/models.rst lists them as directed cases. The ACK during a replay
-       and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
-       and ack_in_replay8, tb_lrx idle_nak). The replay worst cases at 8 and
-       16 lanes are held only by the 12-cycle bound of the tb_txs NAK sweeps
-       and have no directed test, and the low-power ones run against mrt_lpc
-       alone in tb_lpc and at the top level in tb_fwd lp_order_a, lp_order_b
-       and lp_flit_at_grant, the last in a changed form (next row).
+     - Each case of doc/models.rst has a directed test. The ACK during a
+       replay and the idle-hop NOP run as tb_txs ack_in_replay16 and
+       ack_in_replay8, tb_lrx idle_nak and tb_fwd lp_nop, and the low-power
+       ones against mrt_lpc alone in tb_lpc and at the top level in tb_fwd
+       lp_order_a, lp_order_b and lp_flit_at_grant, the last in a changed
+       form (next row). The replay worst cases run at the unit as tb_txs
+       replay_worst8, replay_worst8_read, replay_worst16 and
+       replay_worst16_busy, which place NAKs at every cycle offset against a
+       flit on the wire and against the skip sets of a read. All hold the
+       12-cycle bound, but with a flit on the wire the replay takes 12 cycles
+       at 8 lanes and 10 at 16 lanes, 2 more than the transmit pipeline
+       model's worst case. At 8 lanes a flit that reaches the wire 2 cycles
+       after the NAK is not taken back, and no cycle is left to spare. The model's own traces do not occur in the RTL. At the ports
+       the replay bound has no directed test and rests on the NAK checks of
+       the tb_fwd runs.
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit
