@@ -50,28 +50,36 @@ failing.
        read samples flops launched by an asynchronous clock while they may be
        changing. Best figure: depth 8 at 300 ppm of either sign at skip
        intervals of 256 to 3,333 (tb_rxeb d8_ppm*300_*).
-   * - Credit check at a link down (testbench, fixed)
-     - The credit check of the tb_fwd reference model counted the entries that
-       the retimer gives back at a link down only when the neighbor of the
-       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
-       its own link down, as the interface specification asks (Link down), and
-       neighbor B can see the new grants about 570 ns before neighbor A clears.
-       A hop that went down while the other hop's stacks held their whole share
-       toward it therefore showed up as an over-grant on the other hop, as in
-       the depth-4 runs below. With the plusargs of retrain_rx_reset_eb4 on a
-       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
-       retimer took hop A down at 214,981 ns and the check reported stack 0 of
-       port B granted 12 with none acknowledged (limit 10).
-       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
-       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
-       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
-       duplicate error. tb_fwd now watches the link-down pulse of each port,
-       and the model counts the entries as freed from that cycle. Both runs
-       still end at the watchdog for the depth-4 reason above. The check still
-       takes every credit granted before a link down as freed, so right after a
-       link down it misses an over-grant smaller than the credits the other hop
-       held at that moment. link_down, link_down_busy and link_down_arrivals
-       pass with the change.
+   * - Credit check at a link down (testbench)
+     - The credit check of the tb_fwd reference model counts, per receiving
+       port and stack, the credits the neighbor holds unused plus the entries
+       its flits occupy in the retimer, against 4 + POOL_CAP and SFB_DEPTH.
+       It knows each flit by source, stack and index, and takes an entry as
+       released when the far neighbor acknowledges that flit or a later one
+       of its stack, since a stack leaves the buffer in order. At a link down
+       the retimer gives back the entries of exactly the flits it committed
+       from the other neighbor before that cycle (interface specification,
+       Link down). The model learns how many when the first flit committed
+       after the link down reaches the far neighbor on the new link, and
+       checks the grants made in between at that point. A flit that reaches
+       the far neighbor before it clears, or within 1 us of the link down, is
+       taken as one sent before. If no such flit
+       comes, the window closes at the end of the run with every flit sent
+       before the link down taken as given back. tb_link_self selfcheck
+       grants one credit over the limit right after a link down. The check
+       catches it, and the earlier check, which took every credit granted
+       before a link down as freed, did not. Two allowances remain, both in
+       the retimer's favor. An acknowledgment counts when the neighbor sends
+       it, not when the retimer receives it. After a neighbor's own link is
+       cleared, flits of its old link still in the retimer are not counted
+       against the new grants. In link_down, link_down_busy and
+       link_down_arrivals hop B goes down once, every stack of port A
+       settles by a later commit, and port A has at most 28 entries of a
+       stack granted or occupied (its limit, in link_down and
+       link_down_busy) and 64 in total. These runs and flow, reset,
+       lp_reset, retrain_ctrl, retrain_detect, retrain_err_limit,
+       retrain_idle_limit, retrain_rx_reset_a and retrain_rx_reset_b pass
+       with the change.
    * - 300 ppm at a skip interval of 4,096
      - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
        and d16_ppmm300_int4096 fail, the +300 ppm runs on overflow and the

@@ -258,9 +258,17 @@ module tb_link_self;
     check(l1.ups == 2 && l2.ups == 2, "link-ups");
   endtask
 
+  function automatic bit [2047:0] stack3_flit(input int index);
+    bit [2047:0] flit;
+    flit = tb_refmodel::make_payload(1, 3, index);
+    flit[31:0] = make_hdr(TYPE_PAYLOAD, 2'd3, 8'(index), 8'd0, 1'b0, 2'd0, 8'd0);
+    return flit_set_crc(flit);
+  endfunction
+
   // the scoreboard must flag each kind of damage it is there to catch
   task automatic run_selfcheck();
     tb_refmodel model;
+    tb_refmodel down;
     bit [2047:0] flit[6];
     int expected;
     model = new("mutant");
@@ -314,6 +322,35 @@ module tb_link_self;
     model.credit_update(0, 2, 29);
     expected++;
     check(model.errors == expected, "credits beyond 4 + POOL_CAP not caught");
+
+    // A link down of hop 0 gives back only the flits of port 1 committed before it. The first
+    // later commit at the far end tells how many, and the grants in between are checked then.
+    down = new("link down");
+    down.print_limit = 0;
+    down.credit_check = 1'b1;
+    for (int i = 0; i < 10; i++) down.sent(1, 3, i);
+    down.credit_update(1, 3, 10);
+    for (int i = 0; i < 4; i++) begin
+      down.received(0, stack3_flit(i));
+      down.ack_sent(0, 3);
+    end
+    down.credit_update(1, 3, 30);
+    down.hop_down(0);
+    down.hop_flushed(0);
+    down.credit_update(1, 3, 35);
+    down.link_cleared(0);
+    #(2us);
+    down.received(0, stack3_flit(7));
+    check(down.errors == 0, "grants within the limit after a link down flagged");
+    down.ack_sent(0, 3);
+    down.hop_flushed(0);
+    down.credit_update(1, 3, 37);
+    check(down.errors == 0, "grants flagged before the link down was settled");
+    down.link_cleared(0);
+    #(2us);
+    down.received(0, stack3_flit(8));
+    check(down.errors == 1, "one credit over the limit after a link down not caught");
+    expected += down.errors;
     $display("selfcheck: %0d injected faults caught", expected);
   endtask
 

@@ -39,9 +39,33 @@ class tb_refmodel;
   int sfb_depth;
   int pool_cap[4];
   longint granted[2][4];  // count the retimer granted to neighbor p, as p accepted it
-  longint acked[2][4];  // flits neighbor p has acknowledged on the wire, by stack
   longint worst_stack[2];
   longint worst_total[2];
+
+  // Entries are counted by flit index per source and stack. The retimer releases the entries of
+  // a stack in index order, so the first released[p][s] flits of stack s from neighbor p hold
+  // no entry any more. Neighbor p's current link starts at index epoch[p][s].
+  longint next_index[2][4];
+  longint epoch[2][4];
+  longint released[2][4];
+  int commit_source[2][$];
+  int commit_stack[2][$];
+  longint commit_index[2][$];
+
+  // A link down gives back every entry committed before it, a number we learn only when the
+  // first later commit reaches the far neighbor, so the checks of that window wait until then.
+  bit open[2][4];
+  longint open_limit[2][4];
+  longint open_peak[2][4];
+  longint open_peak_grant[2][4];
+  real open_peak_time[2][4];
+  longint total_peak[2];
+  real total_peak_time[2];
+  bit old_window[2];
+  bit cleared_since_commit[2];
+  real flush_time[2];
+  int settled_by_commit[2];
+  int settled_by_sent[2];
 
   // link down of a hop seen at the retimer, by port
   bit down_marked[2];
@@ -58,12 +82,22 @@ class tb_refmodel;
       down_marked[p] = 1'b0;
       worst_stack[p] = 0;
       worst_total[p] = 0;
+      old_window[p] = 1'b0;
+      flush_time[p] = -1.0e9;
+      settled_by_commit[p] = 0;
+      settled_by_sent[p] = 0;
+      cleared_since_commit[p] = 1'b1;
+      total_peak[p] = 0;
+      total_peak_time[p] = 0.0;
       for (int s = 0; s < 4; s++) begin
         sent_count[p][s] = 0;
         delivered[p][s] = 0;
         lost[p][s] = 0;
         granted[p][s] = 0;
-        acked[p][s] = 0;
+        next_index[p][s] = 0;
+        epoch[p][s] = 0;
+        released[p][s] = 0;
+        open[p][s] = 1'b0;
       end
     end
   endfunction
@@ -102,6 +136,8 @@ class tb_refmodel;
     entry.sent_time = $realtime;
     expected[port][stack].push_back(entry);
     sent_count[port][stack]++;
+    if (longint'(index) + 1 > next_index[port][stack])
+      next_index[port][stack] = longint'(index) + 1;
   endfunction
 
   // neighbor `port` commits a good payload flit
@@ -116,6 +152,8 @@ class tb_refmodel;
     tag_stack = int'(flit[8*TAG_STACK_BYTE+:8]);
     index = int'(flit[8*TAG_INDEX_BYTE+:32]);
     stack = int'(flit[3:2]);
+    note_commit(port, source, tag_stack, index,
+                (mark & 8'hFC) == TAG_MARK && source <= 1 && tag_stack < num_stacks);
 
     if ((mark & 8'hFC) != TAG_MARK || source > 1 || tag_stack >= num_stacks) begin
       fail($sformatf(
@@ -195,22 +233,40 @@ class tb_refmodel;
     if (!down_marked[port])
       for (int s = 0; s < 4; s++)
         foreach (expected[1-port][s][k]) expected[1-port][s][k].lossy = 1'b1;
+    // A new link starts its credit count at 0. Its own flits still held in the retimer are not
+    // counted against the new grants, which keeps the check on the safe side.
+    settle_all(port);
     for (int s = 0; s < 4; s++) begin
-      // The flush frees at most what was granted toward the hop, and the new count starts at 0.
       granted[port][s] = 0;
-      acked[1-port][s] = 0;
-      acked[port][s] = granted[1-port][s];
+      epoch[port][s]   = next_index[port][s];
     end
+    commit_source[port].delete();
+    commit_stack[port].delete();
+    commit_index[port].delete();
+    old_window[port] = 1'b0;
+    cleared_since_commit[port] = 1'b1;
   endfunction
 
-  // The retimer discards its queue toward the hop to `port` at its own link down and gives the
-  // entries back to the other hop's stacks at once, some hundred cycles before the neighbor
-  // receives TRN_DOWN and clears. We count them as freed from that cycle, or a full queue
-  // toward the downed hop shows up as an over-grant on the other hop.
+  // The retimer discards its queue toward the hop to `port` at its own link down and gives back
+  // the entries of every flit it committed from the other neighbor before that cycle, and no
+  // other. Flits committed later wait for the hop, so the first of them to reach the neighbor
+  // of `port` on a new link tells how many were given back. Until then at most the flits sent
+  // so far can have been committed.
   function void hop_flushed(int port);
-    for (int s = 0; s < 4; s++) begin
-      if (acked[port][s] < granted[1-port][s]) acked[port][s] = granted[1-port][s];
+    int source;
+    source = 1 - port;
+    settle_all(source);
+    // flits still in flight toward the neighbor arrive before it clears, and are not later ones
+    old_window[port]   = !cleared_since_commit[port];
+    flush_time[port]   = $realtime;
+    total_peak[source] = -1;
+    for (int s = 0; s < num_stacks; s++) begin
+      open[source][s] = 1'b1;
+      open_limit[source][s] = next_index[source][s];
+      open_peak[source][s] = -1;
+      open_peak_grant[source][s] = 0;
     end
+    credit_sample(source, 0);
   endfunction
 
   // The retimer took the hop to `port` down now. Only flits sent toward it so far may be lost.
@@ -256,45 +312,144 @@ class tb_refmodel;
   endfunction
 
   // Both numbers are taken as seen by the neighbors. The acknowledgments counted are those already
-  // on the wire, so the retimer can only have freed fewer entries than that, and the check never
-  // fails a retimer that holds the invariant.
-  function void credit_update(int port, int stack, longint count);
-    longint held;
-    longint total;
-    int cap;
-    granted[port][stack] = count;
-    if (!credit_check) return;
-    cap = (pool_cap[stack] > sfb_depth - 4 * num_stacks) ? sfb_depth - 4 * num_stacks :
+  // on the wire, so the retimer can only have released fewer entries than that, and the check
+  // never fails a retimer that holds the invariant.
+  function int stack_cap(int stack);
+    return (pool_cap[stack] > sfb_depth - 4 * num_stacks) ? sfb_depth - 4 * num_stacks :
         pool_cap[stack];
-    held = granted[port][stack] - acked[1-port][stack];
-    if (held > worst_stack[port]) worst_stack[port] = held;
-    if (held > 64'(4 + cap))
+  endfunction
+
+  // granted but unused, plus committed and not released
+  function longint held(int port, int stack, longint gone);
+    if (gone < epoch[port][stack]) return granted[port][stack];
+    return granted[port][stack] + epoch[port][stack] - gone;
+  endfunction
+
+  function void check_stack(int port, int stack, longint value, longint count, real at);
+    if (value > worst_stack[port]) worst_stack[port] = value;
+    if (value > 64'(4 + stack_cap(stack)))
       fail($sformatf(
-           "retimer granted port %0d stack %0d up to %0d while %0d are acknowledged downstream (limit %0d)",
+           "retimer granted port %0d stack %0d up to %0d at %0t while it held %0d (limit %0d)",
            port,
            stack,
-           granted[port][stack],
-           acked[1-port][stack],
-           4 + cap
+           count,
+           at,
+           value,
+           4 + stack_cap(
+               stack
+           )
            ));
-    total = 0;
-    for (int s = 0; s < num_stacks; s++) total += granted[port][s] - acked[1-port][s];
-    if (total > worst_total[port]) worst_total[port] = total;
-    if (total > longint'(sfb_depth))
+  endfunction
+
+  function void check_total(int port, longint value, real at);
+    if (value > worst_total[port]) worst_total[port] = value;
+    if (value > longint'(sfb_depth))
       fail($sformatf(
-           "retimer holds %0d entries granted or occupied for port %0d (SFB_DEPTH %0d)",
-           total,
+           "retimer holds %0d entries granted or occupied for port %0d at %0t (SFB_DEPTH %0d)",
+           value,
            port,
+           at,
            sfb_depth
            ));
   endfunction
 
+  function bit any_open(int port);
+    for (int s = 0; s < 4; s++) if (open[port][s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Stacks in an open window keep the largest grant plus epoch start, from which the entries
+  // given back are taken once known.
+  function void credit_sample(int port, int stack);
+    longint total;
+    if (!credit_check) return;
+    total = 0;
+    for (int s = 0; s < num_stacks; s++) begin
+      if (open[port][s]) begin
+        total += granted[port][s] + epoch[port][s];
+      end else begin
+        total += held(port, s, released[port][s]);
+      end
+    end
+    if (open[port][stack]) begin
+      if (granted[port][stack] + epoch[port][stack] > open_peak[port][stack]) begin
+        open_peak[port][stack] = granted[port][stack] + epoch[port][stack];
+        open_peak_grant[port][stack] = granted[port][stack];
+        open_peak_time[port][stack] = $realtime;
+      end
+    end else begin
+      check_stack(port, stack, held(port, stack, released[port][stack]), granted[port][stack],
+                  $realtime);
+    end
+    if (any_open(port)) begin
+      if (total > total_peak[port]) begin
+        total_peak[port] = total;
+        total_peak_time[port] = $realtime;
+      end
+    end else begin
+      check_total(port, total, $realtime);
+    end
+  endfunction
+
+  // close the window of one stack, `count` flits of which were committed before the link down
+  function void settle(int port, int stack, longint count, bit by_commit);
+    longint gone;
+    longint value;
+    if (!open[port][stack]) return;
+    open[port][stack] = 1'b0;
+    if (by_commit) settled_by_commit[port]++;
+    else settled_by_sent[port]++;
+    if (count > open_limit[port][stack]) count = open_limit[port][stack];
+    if (count > released[port][stack]) released[port][stack] = count;
+    gone = (released[port][stack] > epoch[port][stack]) ? released[port][stack] : epoch[port][stack];
+    if (open_peak[port][stack] >= 0) begin
+      value = open_peak[port][stack] - gone;
+      check_stack(port, stack, value, open_peak_grant[port][stack], open_peak_time[port][stack]);
+    end
+    if (total_peak[port] >= 0) total_peak[port] -= gone;
+    if (!any_open(port) && total_peak[port] >= 0) begin
+      check_total(port, total_peak[port], total_peak_time[port]);
+      total_peak[port] = -1;
+    end
+  endfunction
+
+  function void settle_all(int port);
+    for (int s = 0; s < 4; s++) settle(port, s, open_limit[port][s], 1'b0);
+  endfunction
+
+  function void credit_update(int port, int stack, longint count);
+    granted[port][stack] = count;
+    credit_sample(port, stack);
+  endfunction
+
+  // neighbor `port` committed a flit, from the other neighbor's stack and index
+  function void note_commit(int port, int source, int stack, int index, bit valid);
+    commit_source[port].push_back(valid ? source : -1);
+    commit_stack[port].push_back(stack);
+    commit_index[port].push_back(longint'(index));
+    cleared_since_commit[port] = 1'b0;
+    // A new link takes microseconds to train, so a commit soon after the flush is an old flit.
+    if (valid && source != port && !old_window[port] && $realtime - flush_time[port] > 1000.0)
+      settle(source, stack, longint'(index), 1'b1);
+  endfunction
+
+  // Neighbor `port` acknowledged its oldest unacknowledged commit, of `stack`. Flits of a stack
+  // leave the retimer in order, so every earlier index of that stack is released too.
   function void ack_sent(int port, int stack);
-    acked[port][stack]++;
+    int source;
+    longint index;
+    if (commit_source[port].size() == 0) return;
+    source = commit_source[port].pop_front();
+    index  = commit_index[port].pop_front();
+    if (commit_stack[port].pop_front() != stack)
+      fail($sformatf("neighbor %0d acknowledged stack %0d out of its commit order", port, stack));
+    if (source < 0 || source == port) return;
+    if (index + 1 > released[source][stack]) released[source][stack] = index + 1;
   endfunction
 
   // end of test: every flit delivered, or lost only where that was allowed
   function void final_check(string what);
+    for (int p = 0; p < 2; p++) settle_all(p);
     for (int p = 0; p < 2; p++) begin
       for (int s = 0; s < num_stacks; s++) begin
         while (expected[p][s].size() > 0 && expected[p][s][0].lossy) begin
@@ -338,6 +493,16 @@ class tb_refmodel;
           worst_stack[1],
           worst_total[0],
           worst_total[1]
+      );
+    if (credit_check && settled_by_commit[0] + settled_by_commit[1] + settled_by_sent[0] +
+                            settled_by_sent[1] > 0)
+      $display(
+          "%s: stacks after a link down settled by a later commit %0d %0d, by the flits sent %0d %0d",
+          name,
+          settled_by_commit[0],
+          settled_by_commit[1],
+          settled_by_sent[0],
+          settled_by_sent[1]
       );
   endfunction
 
