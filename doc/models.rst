@@ -348,9 +348,10 @@ testbench learns the spacing of the interval skip sets in a warm-up of 3,000
 cycles and then places NAKs that name the flit before the oldest, so every
 unacknowledged flit goes again. In replay_worst8 and replay_worst16_busy
 (case 1) the port is busy with payload, and the NAK is accepted 0 to 7 cycles
-(0 to 3 at 16 lanes) after a flit reached the wire, in the last, second-last
-or third-last flit slot before the interval skip set. The interval is then due
-at the first or second boundary after the NAK, or not at all. In
+(0 to 3 at 16 lanes) after a flit reached the wire (the offset), in the last,
+second-last or third-last flit slot before the interval skip set (slot 0, 1
+or 2). The interval is then due at the first or second boundary after the
+NAK, or not at all. In
 replay_worst16 and replay_worst8_read (case 2) one flit is queued into an idle
 port without the bypass, at each cycle offset into a NOP slot in turn, and the
 NAK is accepted 0 to 3 cycles after the first skip set that the port sends
