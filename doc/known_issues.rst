@@ -78,8 +78,11 @@ failing.
        stack granted or occupied (its limit, in link_down and
        link_down_busy) and 64 in total. These runs and flow, reset,
        lp_reset, retrain_ctrl, retrain_detect, retrain_err_limit,
-       retrain_idle_limit, retrain_rx_reset_a and retrain_rx_reset_b pass
-       with the change.
+       retrain_idle_limit, retrain_rx_reset_a, retrain_rx_reset_b,
+       range_low, random_small and random_stacks2 pass with the change. A
+       run that ends at the watchdog stops before its open windows are
+       checked. retrain_rx_reset_eb4 does so for the depth-4 reason above,
+       after hop A goes down at 214,981 ns.
    * - 300 ppm at a skip interval of 4,096
      - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
        and d16_ppmm300_int4096 fail, the +300 ppm runs on overflow and the
