@@ -26,18 +26,6 @@ failing.
        placement, clock tree or routing has been run on the whole design,
        and the figures are from the design before the link-down drain and
        progress changes.
-   * - tb_rxeb checks the earlier watermarks
-     - tb_rxeb checks rxeb_fill against the watermarks of the earlier buffer
-       (2 at depth 4, 3 at depths 8 and 16), while the fill now counts half
-       beats and a skip set passes once at 3 and 4. Of its 42 runs other than
-       300 ppm at 4,096, 37 therefore fail on lines such as "skip passed once
-       at fill 4" although no beat is lost, repeated or corrupted, and they
-       are listed in known_failing.txt. The other five meet no skip set at
-       fill 4. A copy of the testbench with the marks set to 3 and 4 passes
-       every run of the list except the four 300 ppm runs at 4,096 (row
-       below), and 22 more runs at depth 4 (8 lanes at 300 ppm and skip
-       intervals 1,024 and 3,333, receive and core resets, pauses, the corner
-       and gap modes, 0 ppm at five phases, 200 and 240 ppm at 4,096).
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
@@ -69,29 +57,38 @@ failing.
        mark. tb_rxeb gap runs (one empty beat time ahead of some
        skip sets, 0 ppm) pass at every depth with the marks of the
        specification.
-   * - Credit check at a link down (testbench, fixed)
-     - The credit check of the tb_fwd reference model counted the entries that
-       the retimer gives back at a link down only when the neighbor of the
-       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
-       its own link down, as the interface specification asks (Link down), and
-       neighbor B can see the new grants about 570 ns before neighbor A clears.
-       A hop that went down while the other hop's stacks held their whole share
-       toward it therefore showed up as an over-grant on the other hop, as in
-       the depth-4 runs that follow. With the plusargs of retrain_rx_reset_eb4 on a
-       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
-       retimer took hop A down at 214,981 ns and the check reported stack 0 of
-       port B granted 12 with none acknowledged (limit 10).
-       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
-       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
-       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
-       duplicate error. tb_fwd now watches the link-down pulse of each port,
-       and the model counts the entries as freed from that cycle, and
-       retrain_rx_reset_eb4 passes with the redesigned elastic buffer. The
-       check still
-       takes every credit granted before a link down as freed, so right after a
-       link down it misses an over-grant smaller than the credits the other hop
-       held at that moment. link_down, link_down_busy and link_down_arrivals
-       pass with the change.
+   * - Credit check at a link down (testbench)
+     - The credit check of the tb_fwd reference model counts, per receiving
+       port and stack, the credits the neighbor holds unused plus the entries
+       its flits occupy in the retimer, against 4 + POOL_CAP and SFB_DEPTH.
+       It knows each flit by source, stack and index, and takes an entry as
+       released when the far neighbor acknowledges that flit or a later one
+       of its stack, since a stack leaves the buffer in order. At a link down
+       the retimer gives back the entries of exactly the flits it committed
+       from the other neighbor before that cycle (interface specification,
+       Link down). The model learns how many when the first flit committed
+       after the link down reaches the far neighbor on the new link, and
+       checks the grants made in between at that point. A flit that reaches
+       the far neighbor before it clears, or within 1 us of the link down, is
+       taken as one sent before. If no such flit
+       comes, the window closes at the end of the run with every flit sent
+       before the link down taken as given back. tb_link_self selfcheck
+       grants one credit over the limit right after a link down. The check
+       catches it, and the earlier check, which took every credit granted
+       before a link down as freed, did not. Two allowances remain, both in
+       the retimer's favor. An acknowledgment counts when the neighbor sends
+       it, not when the retimer receives it. After a neighbor's own link is
+       cleared, flits of its old link still in the retimer are not counted
+       against the new grants. In link_down, link_down_busy and
+       link_down_arrivals hop B goes down once, every stack of port A
+       settles by a later commit, and port A has at most 28 entries of a
+       stack granted or occupied (its limit, in link_down and
+       link_down_busy) and 64 in total. These runs and flow, reset,
+       lp_reset, retrain_ctrl, retrain_detect, retrain_err_limit,
+       retrain_idle_limit, retrain_rx_reset_a, retrain_rx_reset_b,
+       range_low, random_small and random_stacks2 pass with the change. A
+       run that ends at the watchdog stops before its open windows are
+       checked.
    * - 300 ppm at a skip interval of 4,096
      - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
        and d16_ppmm300_int4096 fail, the +300 ppm runs on the overflow flag
@@ -192,13 +189,21 @@ failing.
        16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16),
        range_skip256, range_skip4096 and range_eb4 pass.
    * - Counterexamples of the models as directed tests
-     - doc/models.rst lists them as directed cases. The ACK during a replay
-       and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
-       and ack_in_replay8, tb_lrx idle_nak). The replay worst cases at 8 and
-       16 lanes are held only by the 12-cycle bound of the tb_txs NAK sweeps
-       and have no directed test, and the low-power ones run against mrt_lpc
-       alone in tb_lpc and at the top level in tb_fwd lp_order_a, lp_order_b
-       and lp_flit_at_grant, the last in a changed form (next row).
+     - Each case of doc/models.rst has a directed test. The ACK during a
+       replay and the idle-hop NOP run as tb_txs ack_in_replay16 and
+       ack_in_replay8, tb_lrx idle_nak and tb_fwd lp_nop, and the low-power
+       ones against mrt_lpc alone in tb_lpc and at the top level in tb_fwd
+       lp_order_a, lp_order_b and lp_flit_at_grant, the last in a changed
+       form (next row). The replay worst cases run at the unit as tb_txs
+       replay_worst8, replay_worst8_read, replay_worst16 and
+       replay_worst16_busy, which place NAKs at every cycle offset against a
+       flit on the wire and against the skip sets of a read. All hold the
+       12-cycle bound, but with a flit on the wire the replay takes 12 cycles
+       at 8 lanes and 10 at 16 lanes, 2 more than the transmit pipeline
+       model's worst case. At 8 lanes a flit that reaches the wire 2 cycles
+       after the NAK is not taken back, and no cycle is left to spare. The model's own traces do not occur in the RTL. At the ports
+       the replay bound has no directed test and rests on the NAK checks of
+       the tb_fwd runs.
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit
