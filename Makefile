@@ -59,12 +59,36 @@ elab:
 model:
 	@scripts/run_models.sh
 
+# Every task of every proof runs as its own sby job under a wall-clock limit,
+# FORMAL_JOBS at a time. A task passes only if sby writes PASS to its status
+# file, so a failure, an UNKNOWN, an error or a cut by the limit fails the target.
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_LIMIT ?= 600
+PROOFS ?= $(wildcard dv/formal/*.sby)
+
 formal:
-	@ls dv/formal/*.sby >/dev/null || { echo "FAIL no proofs found"; exit 1; }
-	@set -e; for sby_file in dv/formal/*.sby; do \
-	  echo "formal $$sby_file"; \
-	  mkdir -p $(BUILD)/formal; (cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$sby_file .sby) $$(basename $$sby_file)); \
-	done
+	@[ -n "$(PROOFS)" ] || { echo "FAIL no proofs found"; exit 1; }
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@for sby_file in $(PROOFS); do \
+	  name=$$(basename $$sby_file .sby); \
+	  tasks=$$(cd dv/formal && sby --dumpdefaults $$name.sby) || exit 1; \
+	  for task in $${tasks:-all}; do echo "$$name $$task"; done; \
+	done >$(BUILD)/formal/tasks.txt
+	@OUT=$(CURDIR)/$(BUILD)/formal LIMIT=$(FORMAL_LIMIT) xargs -P $(FORMAL_JOBS) -L1 bash -c '\
+	  name=$$1; task=$$2; args=$$task; [ "$$task" = all ] && args=; \
+	  work=$$OUT/$${name}_$$task; start=$$(date +%s); \
+	  (cd dv/formal && timeout -k 10 $$LIMIT sby -f -d $$work $$name.sby $$args) >$$OUT/$${name}_$$task.log 2>&1; \
+	  code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cut -d" " -f1 $$work/status 2>/dev/null); \
+	  [ $$code -eq 124 ] && status=TIMEOUT; \
+	  line="$$name $$task $${status:-ERROR} $$seconds s"; \
+	  echo "$$line" >>$$OUT/results.txt; \
+	  if [ "$$status" = PASS ] && [ $$code -eq 0 ]; then echo "formal $$line"; \
+	  else echo "FAIL formal $$line (log $$OUT/$${name}_$$task.log)"; fi' _ <$(BUILD)/formal/tasks.txt
+	@expected=$$(wc -l <$(BUILD)/formal/tasks.txt); \
+	passed=$$(grep -c " PASS " $(BUILD)/formal/results.txt); \
+	echo "formal: $$passed of $$expected tasks passed"; \
+	[ "$$passed" -eq "$$expected" ]
 
 # the unmutated runs are taken from a fresh make test where it has them
 mutants:
