@@ -19,6 +19,10 @@ module mrt_lrx_chk #(
     input logic                  txs_nak_sent,
     input logic [           7:0] lrx_expected,
     input logic [           7:0] lrx_seq_dec,
+    input logic                  lrx_decide_dec,
+    input logic                  lrx_good_dec,
+    input logic                  lrx_nak_event_dec,
+    input logic [          31:0] lrx_hdr_dec,
     input logic                  fdec_fixable,
     input logic                  fdec_fix_valid,
     input logic                  lrx_head_valid,
@@ -69,12 +73,24 @@ module mrt_lrx_chk #(
   int unsigned clock_count;
   int unsigned close_cycle[$];
 
+  // kept flits not yet named by the ACK, with their closing beat cycle
+  typedef struct packed {
+    logic [7:0]  seq;
+    int unsigned close_at;
+  } kept_t;
+
+  kept_t kept[$];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clock_count <= 0;
       close_cycle.delete();
+      kept.delete();
     end else begin
       clock_count <= clock_count + 1;
+      if (kept.size() != 0 && 8'(lrx_ack_seq - kept[0].seq) < 8'd128) kept.pop_front();
+      if (lrx_clear) kept.delete();
+      else if (lrx_commit_keep && close_cycle.size() != 0) kept.push_back('{lrx_expected, close_cycle[0]});
       if (lrx_commit_valid && close_cycle.size() != 0) close_cycle.pop_front();
       if (closing) close_cycle.push_back(clock_count);
     end
@@ -202,9 +218,67 @@ module mrt_lrx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lag_track |-> lag_covered || lag_age < LAG_W'(ACK_LAG))
   else $error("mrt_lrx: kept flit %0d not acknowledged %0d cycles after its decision", lag_seq, ACK_LAG);
 
+  // ACK bound for every kept flit, behind a correction or not. A decision
+  // comes at most FIX_DELAY cycles after the closing beat, and the sfb copies
+  // one kept flit per 4 cycles, the first 5 cycles after its decision, so with
+  // closing beats at least four cycles apart the write is at most 16 cycles
+  // after the closing beat and the ACK names the flit one cycle later.
+  localparam int ACK_BOUND = FIX_DELAY + 6;
+
+  logic  kept_any;
+  kept_t kept_oldest;
+  int unsigned kept_age;
+
+  // the oldest kept flit the ACK does not name yet
+  always_comb begin
+    kept_any = 1'b0;
+    kept_oldest = '0;
+    foreach (kept[index]) begin
+      if (!kept_any && 8'(lrx_ack_seq - kept[index].seq) >= 8'd128) begin
+        kept_any = 1'b1;
+        kept_oldest = kept[index];
+      end
+    end
+    kept_age = kept_any ? clock_count - kept_oldest.close_at : 0;
+  end
+
+  a_ack_bound_after_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_any |-> kept_age <= ACK_BOUND)
+  else $error("mrt_lrx: kept flit %0d not acknowledged %0d cycles after its closing beat",
+              kept_oldest.seq, ACK_BOUND);
+
   a_done_has_commit :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_commit_done |-> copies != 0 || lrx_commit_keep)
   else $error("mrt_lrx: sfb_commit_done with no commit outstanding");
+
+  // sequence classes of a good payload flit with a legal stack, as in the
+  // mrt_lrx proof: E with a credit is kept, ahead of E is a gap with a NAK,
+  // behind E is a duplicate without one
+  localparam logic [1:0] TYPE_PAYLOAD = 2'd1;
+
+  logic       judged;
+  logic [1:0] judged_stack;
+  logic [7:0] judged_dist;
+
+  assign judged_stack = lrx_hdr_dec[3:2];
+  assign judged = lrx_decide_dec && lrx_good_dec && lrx_hdr_dec[1:0] == TYPE_PAYLOAD &&
+      32'(judged_stack) < NUM_STACKS;
+  assign judged_dist = 8'(lrx_seq_dec - lrx_expected);
+
+  a_expected_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      judged && judged_dist == 8'd0 && sfb_credit_ok[judged_stack] |-> lrx_commit_keep)
+  else $error("mrt_lrx: expected flit %0d with a credit not kept", lrx_seq_dec);
+
+  a_ahead_is_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      judged && judged_dist != 8'd0 && !judged_dist[7] |-> !lrx_commit_keep && lrx_nak_event_dec)
+  else $error("mrt_lrx: flit %0d ahead of E not taken as a gap", lrx_seq_dec);
+
+  a_behind_is_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      judged && judged_dist[7] |-> !lrx_commit_keep && !lrx_nak_event_dec)
+  else $error("mrt_lrx: flit %0d behind E not dropped as a duplicate", lrx_seq_dec);
 
   // NAK
   a_nak_req_held :
@@ -242,6 +316,10 @@ bind mrt_lrx mrt_lrx_chk #(
     .txs_nak_sent      (txs_nak_sent),
     .lrx_expected      (lrx_expected),
     .lrx_seq_dec       (lrx_seq_dec),
+    .lrx_decide_dec    (lrx_decide_dec),
+    .lrx_good_dec      (lrx_good_dec),
+    .lrx_nak_event_dec (lrx_nak_event_dec),
+    .lrx_hdr_dec       (lrx_hdr_dec),
     .fdec_fixable      (fdec_fixable),
     .fdec_fix_valid    (fdec_fix_valid),
     .lrx_head_valid    (lrx_head_valid),
