@@ -371,6 +371,48 @@ module mrt_sfb_chk #(
       txs_rd_valid && sfb_rd_ready |-> ent_occ[txs_rd_entry])
   else $error("mrt_sfb: read of free entry %0d", txs_rd_entry);
 
+  // queue order and free list, as in the mrt_sfb proof
+  logic [ENTRY_W-1:0] stack_order[NUM_STACKS][$];
+  logic [SFB_DEPTH-1:0] ent_free_list;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_STACKS; s++) stack_order[s].delete();
+      ent_free_list <= '1;
+    end else begin
+      if (queue_pop && 32'(queue_pop_stack) < NUM_STACKS && stack_order[queue_pop_stack].size() != 0) begin
+        void'(stack_order[queue_pop_stack].pop_front());
+      end
+      if (sfb_keep_s0 && 32'(lrx_commit_stack) < NUM_STACKS) begin
+        stack_order[lrx_commit_stack].push_back(sfb_alloc_entry_s0);
+      end
+      if (queue_free_push) ent_free_list[queue_free_entry] <= 1'b1;
+      if (sfb_keep_s0) ent_free_list[sfb_alloc_entry_s0] <= 1'b0;
+    end
+  end
+
+  logic [NUM_STACKS-1:0] queued_any;
+  always_comb for (int s = 0; s < NUM_STACKS; s++) queued_any[s] = stack_order[s].size() != 0;
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop && 32'(queue_pop_stack) < NUM_STACKS |->
+      stack_order[queue_pop_stack].size() != 0 && pop_entry == stack_order[queue_pop_stack][0])
+  else $error("mrt_sfb: stack %0d gave back entry %0d out of commit order", queue_pop_stack, pop_entry);
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfb_q_valid == queued_any)
+  else $error("mrt_sfb: queue valid flags disagree with the commits queued");
+
+  a_alloc_from_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_keep_s0 |-> ent_free_list[sfb_alloc_entry_s0])
+  else $error("mrt_sfb: entry %0d allocated while not on the free list", sfb_alloc_entry_s0);
+
+  a_free_list_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ent_free_list) == int'(sfb_free_count))
+  else $error("mrt_sfb: free count disagrees with the free entries");
+
 endmodule
 
 bind mrt_sfb mrt_sfb_chk #(
