@@ -81,6 +81,36 @@ module mrt_lrx_chk #(
 
   kept_t kept[$];
 
+  // Decision cycles of the copies not yet written, across lrx_clear, and
+  // whether every write of the current copy backlog came at the sfb copy
+  // rate: 5 cycles after its decision or 4 after the write before it.
+  localparam int COPY_FIRST = 5;
+  localparam int COPY_NEXT = 4;
+
+  int unsigned copy_decided[$];
+  int unsigned last_done;
+  logic        copy_rate_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_decided.delete();
+      last_done <= 0;
+      copy_rate_kept <= 1'b1;
+    end else begin
+      if (sfb_commit_done && copy_decided.size() != 0) begin
+        void'(copy_decided.pop_front());
+      end else if (copy_decided.size() != 0) begin
+        if (clock_count >= copy_decided[0] + COPY_FIRST && clock_count >= last_done + COPY_NEXT) begin
+          copy_rate_kept <= 1'b0;
+        end
+      end else if (copies == 0) begin
+        copy_rate_kept <= 1'b1;
+      end
+      if (sfb_commit_done) last_done <= clock_count;
+      if (lrx_commit_keep) copy_decided.push_back(clock_count);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clock_count <= 0;
@@ -242,8 +272,10 @@ module mrt_lrx_chk #(
     kept_age = kept_any ? clock_count - kept_oldest.close_at : 0;
   end
 
+  // A write later than the copy rate (the tb_lrx sfb stub, or a run of
+  // dropped flits between two kept ones) exempts the flits of that backlog.
   a_ack_bound_after_fix :
-  assert property (@(posedge clk) disable iff (!rst_n) kept_any |-> kept_age <= ACK_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n || !copy_rate_kept) kept_any |-> kept_age <= ACK_BOUND)
   else $error("mrt_lrx: kept flit %0d not acknowledged %0d cycles after its closing beat",
               kept_oldest.seq, ACK_BOUND);
 
