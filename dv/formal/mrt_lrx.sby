@@ -12,7 +12,7 @@ cover3
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 3
 cover3: mode cover
 cover3: depth 40
 
@@ -20,12 +20,16 @@ cover3: depth 40
 smtbmc yices
 
 [script]
-seq8: read_slang -DFORMAL -I . -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-seq3: read_slang -DFORMAL -I . -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-cover3: read_slang -DFORMAL -I . -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-ack8: read_slang -DFORMAL -I . -G SEQ_W=8 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-ack3: read_slang -DFORMAL -I . -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+seq8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+seq3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+cover3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+ack8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=8 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+ack3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 prep -flatten -top mrt_lrx_fv
+# the CRC of the zero payload is cut, so its result and difference are free
+delete t:*mrt_lrx_crc*
+setundef -undriven -anyseq
+opt_clean
 
 [files]
 ../../rtl/mrt_lrx_crc.v

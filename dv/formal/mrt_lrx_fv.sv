@@ -1,4 +1,4 @@
-// Formal harness for mrt_lrx: commit order and the ACK against commit_done.
+// Formal harness for mrt_lrx: decision order with corrections, commit order and the ACK.
 module mrt_lrx_fv #(
     parameter NUM_STACKS = 4,
     parameter SEQ_W      = 8,
@@ -8,6 +8,10 @@ module mrt_lrx_fv #(
     input wire [          31:0] fv_hdr,
     input wire [          31:0] fv_crc,
     input wire                  fv_clean,
+    input wire                  fv_fixable,
+    input wire [           2:0] fv_fix_count,
+    input wire [          31:0] fv_fix_bytes,
+    input wire [          31:0] fv_fix_values,
     input wire [NUM_STACKS-1:0] fv_credit_ok,
     input wire                  fv_done,
     input wire                  fv_nak_sent,
@@ -28,6 +32,11 @@ module mrt_lrx_fv #(
   localparam SW = SEQ_W;
   localparam [SW-1:0] SEQ_HALF = 1 << (SW - 1);
   localparam [SW-1:0] SEQ_TWO = 2;
+  localparam FIX_SLOTS = MRT_FIX_SLOTS;
+  localparam HDR_BYTES = MRT_HDR_W / MRT_SYM_W;
+
+  // mrt_fdec timing: the correction result comes 8 cycles after a fixable verdict
+  localparam FIX_LATENCY = 8;
 
   // reset for the first two cycles
   reg  [1:0] fv_reset_count = 2'd0;
@@ -55,7 +64,7 @@ module mrt_lrx_fv #(
       (fv_idx == 2'd3) ? {{(MRT_BEAT_W - MRT_CRC_BEAT3_LSB - 32) {1'b0}}, fv_crc,
                           {MRT_CRC_BEAT3_LSB{1'b0}}} : {MRT_BEAT_W{1'b0}};
 
-  // sequence number of each flit, carried to its decision, and the verdict
+  // received header of each flit, carried to its verdict
   reg [MRT_HDR_W-1:0] fv_hdr_held;
   reg [MRT_HDR_W-1:0] fv_hdr_s1;
   reg [MRT_HDR_W-1:0] fv_hdr_s2;
@@ -78,9 +87,60 @@ module mrt_lrx_fv #(
     end
   end
 
+  // verdicts and correction results, free within the mrt_fdec rules
+  wire                       fdec_fixable = fv_close_s2 && fv_fixable;
+  wire                       fdec_clean = fv_clean && !fv_fixable;
+  reg  [    FIX_LATENCY-1:0] fv_fix_run;
+  wire                       fdec_fix_valid = fv_fix_run[FIX_LATENCY-1];
+  wire [MRT_FIX_COUNT_W-1:0] fdec_fix_count = fdec_fix_valid ? fv_fix_count : 3'd0;
+  wire [      MRT_FIX_W-1:0] fdec_fix_bytes = fdec_fix_valid ? fv_fix_bytes : 32'd0;
+  wire [      MRT_FIX_W-1:0] fdec_fix_values = fdec_fix_valid ? fv_fix_values : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_fix_run <= {FIX_LATENCY{1'b0}};
+    else fv_fix_run <= {fv_fix_run[FIX_LATENCY-2:0], fdec_fixable};
+  end
+
+  genvar fix_slot;
+  generate
+    for (fix_slot = 0; fix_slot < FIX_SLOTS; fix_slot = fix_slot + 1) begin : g_fix_rule
+      always @* begin
+        if (fv_fix_count > fix_slot) begin
+          assume (fv_fix_values[8*fix_slot+:8] != 8'd0);
+        end else begin
+          assume (fv_fix_values[8*fix_slot+:8] == 8'd0 && fv_fix_bytes[8*fix_slot+:8] == 8'd0);
+        end
+        if (fix_slot > 0 && fv_fix_count > fix_slot) begin
+          assume (fv_fix_bytes[8*fix_slot+:8] != fv_fix_bytes[8*(fix_slot-1)+:8]);
+          if (fix_slot > 1) assume (fv_fix_bytes[8*fix_slot+:8] != fv_fix_bytes[8*(fix_slot-2)+:8]);
+          if (fix_slot > 2) assume (fv_fix_bytes[8*fix_slot+:8] != fv_fix_bytes[8*(fix_slot-3)+:8]);
+        end
+      end
+    end
+  endgenerate
+
+  always @* assume (fv_fix_count <= FIX_SLOTS);
+
+  // header change of the correction, by byte position
+  reg     [MRT_HDR_W-1:0] fv_patch;
+  integer                 slot_index;
+
+  always @* begin
+    fv_patch = {MRT_HDR_W{1'b0}};
+    for (slot_index = 0; slot_index < FIX_SLOTS; slot_index = slot_index + 1) begin
+      if (fdec_fix_bytes[8*slot_index+:8] < HDR_BYTES) begin
+        fv_patch[8*fdec_fix_bytes[8*slot_index+:2]+:8] =
+            fv_patch[8*fdec_fix_bytes[8*slot_index+:2]+:8] ^ fdec_fix_values[8*slot_index+:8];
+      end
+    end
+  end
+
   // The sfb stub writes commits in order and holds at most PENDING_MAX unwritten.
-  // With COPY_MAX set it also writes every commit at most COPY_MAX cycles
-  // after its decision, the copy time of a flit that finds no copy waiting.
+  // With COPY_MAX set it writes like the sfb copy engine at its slowest: a
+  // commit COPY_MAX cycles after its decision, or COPY_GAP cycles after the
+  // write before it, whichever is later.
+  localparam COPY_GAP = 4;
+
   wire                  lrx_commit_valid;
   wire                  lrx_commit_keep;
   wire [           1:0] lrx_commit_stack;
@@ -93,12 +153,12 @@ module mrt_lrx_fv #(
   reg  [ PENDING_W-1:0] fv_pending;
 
   assign sfb_credit_ok = (fv_pending == PENDING_MAX) ? {NUM_STACKS{1'b0}} : fv_credit_ok;
-  wire                  fv_copy_late;
+  wire fv_copy_late;
 
   assign sfb_commit_done = (fv_done || fv_pending == PENDING_MAX || fv_copy_late) && (fv_pending != 0);
   assign txs_nak_sent = fv_nak_sent && lrx_nak_req;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // only the commit and ACK side is checked
+  /* verilator lint_off PINCONNECTEMPTY */  // only the decision, commit and ACK side is checked
   mrt_lrx #(
       .NUM_STACKS(NUM_STACKS),
       .SEQ_W     (SEQ_W)
@@ -111,12 +171,12 @@ module mrt_lrx_fv #(
       .rxeb_rd_tag          ({1'b0, fv_idx}),
       .rxeb_rd_data         (fv_data),
       .fdec_verdict_valid   (fv_close_s2),
-      .fdec_clean           (fv_clean),
-      .fdec_fixable         (1'b0),
-      .fdec_fix_valid       (1'b0),
-      .fdec_fix_bytes       (32'd0),
-      .fdec_fix_values      (32'd0),
-      .fdec_fix_count       (3'd0),
+      .fdec_clean           (fdec_clean),
+      .fdec_fixable         (fdec_fixable),
+      .fdec_fix_valid       (fdec_fix_valid),
+      .fdec_fix_bytes       (fdec_fix_bytes),
+      .fdec_fix_values      (fdec_fix_values),
+      .fdec_fix_count       (fdec_fix_count),
       .lrx_commit_valid     (lrx_commit_valid),
       .lrx_commit_keep      (lrx_commit_keep),
       .lrx_commit_stack     (lrx_commit_stack),
@@ -159,11 +219,115 @@ module mrt_lrx_fv #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Flits between verdict and decision, in arrival order, with the cycles
+  // since their closing beat. A flit decided at its own verdict never enters.
+  localparam Q_SLOTS = 8;
+  localparam Q_PTR_W = 4;
+  localparam AGE_W = 5;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] VERDICT_AGE = 2;
+  localparam [AGE_W-1:0] FIX_DELAY = VERDICT_AGE + FIX_LATENCY + 1;
+  localparam [Q_PTR_W-1:0] WAIT_MAX = 3;
+
+  reg  [  Q_PTR_W-1:0] fv_q_wr;
+  reg  [  Q_PTR_W-1:0] fv_q_rd;
+  reg  [MRT_HDR_W-1:0] fv_q_hdr       [0:Q_SLOTS-1];
+  reg  [  Q_SLOTS-1:0] fv_q_fix;
+  reg  [    AGE_W-1:0] fv_q_age       [0:Q_SLOTS-1];
+  reg  [MRT_HDR_W-1:0] fv_fix_patch;
+
+  wire [  Q_PTR_W-1:0] fv_q_count = fv_q_wr - fv_q_rd;
+  wire                 fv_q_any = fv_q_count != 0;
+  wire [          2:0] fv_q_head = fv_q_rd[2:0];
+  wire                 fv_q_push = fv_close_s2 && (fv_q_any || fdec_fixable);
+
+  // the flit decided now, with its header as corrected
+  wire [MRT_HDR_W-1:0] fv_hdr_dec = fv_q_any ?
+      (fv_q_hdr[fv_q_head] ^ (fv_q_fix[fv_q_head] ? fv_fix_patch : {MRT_HDR_W{1'b0}})) : fv_hdr_s2;
+  wire [    AGE_W-1:0] fv_age_dec = fv_q_any ? fv_q_age[fv_q_head] : VERDICT_AGE;
+
+  integer q_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_q_wr <= {Q_PTR_W{1'b0}};
+      fv_q_rd <= {Q_PTR_W{1'b0}};
+      fv_q_fix <= {Q_SLOTS{1'b0}};
+      fv_fix_patch <= {MRT_HDR_W{1'b0}};
+    end else begin
+      if (fv_q_push) begin
+        fv_q_wr <= fv_q_wr + 1'b1;
+        fv_q_fix[fv_q_wr[2:0]] <= fdec_fixable;
+      end
+      if (lrx_commit_valid && fv_q_any) fv_q_rd <= fv_q_rd + 1'b1;
+      if (fdec_fix_valid) fv_fix_patch <= fv_patch;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q_slot = 0; q_slot < Q_SLOTS; q_slot = q_slot + 1) begin
+      if (fv_q_push && fv_q_wr[2:0] == q_slot) begin
+        fv_q_hdr[q_slot] <= fv_hdr_s2;
+        fv_q_age[q_slot] <= VERDICT_AGE + 1'b1;
+      end else if (fv_q_age[q_slot] != AGE_MAX) begin
+        fv_q_age[q_slot] <= fv_q_age[q_slot] + 1'b1;
+      end
+    end
+  end
+
+  // Queue invariants for the induction. Queued flits closed four cycles
+  // apart, and each correction in flight belongs to exactly one of them.
+  reg fv_fix_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_fix_done <= 1'b0;
+    else fv_fix_done <= fdec_fix_valid;
+  end
+
+  reg     [FIX_LATENCY-1:0] fv_fix_owned;
+  reg     [            2:0] fv_scan_slot;
+  integer                   run_index;
+  integer                   scan_index;
+
+  always @* begin
+    for (run_index = 0; run_index < FIX_LATENCY; run_index = run_index + 1) begin
+      fv_fix_owned[run_index] = 1'b0;
+      for (scan_index = 0; scan_index < Q_SLOTS; scan_index = scan_index + 1) begin
+        fv_scan_slot = fv_q_rd[2:0] + scan_index[2:0];
+        if (scan_index < fv_q_count && fv_q_fix[fv_scan_slot] &&
+            fv_q_age[fv_scan_slot] == VERDICT_AGE + 1 + run_index) begin
+          fv_fix_owned[run_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar q_index;
+  generate
+    for (q_index = 0; q_index < Q_SLOTS; q_index = q_index + 1) begin : g_queue
+      wire [2:0] fv_slot = fv_q_rd[2:0] + q_index;
+      wire fv_in_queue = q_index < fv_q_count;
+      wire [AGE_W-1:0] fv_age = fv_q_age[fv_slot];
+
+      always @(posedge clk) begin
+        if (rst_n && fv_in_queue) begin
+          assert (u_dut.lrx_pend_hdr[fv_slot] == fv_q_hdr[fv_slot]);
+          assert (u_dut.lrx_pend_wait[fv_slot] == fv_q_fix[fv_slot]);
+          assert (fv_age >= VERDICT_AGE + 1'b1 && fv_age + 4 * q_index <= FIX_DELAY);
+          if (q_index == 0) assert (fv_q_fix[fv_slot] || lrx_commit_valid);
+          if (fv_q_fix[fv_slot] && fv_age < FIX_DELAY) assert (fv_fix_run[fv_age-VERDICT_AGE-1]);
+          if (fv_q_fix[fv_slot] && fv_age == FIX_DELAY) assert (fv_fix_done);
+        end
+        if (rst_n && q_index < FIX_LATENCY && fv_fix_run[q_index]) assert (fv_fix_owned[q_index]);
+      end
+    end
+  endgenerate
+
   // reference: E, commits unwritten and the last flit written
   reg [SW-1:0] fv_expected;
   reg [SW-1:0] fv_written;
-  reg                 fv_nak_req_q;
-  reg                 fv_nak_state_q;
+  reg          fv_nak_req_q;
+  reg          fv_nak_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,70 +355,131 @@ module mrt_lrx_fv #(
     end
   end
 
-  // Cycles since the decision of each kept flit, by the low bits of its
-  // sequence number, 1 in the cycle after the decision. The oldest unwritten
-  // flit is written+1 and the oldest the ACK does not name is ack+1.
-  localparam AGE_W = 4;
+  // Each kept flit, by the low bits of its sequence number: cycles since its
+  // closing beat and since its decision, and whether it found no copy waiting.
+  // The oldest unwritten flit is written+1 and the oldest not acknowledged is ack+1.
   localparam SLOT_W = 3;
-  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [AGE_W-1:0] COPY_LIMIT = COPY_MAX;
+  localparam [AGE_W-1:0] COPY_SPACING = COPY_GAP;
+  localparam [AGE_W-1:0] ALONE_BOUND = COPY_MAX + 1;
+  localparam [AGE_W-1:0] ACK_BOUND = FIX_DELAY + COPY_MAX + 1;
 
-  reg  [ AGE_W-1:0] fv_keep_age[0:(1<<SLOT_W)-1];
-  wire [    SW-1:0] fv_unwritten_seq = fv_written + 1'b1;
-  wire [    SW-1:0] fv_unacked_seq = lrx_ack_seq + 1'b1;
-  wire [    SW-1:0] fv_unacked = fv_expected - fv_unacked_seq;
-  wire [AGE_W-1:0] fv_unwritten_age = fv_keep_age[fv_unwritten_seq[SLOT_W-1:0]];
+  reg  [AGE_W-1:0] fv_keep_age     [0:(1<<SLOT_W)-1];
+  reg  [AGE_W-1:0] fv_copy_age     [0:(1<<SLOT_W)-1];
+  reg  [AGE_W-1:0] fv_since_done;
+  wire [   SW-1:0] fv_unwritten_seq = fv_written + 1'b1;
+  wire [   SW-1:0] fv_unacked_seq = lrx_ack_seq + 1'b1;
+  wire [   SW-1:0] fv_unacked = fv_expected - fv_unacked_seq;
+  wire [AGE_W-1:0] fv_unwritten_age = fv_copy_age[fv_unwritten_seq[SLOT_W-1:0]];
   wire [AGE_W-1:0] fv_unacked_age = fv_keep_age[fv_unacked_seq[SLOT_W-1:0]];
+  wire [AGE_W-1:0] fv_unacked_copy_age = fv_copy_age[fv_unacked_seq[SLOT_W-1:0]];
+  reg  [(1<<SLOT_W)-1:0] fv_alone;
 
-  assign fv_copy_late = (COPY_MAX != 0) && fv_unwritten_age >= COPY_LIMIT;
+  assign fv_copy_late = (COPY_MAX != 0) && fv_unwritten_age >= COPY_LIMIT &&
+      fv_since_done >= COPY_SPACING;
 
   integer slot;
 
   always @(posedge clk) begin
+    if (!rst_n || sfb_commit_done) fv_since_done <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+    else if (fv_since_done != AGE_MAX) fv_since_done <= fv_since_done + 1'b1;
+
     for (slot = 0; slot < (1 << SLOT_W); slot = slot + 1) begin
       if (lrx_commit_keep && fv_expected[SLOT_W-1:0] == slot[SLOT_W-1:0]) begin
-        fv_keep_age[slot] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end else if (fv_keep_age[slot] != AGE_MAX) begin
-        fv_keep_age[slot] <= fv_keep_age[slot] + 1'b1;
+        fv_keep_age[slot] <= fv_age_dec + 1'b1;
+        fv_copy_age[slot] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+        fv_alone[slot] <= fv_pending == 0 || (fv_pending == 1 && sfb_commit_done);
+      end else begin
+        if (fv_keep_age[slot] != AGE_MAX) fv_keep_age[slot] <= fv_keep_age[slot] + 1'b1;
+        if (fv_copy_age[slot] != AGE_MAX) fv_copy_age[slot] <= fv_copy_age[slot] + 1'b1;
       end
     end
   end
 
+  // Invariants of the stub schedule for the induction of the ACK bounds,
+  // over the unwritten flits from the oldest on: each decided 2 to
+  // FIX_DELAY cycles after its closing beat, closing beats four apart, the
+  // oldest written by cycle ACK_BOUND - 1, and a flit that found no copy
+  // waiting is the oldest and has seen no write since its decision.
+  genvar unwritten_index;
+  generate
+    for (unwritten_index = 0; unwritten_index < PENDING_MAX; unwritten_index = unwritten_index + 1) begin : g_unwritten
+      wire [SW-1:0] fv_seq = fv_written + 1'b1 + unwritten_index;
+      wire [SW-1:0] fv_seq_next = fv_seq + 1'b1;
+      wire [AGE_W-1:0] fv_age = fv_keep_age[fv_seq[SLOT_W-1:0]];
+      wire [AGE_W-1:0] fv_copy = fv_copy_age[fv_seq[SLOT_W-1:0]];
+      wire [AGE_W-1:0] fv_age_next = fv_keep_age[fv_seq_next[SLOT_W-1:0]];
+      wire [AGE_W-1:0] fv_copy_next = fv_copy_age[fv_seq_next[SLOT_W-1:0]];
+
+      always @(posedge clk) begin
+        if (rst_n && COPY_MAX != 0 && unwritten_index < fv_pending) begin
+          assert (fv_age >= fv_copy + VERDICT_AGE && fv_age <= fv_copy + FIX_DELAY);
+          if (unwritten_index + 1 < fv_pending) begin
+            assert (fv_age_next + 4 <= fv_age && fv_copy_next < fv_copy);
+          end
+          if (unwritten_index == 0) begin
+            assert (fv_age < ACK_BOUND && fv_age <= fv_since_done + ACK_BOUND - 5);
+            if (fv_alone[fv_seq[SLOT_W-1:0]]) assert (fv_since_done >= fv_copy);
+          end else begin
+            assert (!fv_alone[fv_seq[SLOT_W-1:0]]);
+          end
+        end
+      end
+    end
+  endgenerate
+
   // the decided flit, from the harness copy of its header
-  wire [SW-1:0] fv_seq_s2 = fv_hdr_s2[MRT_HDR_SEQ_LSB+:SW];
-  wire [1:0] fv_stack_s2 = fv_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
-  wire fv_payload_s2 = fv_hdr_s2[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] == MRT_TYPE_PAYLOAD;
-  wire fv_stack_ok_s2 = 32'(fv_stack_s2) < NUM_STACKS;
-  wire [SW-1:0] fv_dist_s2 = fv_seq_s2 - fv_expected;
-  wire fv_ahead_s2 = fv_dist_s2 != {SW{1'b0}} && fv_dist_s2 < SEQ_HALF;
+  wire [SW-1:0] fv_seq_dec = fv_hdr_dec[MRT_HDR_SEQ_LSB+:SW];
+  wire [1:0] fv_stack_dec = fv_hdr_dec[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+  wire fv_payload_dec = fv_hdr_dec[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] == MRT_TYPE_PAYLOAD;
+  wire fv_stack_ok_dec = 32'(fv_stack_dec) < NUM_STACKS;
+  wire [SW-1:0] fv_dist_dec = fv_seq_dec - fv_expected;
+  wire fv_ahead_dec = fv_dist_dec != {SW{1'b0}} && fv_dist_dec < SEQ_HALF;
 
   // Framing, RS and CRC results are taken from the unit, so the harness only
   // judges good payload flits with a legal stack by their sequence number.
-  wire fv_judged_s2 = u_dut.lrx_decide_dec && u_dut.lrx_good_dec && fv_payload_s2 && fv_stack_ok_s2;
+  wire fv_judged = u_dut.lrx_decide_dec && u_dut.lrx_good_dec && fv_payload_dec && fv_stack_ok_dec;
 
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
-      // one decision per closing beat, two cycles on, since no flit here
-      // waits for a correction and the pending queue stays empty
-      assert (lrx_commit_valid == fv_close_s2);
-      assert (u_dut.lrx_pend_wr == u_dut.lrx_pend_rd);
+      // decisions in arrival order, each on the header as corrected, every
+      // flit decided at most FIX_DELAY cycles after its closing beat
+      assert (!lrx_commit_valid || fv_q_any || fv_close_s2);
+      assert (!lrx_commit_valid || u_dut.lrx_hdr_dec == fv_hdr_dec);
+      assert (!fv_q_any || fv_age_dec <= FIX_DELAY);
+      assert (fv_q_count <= WAIT_MAX);
+      assert (!fdec_fix_valid || (fv_q_any && fv_q_fix[fv_q_head]));
+
+      // the unit queue holds the same flits
+      assert (u_dut.lrx_pend_wr - u_dut.lrx_pend_rd == fv_q_count);
+      assert (u_dut.lrx_pend_rd[2:0] == fv_q_rd[2:0]);
+
+      // header pipeline to the verdict
+      assert (u_dut.lrx_hdr_held == fv_hdr_held);
+      assert (u_dut.lrx_close_s1 == fv_close_s1 && u_dut.lrx_close_s2 == fv_close_s2);
+      assert (u_dut.lrx_hdr_s1 == fv_hdr_s1);
+      assert (!fv_close_s2 || u_dut.lrx_hdr_s2 == fv_hdr_s2);
+
+      // queue contents, corrections in flight and the result they give
+      assert (u_dut.lrx_fix_done_s11 == fv_fix_done);
+      assert (!fv_fix_done || u_dut.lrx_fix_hdr_s11 == (fv_q_hdr[fv_q_head] ^ fv_fix_patch));
 
       // commits in order: the committed flit is E, and E is the reference
-      assert (!lrx_commit_keep || fv_seq_s2 == fv_expected);
+      assert (!lrx_commit_keep || fv_seq_dec == fv_expected);
       assert (u_dut.lrx_expected == fv_expected);
 
       // nothing lost: the flit E with a credit is kept
-      if (fv_judged_s2 && fv_dist_s2 == {SW{1'b0}} && fv_credit_ok[fv_stack_s2] &&
+      if (fv_judged && fv_dist_dec == {SW{1'b0}} && fv_credit_ok[fv_stack_dec] &&
           fv_pending != PENDING_MAX) begin
         assert (lrx_commit_keep);
       end
 
       // a flit ahead of E is a gap with a NAK, one behind is a duplicate without
-      if (fv_judged_s2 && fv_ahead_s2) begin
+      if (fv_judged && fv_ahead_dec) begin
         assert (u_dut.lrx_gap_dec && u_dut.lrx_nak_event_dec && !u_dut.lrx_duplicate_dec);
       end
-      if (fv_judged_s2 && fv_dist_s2 >= SEQ_HALF) begin
+      if (fv_judged && fv_dist_dec >= SEQ_HALF) begin
         assert (u_dut.lrx_duplicate_dec && !u_dut.lrx_nak_event_dec && !lrx_commit_keep);
       end
 
@@ -271,22 +496,28 @@ module mrt_lrx_fv #(
       assert (fv_pending <= PENDING_MAX);
       assert (SW'(fv_expected - lrx_ack_seq - 1'b1) == SW'(fv_pending));
 
-      // ACK bound: a kept flit is named by the ACK at most COPY_MAX + 1
-      // cycles after its decision, one cycle after its write
+      // ACK bounds: a kept flit that found no copy waiting is named at most
+      // COPY_MAX + 1 cycles after its decision, and every kept flit, behind a
+      // correction or not, at most ACK_BOUND cycles after its closing beat
       if (COPY_MAX != 0 && fv_unacked != {SW{1'b0}}) begin
-        assert (fv_unacked_age <= COPY_LIMIT);
+        assert (!fv_alone[fv_unacked_seq[SLOT_W-1:0]] || fv_unacked_copy_age <= ALONE_BOUND);
+        assert (fv_unacked_age <= ACK_BOUND);
       end
 
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));
 
-      // reachable: commits with writes pending, a NAK after two writes, and
-      // a commit, a duplicate and a gap across the wrap of E
+      // reachable: commits with writes pending, a NAK after two writes, a
+      // commit, a duplicate and a gap across the wrap of E, three flits
+      // waiting behind a correction and a kept flit at the ACK bound
       cover (lrx_commit_keep && fv_expected == SEQ_TWO && fv_pending == 3'd2);
       cover (fv_written == SEQ_TWO && !fv_nak_state_q && lrx_nak_req);
       cover (lrx_commit_keep && fv_expected == {SW{1'b1}});
-      cover (fv_judged_s2 && fv_dist_s2 >= SEQ_HALF && fv_seq_s2 > fv_expected);
-      cover (fv_judged_s2 && fv_ahead_s2 && fv_seq_s2 < fv_expected);
+      cover (fv_judged && fv_dist_dec >= SEQ_HALF && fv_seq_dec > fv_expected);
+      cover (fv_judged && fv_ahead_dec && fv_seq_dec < fv_expected);
+      cover (lrx_commit_keep && fv_q_any && fv_q_fix[fv_q_head] && fv_q_count == WAIT_MAX);
+      cover (lrx_commit_keep && fv_q_any && !fv_q_fix[fv_q_head] && fv_pending == 3'd2);
+      cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND);
     end
   end
 
