@@ -1,8 +1,10 @@
-# Commit order, sequence classes and ACK of mrt_lrx with free headers, CRC
-# results and verdicts, by k-induction at depth 8. seq8 has 8-bit and seq3
-# 3-bit sequence numbers. ack8 and ack3 add the ACK bound with the sfb stub
-# writing every kept flit within 5 cycles. cover3 shows commits, a NAK, and a
-# commit, a duplicate and a gap across the wrap at 3 bits.
+# Decision order, commit order, sequence classes and ACK of mrt_lrx with
+# free headers, verdicts and corrections in any order with clean flits, by
+# k-induction at depth 3. seq8 has 8-bit and seq3 3-bit sequence numbers.
+# ack8 and ack3 add the ACK bounds, with the sfb stub writing no later than
+# the sfb copy engine. cover3 reaches commits, a NAK, a commit, a duplicate
+# and a gap across the wrap, three flits behind a correction and a kept flit
+# at the 17-cycle ACK bound.
 [tasks]
 seq8 prove
 seq3 prove
@@ -20,14 +22,15 @@ cover3: depth 40
 smtbmc yices
 
 [script]
-seq8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-seq3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-cover3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-ack8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=8 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-ack3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+seq8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+seq3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+cover3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+ack8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=8 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+ack3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 prep -flatten -top mrt_lrx_fv
-# the CRC of the zero payload is cut, so its result and difference are free
-delete t:*mrt_lrx_crc*
+# The CRC of the zero payload and the correction check are cut. The CRC
+# results become free, and the harness gives the correction check its port timing.
+delete t:*mrt_lrx_crc* t:*mrt_lrx_fix*
 setundef -undriven -anyseq
 opt_clean
 

@@ -275,15 +275,45 @@ module mrt_lrx_fv #(
     end
   end
 
-  // Queue invariants for the induction. Queued flits closed four cycles
-  // apart, and each correction in flight belongs to exactly one of them.
-  reg fv_fix_done;
+  // The correction check mrt_lrx_fix is cut in the script, and its outputs
+  // follow its port timing here: the result of fdec_fix_valid one cycle
+  // later, with the header of the queue head patched and an RS pass for a
+  // non-zero count. Its CRC result stays free.
+  reg                 fv_fix_done;
+  reg                 fv_fix_rs_ok;
+  reg [MRT_HDR_W-1:0] fv_fix_hdr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fv_fix_done <= 1'b0;
     else fv_fix_done <= fdec_fix_valid;
   end
 
+  always @(posedge clk) begin
+    if (fdec_fix_valid) begin
+      fv_fix_rs_ok <= fdec_fix_count != 3'd0;
+      fv_fix_hdr   <= u_dut.lrx_pend_hdr[u_dut.lrx_pend_rd[2:0]] ^ fv_patch;
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      assume (u_dut.lrx_fix_done_s11 == fv_fix_done);
+      if (fv_fix_done) begin
+        assume (u_dut.lrx_fix_rs_ok_s11 == fv_fix_rs_ok);
+        assume (u_dut.lrx_fix_hdr_s11 == fv_fix_hdr);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fv_fix_done) begin
+      assert (fv_q_any && fv_q_fix[fv_q_head] && fv_q_age[fv_q_head] == FIX_DELAY);
+      assert (fv_fix_hdr == (fv_q_hdr[fv_q_head] ^ fv_fix_patch));
+    end
+  end
+
+  // Queue invariants for the induction. Queued flits closed four cycles
+  // apart, and each correction in flight belongs to exactly one of them.
   reg     [FIX_LATENCY-1:0] fv_fix_owned;
   reg     [            2:0] fv_scan_slot;
   integer                   run_index;
@@ -314,6 +344,8 @@ module mrt_lrx_fv #(
           assert (u_dut.lrx_pend_hdr[fv_slot] == fv_q_hdr[fv_slot]);
           assert (u_dut.lrx_pend_wait[fv_slot] == fv_q_fix[fv_slot]);
           assert (fv_age >= VERDICT_AGE + 1'b1 && fv_age + 4 * q_index <= FIX_DELAY);
+          assert (fv_age[1:0] + 2'd3 == fv_idx);
+          if (q_index > 0) assert (fv_age + 4 <= fv_q_age[fv_slot-1'b1]);
           if (q_index == 0) assert (fv_q_fix[fv_slot] || lrx_commit_valid);
           if (fv_q_fix[fv_slot] && fv_age < FIX_DELAY) assert (fv_fix_run[fv_age-VERDICT_AGE-1]);
           if (fv_q_fix[fv_slot] && fv_age == FIX_DELAY) assert (fv_fix_done);
@@ -414,6 +446,8 @@ module mrt_lrx_fv #(
       always @(posedge clk) begin
         if (rst_n && COPY_MAX != 0 && unwritten_index < fv_pending) begin
           assert (fv_age >= fv_copy + VERDICT_AGE && fv_age <= fv_copy + FIX_DELAY);
+          assert (fv_age[1:0] + 2'd3 == fv_idx);
+          if (unwritten_index + 1 == fv_pending && fv_q_any) assert (fv_age > fv_q_age[fv_q_head]);
           if (unwritten_index + 1 < fv_pending) begin
             assert (fv_age_next + 4 <= fv_age && fv_copy_next < fv_copy);
           end
@@ -455,6 +489,10 @@ module mrt_lrx_fv #(
       assert (u_dut.lrx_pend_wr - u_dut.lrx_pend_rd == fv_q_count);
       assert (u_dut.lrx_pend_rd[2:0] == fv_q_rd[2:0]);
 
+      // flits close every fourth cycle
+      assert (!fv_close_s2 || fv_idx == 2'd1);
+      assert (!fv_close_s1 || fv_idx == 2'd0);
+
       // header pipeline to the verdict
       assert (u_dut.lrx_hdr_held == fv_hdr_held);
       assert (u_dut.lrx_close_s1 == fv_close_s1 && u_dut.lrx_close_s2 == fv_close_s2);
@@ -462,8 +500,6 @@ module mrt_lrx_fv #(
       assert (!fv_close_s2 || u_dut.lrx_hdr_s2 == fv_hdr_s2);
 
       // queue contents, corrections in flight and the result they give
-      assert (u_dut.lrx_fix_done_s11 == fv_fix_done);
-      assert (!fv_fix_done || u_dut.lrx_fix_hdr_s11 == (fv_q_hdr[fv_q_head] ^ fv_fix_patch));
 
       // commits in order: the committed flit is E, and E is the reference
       assert (!lrx_commit_keep || fv_seq_dec == fv_expected);
