@@ -1,4 +1,4 @@
-// Formal harness for the entry and credit bookkeeping of mrt_sfb.
+// Formal harness for the entry and credit bookkeeping of mrt_sfb, two stacks.
 //
 // Every input is free, limited to what mrt_lrx, mrt_txs and mrt_rply
 // promise: a keep only with credit, a pop only of a non-empty queue and never
