@@ -275,7 +275,7 @@ module mrt_lrx_chk #(
   // A write later than the copy rate (the tb_lrx sfb stub, or a run of
   // dropped flits between two kept ones) exempts the flits of that backlog.
   a_ack_bound_after_fix :
-  assert property (@(posedge clk) disable iff (!rst_n || !copy_rate_kept) kept_any |-> kept_age <= ACK_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n || !copy_rate_kept) kept_any |-> kept_age < ACK_BOUND)
   else $error("mrt_lrx: kept flit %0d not acknowledged %0d cycles after its closing beat",
               kept_oldest.seq, ACK_BOUND);
 

@@ -532,12 +532,13 @@ module mrt_lrx_fv #(
       assert (fv_pending <= PENDING_MAX);
       assert (SW'(fv_expected - lrx_ack_seq - 1'b1) == SW'(fv_pending));
 
-      // ACK bounds: a kept flit that found no copy waiting is named at most
-      // COPY_MAX + 1 cycles after its decision, and every kept flit, behind a
-      // correction or not, at most ACK_BOUND cycles after its closing beat
+      // ACK bounds: a kept flit that found no copy waiting is named by the
+      // ACK COPY_MAX + 1 cycles after its decision at the latest, and every
+      // kept flit, behind a correction or not, ACK_BOUND cycles after its
+      // closing beat at the latest
       if (COPY_MAX != 0 && fv_unacked != {SW{1'b0}}) begin
-        assert (!fv_alone[fv_unacked_seq[SLOT_W-1:0]] || fv_unacked_copy_age <= ALONE_BOUND);
-        assert (fv_unacked_age <= ACK_BOUND);
+        assert (!fv_alone[fv_unacked_seq[SLOT_W-1:0]] || fv_unacked_copy_age < ALONE_BOUND);
+        assert (fv_unacked_age < ACK_BOUND);
       end
 
       // no second NAK while in NAK state
@@ -553,7 +554,7 @@ module mrt_lrx_fv #(
       cover (fv_judged && fv_ahead_dec && fv_seq_dec < fv_expected);
       cover (lrx_commit_keep && fv_q_any && fv_q_fix[fv_q_head] && fv_q_count == WAIT_MAX);
       cover (lrx_commit_keep && fv_q_any && !fv_q_fix[fv_q_head] && fv_pending == 3'd2);
-      cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND);
+      cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND - 1'b1);
     end
   end
 
