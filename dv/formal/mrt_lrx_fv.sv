@@ -438,22 +438,24 @@ module mrt_lrx_fv #(
     for (unwritten_index = 0; unwritten_index < PENDING_MAX; unwritten_index = unwritten_index + 1) begin : g_unwritten
       wire [SW-1:0] fv_seq = fv_written + 1'b1 + unwritten_index;
       wire [SW-1:0] fv_seq_next = fv_seq + 1'b1;
-      wire [AGE_W-1:0] fv_age = fv_keep_age[fv_seq[SLOT_W-1:0]];
-      wire [AGE_W-1:0] fv_copy = fv_copy_age[fv_seq[SLOT_W-1:0]];
-      wire [AGE_W-1:0] fv_age_next = fv_keep_age[fv_seq_next[SLOT_W-1:0]];
-      wire [AGE_W-1:0] fv_copy_next = fv_copy_age[fv_seq_next[SLOT_W-1:0]];
+      // one bit wider, so that the sums below cannot wrap
+      wire [AGE_W:0] fv_age = fv_keep_age[fv_seq[SLOT_W-1:0]];
+      wire [AGE_W:0] fv_copy = fv_copy_age[fv_seq[SLOT_W-1:0]];
+      wire [AGE_W:0] fv_age_next = fv_keep_age[fv_seq_next[SLOT_W-1:0]];
+      wire [AGE_W:0] fv_copy_next = fv_copy_age[fv_seq_next[SLOT_W-1:0]];
+      wire [AGE_W:0] fv_since = fv_since_done;
 
       always @(posedge clk) begin
         if (rst_n && COPY_MAX != 0 && unwritten_index < fv_pending) begin
           assert (fv_age >= fv_copy + VERDICT_AGE && fv_age <= fv_copy + FIX_DELAY);
           assert (fv_age[1:0] + 2'd3 == fv_idx);
-          if (unwritten_index + 1 == fv_pending && fv_q_any) assert (fv_age > fv_q_age[fv_q_head]);
+          if (unwritten_index + 1 == fv_pending && fv_q_any) assert (fv_age > {1'b0, fv_q_age[fv_q_head]});
           if (unwritten_index + 1 < fv_pending) begin
             assert (fv_age_next + 4 <= fv_age && fv_copy_next < fv_copy);
           end
           if (unwritten_index == 0) begin
-            assert (fv_age < ACK_BOUND && fv_age <= fv_since_done + ACK_BOUND - 5);
-            if (fv_alone[fv_seq[SLOT_W-1:0]]) assert (fv_since_done >= fv_copy);
+            assert (fv_age < ACK_BOUND && fv_age <= fv_since + ACK_BOUND - 5);
+            if (fv_alone[fv_seq[SLOT_W-1:0]]) assert (fv_since >= fv_copy);
           end else begin
             assert (!fv_alone[fv_seq[SLOT_W-1:0]]);
           end
