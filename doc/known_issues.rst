@@ -81,29 +81,54 @@ failing.
        interval in eight, which is still short, so the fill runs away at any
        depth. The specification allows 219 ppm at 4,096, and tb_rxeb
        d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
-   * - Unbounded proof of mrt_sfb
-     - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
-       proof of depth 12 only. An unbounded pdr run did not decide within 7
-       minutes. A k-induction at depth 10 fails on the entry count
-       assertions, because the contents of the free list and the stack
-       queues need invariants that are not written yet. mrt_rply is proved
-       by k-induction at depth 6, at RPLY_DEPTH 3 with 8-bit and at
-       RPLY_DEPTH 5 with 3-bit sequence numbers.
+   * - Proof of mrt_sfb
+     - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
+       NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
+       that this depth reaches a full buffer (step 13), a stack at its
+       reserve and cap with the pool exhausted (step 12) and a flush drain
+       (step 5). The harness holds a shadow of every entry and of each stack
+       queue, with the free ring, linked list, owner, head and tail
+       invariants a k-induction needs, but a one-step induction over them
+       ran 40 minutes at SFB_DEPTH 10 (and over 10 minutes at 16) on the
+       loaded machine without a result, and an abc pdr run did not converge
+       either. Credit conservation per stack is therefore not proved for
+       every depth, and the default SFB_DEPTH of 64 is only covered by the
+       bound checker in simulation. mrt_rply is proved by k-induction at
+       depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
+       sequence numbers.
    * - Scope of the mrt_lrx and mrt_rply proofs
-     - The mrt_lrx harness ties off the correction inputs, so the queue of
-       flits behind a correction is not covered by the proof. It takes the
-       framing, RS and CRC result of each flit from the unit itself and
-       checks only what follows from it. Its sfb is a stub. The ACK bound
-       (tasks ack8 and ack3) therefore rests on the stub writing every kept
-       flit within 5 cycles, and what it proves of mrt_lrx itself is that
-       the ACK names a flit in the cycle after its write. The sfb copy time
-       is not proved. mrt_lrx_chk checks the 6-cycle bound in simulation only
-       for a flit that finds no copy waiting, so flits behind a correction
-       have no ACK bound in any check. The mrt_rply bound of RPLY_DEPTH + 1
-       cycles from an ACK to the last free is proved at RPLY_DEPTH 3 and 5
-       only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
-       its ACK, not the bound itself, which needs a ring full of
-       unacknowledged flits that 3-bit numbers do not allow.
+     - The mrt_lrx harness cuts the CRC of the flit and the correction check
+       mrt_lrx_fix. Their results are free, except that the harness gives
+       mrt_lrx_fix its port timing (result one cycle after fdec_fix_valid,
+       header patched at the named byte positions), so the correction
+       arithmetic is not part of the proof and rests on tb_lrx. Its sfb is a
+       stub. The ACK bounds (tasks ack8 and ack3) rest on the stub writing no
+       later than the sfb copy engine, 5 cycles after the decision or 4
+       after the previous write. That copy time is not proved. mrt_lrx_chk
+       checks the 17-cycle bound from the closing beat in every run, except
+       for a copy backlog that the sfb (or the tb_lrx stub) wrote slower
+       than that rate. A run of flits dropped between two kept ones can slow
+       the real copy engine by a cycle per dropped flit, which exempts that
+       backlog too. The mrt_rply bound of RPLY_DEPTH + 1 cycles from an ACK
+       to the last free is proved at RPLY_DEPTH 3 and 5 only. The cover3
+       task reaches a last free RPLY_DEPTH - 1 cycles after its ACK, not the
+       bound itself, which needs a ring full of unacknowledged flits that
+       3-bit numbers do not allow.
+   * - make formal and the elastic buffer proof
+     - make formal cuts every task at FORMAL_LIMIT (600 s by default) and
+       fails on it. The mrt_rxeb tasks full and half are bounded proofs of
+       depth 400 that took about 30 minutes each before, so make formal
+       fails on them until that proof is reworked or its depth lowered.
+   * - Proof run times and unfinished tasks
+     - The proof times in the README were taken with the machine shared by
+       other jobs at a load average of 30 to 40 on 8 cores, so the wall
+       times are several times what one free core would take. make formal
+       as a whole (all tasks, FORMAL_JOBS at the default) was not run. The
+       mrt_lrx tasks ack8 and ack3 (ACK bounds with corrections live) and
+       cover3 were started on the final harness but had not finished when
+       the session ended, so the ACK bounds with corrections are not shown
+       proved and the new covers (three flits behind a correction, a kept
+       flit at the 17-cycle bound) are not shown reached.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

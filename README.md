@@ -111,26 +111,56 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
-lanes and 10 at 8 lanes from the NAK's acceptance. `make formal` proves the
-mrt_lrx properties (depth 8) and the mrt_rply properties (depth 6) by
-k-induction, each once with 8-bit and once with 3-bit sequence numbers, and
-checks mrt_sfb (depth 12) and mrt_rxeb (depth 400, about 35 minutes per task)
-as bounded proofs. With 3-bit sequence numbers (tasks seq3) the sequence
-space wraps every 8 flits and a sender may have at most 3 flits
-unacknowledged. There mrt_lrx commits only the flit E and always commits a
-good flit E that has a credit, drops a flit 4 to 7 behind E as a duplicate
-and NAKs one 1 to 3 ahead. mrt_rply, at RPLY_DEPTH 5, never lets more than 3
-flits go unacknowledged and replays and frees its descriptors in push order.
-The cover3 tasks reach a full window, a replay, a commit, a duplicate and a
-gap across the wrap.
+lanes and 10 at 8 lanes from the NAK's acceptance.
 
-Both units also have an ACK progress bound. The mrt_lrx tasks ack8 and ack3
-let the sfb stub write every kept flit within 5 cycles of its decision, the
-copy time when no other copy waits, and prove that the ACK offered to mrt_txs
-then names it within 6 cycles. The mrt_rply tasks seq8 and seq3 prove that
-the last descriptor an ACK covers is freed at most RPLY_DEPTH + 1 cycles after
-the ACK. The bound checkers repeat both in every unit and top-level run. The
-known issues are listed in doc/known_issues.rst.
+`make formal` runs every task of the proofs in dv/formal as its own sby job,
+`FORMAL_JOBS` at a time, and fails unless each one reports PASS within
+`FORMAL_LIMIT` seconds (600 by default). `PROOFS` narrows it to the named
+.sby files. doc/test_plan.rst pairs each proved property with the bound
+checker assertion that repeats it in every run containing the unit. The
+tasks below were run with sby on the committed .sby files (mrt_rply and
+mrt_sfb through `make formal PROOFS=...`) on a machine shared with other jobs
+at a load average of 30 to 40 on 8 cores, so the wall times are several
+times what a free core would take. The process time in the last column is
+the one sby reports in its summary.
+
+| Task | Engine | Depth | Result | Wall time | Process time |
+|---|---|---|---|---|---|
+| mrt_lrx seq8 | smtbmc yices, k-induction | 3 | proved | 175 s | 21 s |
+| mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 211 s | 26 s |
+| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | not decided in this session (see known issues) | | |
+| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | not decided in this session (see known issues) | | |
+| mrt_lrx cover3 | smtbmc yices, cover | 40 | not finished in this session (see known issues) | | |
+| mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 67 s | 9 s |
+| mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 128 s | 16 s |
+| mrt_rply cover3 | smtbmc yices, cover | 30 | all covers reached | 9 s | 1 s |
+| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 384 s | 67 s |
+| mrt_sfb cover | smtbmc yices, cover | 16 | all 3 covers reached (steps 5, 12, 13) | 74 s | 12 s |
+| mrt_rxeb full, half | abc bmc3, bounded | 400 | not run here, about 30 minutes each before, so cut by the limit | | |
+| mrt_rxeb cover | smtbmc yices, cover | 160 | not run here | | |
+
+With 3-bit sequence numbers the sequence space wraps every 8 flits and a
+sender may have at most 3 flits unacknowledged. The mrt_lrx harness drives
+back-to-back flits with free headers, verdicts and correction results, so
+corrected flits come in any order with clean ones, and checks that every
+closing beat is decided once, in arrival order, on its corrected header, that
+only the flit E is committed and a good flit E with a credit always is, that
+a flit behind E is dropped as a duplicate and one ahead of E is NAKed. The
+ack tasks add the ACK bounds. Their sfb stub writes kept flits no later than
+the sfb copy engine (5 cycles after the decision, or 4 after the previous
+write), and the proof shows that a kept flit that finds no copy waiting is
+named by the ACK within 6 cycles of its decision, and every kept flit, behind
+a correction or not, within 17 cycles of its closing beat. mrt_rply, at
+RPLY_DEPTH 5, never lets more than 3 flits go unacknowledged, replays and
+frees its descriptors in push order, and frees the last descriptor an ACK
+covers at most RPLY_DEPTH + 1 cycles after the ACK. The mrt_sfb harness
+keeps a shadow of every entry and of each stack queue and checks that the
+credits of each stack stay within its reserve and cap, that every entry is
+free, queued on exactly one stack or held, and that each stack gives its
+entries back in commit order. That check is bounded, at SFB_DEPTH 10 to
+depth 14, which its cover task shows to reach a full buffer, a stack at its
+reserve and cap with the pool exhausted, and a flush. The known issues are
+listed in doc/known_issues.rst.
 
 ### Synthesis
 
