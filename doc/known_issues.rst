@@ -123,12 +123,13 @@ failing.
      - The proof times in the README were taken with the machine shared by
        other jobs at a load average of 30 to 40 on 8 cores, so the wall
        times are several times what one free core would take. make formal
-       as a whole (all tasks, FORMAL_JOBS at the default) was not run. The
-       mrt_lrx tasks ack8 and ack3 (ACK bounds with corrections live) and
-       cover3 were started on the final harness but had not finished when
-       the session ended, so the ACK bounds with corrections are not shown
-       proved and the new covers (three flits behind a correction, a kept
-       flit at the 17-cycle bound) are not shown reached.
+       as a whole (all tasks, FORMAL_JOBS at the default) was not run. Under
+       that load the mrt_lrx task ack8 took 602 s, just over the default
+       FORMAL_LIMIT of 600 s, while sby counted 161 s of process time. The
+       mrt_lrx task cover3 was started on the final harness but had not
+       finished when the session ended, so its new covers (three flits
+       waiting behind a correction, a kept flit at the 17-cycle ACK bound)
+       are not shown reached.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

@@ -128,8 +128,8 @@ the one sby reports in its summary.
 |---|---|---|---|---|---|
 | mrt_lrx seq8 | smtbmc yices, k-induction | 3 | proved | 175 s | 21 s |
 | mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 211 s | 26 s |
-| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | not decided in this session (see known issues) | | |
-| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | not decided in this session (see known issues) | | |
+| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | proved | 602 s | 161 s |
+| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | proved | 588 s | 156 s |
 | mrt_lrx cover3 | smtbmc yices, cover | 40 | not finished in this session (see known issues) | | |
 | mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 67 s | 9 s |
 | mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 128 s | 16 s |
