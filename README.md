@@ -146,11 +146,14 @@ corrected flits come in any order with clean ones, and checks that every
 closing beat is decided once, in arrival order, on its corrected header, that
 only the flit E is committed and a good flit E with a credit always is, that
 a flit behind E is dropped as a duplicate and one ahead of E is NAKed. The
-ack tasks add the ACK bounds. Their sfb stub writes kept flits no later than
-the sfb copy engine (5 cycles after the decision, or 4 after the previous
-write), and the proof shows that a kept flit that finds no copy waiting is
-named by the ACK within 6 cycles of its decision, and every kept flit, behind
-a correction or not, within 17 cycles of its closing beat. mrt_rply, at
+CRC of the flit and the correction check mrt_lrx_fix are cut, and the harness
+gives mrt_lrx_fix only its port timing, so the correction arithmetic itself
+is left to tb_lrx. The ack tasks add the ACK bounds. Their sfb stub writes
+kept flits no later than the sfb copy engine (5 cycles after the decision, or
+4 after the previous write), and the proof shows that a kept flit that finds
+no copy waiting is named by the ACK within 6 cycles of its decision, and
+every kept flit, behind a correction or not, within 17 cycles of its closing
+beat. mrt_rply, at
 RPLY_DEPTH 5, never lets more than 3 flits go unacknowledged, replays and
 frees its descriptors in push order, and frees the last descriptor an ACK
 covers at most RPLY_DEPTH + 1 cycles after the ACK. The mrt_sfb harness
