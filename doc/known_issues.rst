@@ -126,10 +126,15 @@ failing.
        as a whole (all tasks, FORMAL_JOBS at the default) was not run. Under
        that load the mrt_lrx task ack8 took 602 s, just over the default
        FORMAL_LIMIT of 600 s, while sby counted 161 s of process time. The
-       mrt_lrx task cover3 was started on the final harness but had not
-       finished when the session ended, so its new covers (three flits
-       waiting behind a correction, a kept flit at the 17-cycle ACK bound)
-       are not shown reached.
+       mrt_lrx task cover3, with corrections live, was stopped at step 21
+       of 40 after 28 minutes. By step 19 it had reached commits with two
+       writes pending, a duplicate across the wrap of E, a commit of a
+       corrected flit with three flits waiting behind it (step 17) and a
+       clean flit committed from behind a correction. A NAK after two
+       writes, a commit at E = 7, a gap across the wrap and a kept flit at
+       the 17-cycle ACK bound were not reached by then, so make formal
+       fails on cover3 (at least by its time limit) until the task is split
+       or shortened.
    * - Coverage target
      - make coverage does not exist yet, so line, branch and cover point
        figures are not measured.

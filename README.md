@@ -130,7 +130,7 @@ the one sby reports in its summary.
 | mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 211 s | 26 s |
 | mrt_lrx ack8 | smtbmc yices, k-induction | 3 | proved | 602 s | 161 s |
 | mrt_lrx ack3 | smtbmc yices, k-induction | 3 | proved | 588 s | 156 s |
-| mrt_lrx cover3 | smtbmc yices, cover | 40 | not finished in this session (see known issues) | | |
+| mrt_lrx cover3 | smtbmc yices, cover | 40 | stopped at step 21 after 28 min with 4 of 8 covers reached (see known issues) | | |
 | mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 67 s | 9 s |
 | mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 128 s | 16 s |
 | mrt_rply cover3 | smtbmc yices, cover | 30 | all covers reached | 9 s | 1 s |
