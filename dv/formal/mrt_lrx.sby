@@ -2,7 +2,7 @@
 # free headers, verdicts and corrections in any order with clean flits, by
 # k-induction at depth 3. seq8 has 8-bit and seq3 3-bit sequence numbers.
 # ack8 and ack3 add the ACK bounds, with the sfb stub writing no later than
-# the sfb copy engine. cover3 reaches commits, a NAK, a commit, a duplicate
+# the sfb copy engine. cover3 looks for commits, a NAK, a commit, a duplicate
 # and a gap across the wrap, three flits behind a correction and a kept flit
 # at the 17-cycle ACK bound.
 [tasks]
