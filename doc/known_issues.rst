@@ -99,29 +99,39 @@ failing.
        interval in eight, which is still short, so the fill runs away at any
        depth. The specification allows 219 ppm at 4,096, and tb_rxeb
        d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
-   * - Unbounded proof of mrt_sfb
-     - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
-       proof of depth 12 only. An unbounded pdr run did not decide within 7
-       minutes. A k-induction at depth 10 fails on the entry count
-       assertions, because the contents of the free list and the stack
-       queues need invariants that are not written yet. mrt_rply is proved
-       by k-induction at depth 6, at RPLY_DEPTH 3 with 8-bit and at
-       RPLY_DEPTH 5 with 3-bit sequence numbers.
+   * - Proof of mrt_sfb
+     - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
+       NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
+       that this depth reaches a full buffer (step 13), a stack at its
+       reserve and cap with the pool exhausted (step 12) and a flush drain
+       (step 5). The harness holds a shadow of every entry and of each stack
+       queue, with the free ring, linked list, owner, head and tail
+       invariants a k-induction needs, but a one-step induction over them
+       ran 40 minutes at SFB_DEPTH 10 (and over 10 minutes at 16) on the
+       loaded machine without a result, and an abc pdr run did not converge
+       either. Credit conservation per stack is therefore not proved for
+       every depth, and the default SFB_DEPTH of 64 is only covered by the
+       bound checker in simulation. mrt_rply is proved by k-induction at
+       depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
+       sequence numbers.
    * - Scope of the mrt_lrx and mrt_rply proofs
-     - The mrt_lrx harness ties off the correction inputs, so the queue of
-       flits behind a correction is not covered by the proof. It takes the
-       framing, RS and CRC result of each flit from the unit itself and
-       checks only what follows from it. Its sfb is a stub. The ACK bound
-       (tasks ack8 and ack3) therefore rests on the stub writing every kept
-       flit within 5 cycles, and what it proves of mrt_lrx itself is that
-       the ACK names a flit in the cycle after its write. The sfb copy time
-       is not proved. mrt_lrx_chk checks the 6-cycle bound in simulation only
-       for a flit that finds no copy waiting, so flits behind a correction
-       have no ACK bound in any check. The mrt_rply bound of RPLY_DEPTH + 1
-       cycles from an ACK to the last free is proved at RPLY_DEPTH 3 and 5
-       only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
-       its ACK, not the bound itself, which needs a ring full of
-       unacknowledged flits that 3-bit numbers do not allow.
+     - The mrt_lrx harness cuts the CRC of the flit and the correction check
+       mrt_lrx_fix. Their results are free, except that the harness gives
+       mrt_lrx_fix its port timing (result one cycle after fdec_fix_valid,
+       header patched at the named byte positions), so the correction
+       arithmetic is not part of the proof and rests on tb_lrx. Its sfb is a
+       stub. The ACK bounds (tasks ack8 and ack3) rest on the stub writing no
+       later than the sfb copy engine, 5 cycles after the decision or 4
+       after the previous write. That copy time is not proved. mrt_lrx_chk
+       checks the 17-cycle bound from the closing beat in every run, except
+       for a copy backlog that the sfb (or the tb_lrx stub) wrote slower
+       than that rate. A run of flits dropped between two kept ones can slow
+       the real copy engine by a cycle per dropped flit, which exempts that
+       backlog too. The mrt_rply bound of RPLY_DEPTH + 1 cycles from an ACK
+       to the last free is proved at RPLY_DEPTH 3 and 5 only. The cover3
+       task reaches a last free RPLY_DEPTH - 1 cycles after its ACK, not the
+       bound itself, which needs a ring full of unacknowledged flits that
+       3-bit numbers do not allow.
    * - Receive latency after a random initial state (tb_lane identity, spares)
      - Every run now starts from random flop values drawn from its own seed.
        With the seeds of their names (549609993 and 1189539285, the first
@@ -137,6 +147,22 @@ failing.
        both runs reach the check state in the same cycle. So some state that
        sets the phase of the training sets, in the lane path or in the
        testbench, is not cleared by reset. It has not been traced to a flop.
+   * - Proof run times and unfinished tasks
+     - The proof times in the README were taken with the machine shared by
+       other jobs at a load average of 30 to 40 on 8 cores, so the wall
+       times are several times what one free core would take. make formal
+       as a whole (all tasks, FORMAL_JOBS at the default) was not run. Under
+       that load the mrt_lrx task ack8 took 602 s, just over the default
+       FORMAL_LIMIT of 600 s, while sby counted 161 s of process time. The
+       mrt_lrx task cover3, with corrections live, was stopped at step 21
+       of 40 after 28 minutes. By step 19 it had reached commits with two
+       writes pending, a duplicate across the wrap of E, a commit of a
+       corrected flit with three flits waiting behind it (step 17) and a
+       clean flit committed from behind a correction. A NAK after two
+       writes, a commit at E = 7, a gap across the wrap and a kept flit at
+       the 17-cycle ACK bound were not reached by then, so make formal
+       fails on cover3 (at least by its time limit) until the task is split
+       or shortened.
    * - Coverage target
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average
