@@ -1,20 +1,29 @@
-# Setup slack at the slow corner after floorplan, data paths apart from resets
-# The reset nets are unbuffered until placement, so their recovery checks
-# are reported on their own.
-foreach lib $::env(WC_LIB_FILES) {
-  read_liberty $lib
+# Slack of mrt_top after floorplan, setup at the slow corner and hold at the
+# fast one, with ideal clocks and no wire parasitics
+source [file join [file dirname [info script]] slack.tcl]
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
 }
 read_db $::env(RESULTS_DIR)/2_1_floorplan.odb
 read_sdc $::env(RESULTS_DIR)/2_1_floorplan.sdc
 
+# worst path of each clock
 set sta_recovery_removal_checks_enabled 0
-foreach clock {clk a_rx_clk b_rx_clk} {
-  puts "data paths of $clock"
-  report_checks -path_delay max -group_path_count 1 -from [get_clocks $clock] -format full -digits 0
+foreach clock [lsort [get_property [all_clocks] full_name]] {
+  puts "data paths to $clock"
+  report_checks -path_delay max -corner WC -to [get_clocks $clock] -format full -digits 0
+  report_checks -path_delay min -corner BC -to [get_clocks $clock] -format full -digits 0
 }
-puts "worst setup slack of data paths"
-report_worst_slack -max -digits 0
 
+set report [open $::env(REPORTS_DIR)/2_mrt_slack.rpt w]
+mrt_report_slack $report
+close $report
+
+# The reset nets are unbuffered until placement, so their recovery checks
+# are reported on their own and are not a result of the design.
 set sta_recovery_removal_checks_enabled 1
-puts "worst setup slack with reset recovery"
-report_worst_slack -max -digits 0
+puts [format "worst setup slack with reset recovery %.0f" [worst_slack -corner WC -max]]
