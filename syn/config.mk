@@ -1,6 +1,6 @@
 # OpenROAD flow configuration for Meuse-RT on ASAP7
-# DESIGN_NAME selects the block: mrt_top for synthesis and timing of the whole
-# design, or one unit for place and route (see the README)
+# DESIGN_NAME selects the block, mrt_top for synthesis and timing of the whole
+# design or one unit of syn/pnr_blocks.txt for place and route
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= mrt_top
@@ -37,3 +37,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# per-corner figures of each unit layout for scripts/pnr_table.py
+export POST_GLOBAL_ROUTE_TCL = $(MRT_ROOT)/syn/unit_report.tcl
+export POST_FINAL_REPORT_TCL = $(MRT_ROOT)/syn/unit_report.tcl
