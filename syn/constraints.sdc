@@ -5,6 +5,8 @@ set io_max [expr $period * 0.3]
 set io_min [expr $period * 0.05]
 
 create_clock -name clk -period $period [get_ports clk]
+
+# ports on clk
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
@@ -32,5 +34,19 @@ foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*
   set async_ports [get_ports -quiet $async_pattern]
   if {[llength $async_ports] > 0} {
     set_false_path -from $async_ports
+  }
+}
+
+# In the unit layouts of mrt_rxln and mrt_rxeb the lane data and the beats
+# between the two units are on rx_clk. These settings replace the clk ones.
+if {[llength [get_clocks -quiet rx_clk]] > 0} {
+  foreach rx_port [get_ports -quiet {rxln_rx_data* rxeb_wr_*}] {
+    if {[get_property $rx_port direction] == "input"} {
+      set_input_delay -max $io_max -clock rx_clk $rx_port
+      set_input_delay -min $io_min -clock rx_clk $rx_port
+    } else {
+      set_output_delay -max $io_max -clock rx_clk $rx_port
+      set_output_delay -min $io_min -clock rx_clk $rx_port
+    }
   }
 }
