@@ -72,25 +72,34 @@ mutants:
 
 # The OpenROAD flow: synthesis of the whole design, then timing at floorplan
 SYN_REPORTS = $(BUILD)/syn/reports/asap7/mrt_top/base
-SYN_LOGS = $(BUILD)/syn/logs/asap7/mrt_top/base
-ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn
+ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
-	$(ORFS) DESIGN_NAME=mrt_top floorplan
-	$(ORFS) DESIGN_NAME=mrt_top run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl RUN_LOG_NAME_STEM=data_paths
-	@grep -A5 "=== design hierarchy ===" $(SYN_REPORTS)/synth_stat.txt | tail -1
-	@grep "Chip area for top module" $(SYN_REPORTS)/synth_stat.txt
-	@grep -A1 "^worst setup slack" $(SYN_LOGS)/data_paths.log
-	@grep -q "^worst slack max" $(SYN_LOGS)/data_paths.log || { echo "FAIL no slack in data_paths.log"; exit 1; }
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn DESIGN_NAME=mrt_top floorplan
+	@rm -f $(SYN_REPORTS)/2_mrt_slack.rpt
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn DESIGN_NAME=mrt_top run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl RUN_LOG_NAME_STEM=data_paths
+	@scripts/synth_table.py --stat $(SYN_REPORTS)/synth_stat.txt --slack $(SYN_REPORTS)/2_mrt_slack.rpt --units syn/pnr_blocks.txt
 
-# Place and route unit by unit, from the same configuration and constraints
-PNR_BLOCKS ?= $(shell grep -v '^\#' syn/pnr_blocks.txt 2>/dev/null)
+# Place and route unit by unit, each in its own work folder, to the step
+# named in syn/pnr_blocks.txt. UNITS picks some of them.
+PNR_CORES ?= 4
+PNR_BLOCKS = $(shell awk '!/^\#/ && NF { print $$1 ":" $$2 }' syn/pnr_blocks.txt 2>/dev/null)
 
 pnr:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(PNR_BLOCKS)" ] || { echo "FAIL no blocks in syn/pnr_blocks.txt"; exit 1; }
-	@set -e; for block in $(PNR_BLOCKS); do $(ORFS) DESIGN_NAME=$$block; done
+	@failed=""; for entry in $(PNR_BLOCKS); do \
+	  block=$${entry%%:*}; step=$${entry#*:}; \
+	  [ -z "$(UNITS)" ] || [[ " $(UNITS) " == *" $$block "* ]] || continue; \
+	  case $$step in route) target=finish ;; grt) target=grt ;; \
+	    *) echo "FAIL $$block: unknown step $$step"; failed="$$failed $$block"; continue ;; esac; \
+	  echo "pnr $$block to $$step"; \
+	  $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$$block DESIGN_NAME=$$block NUM_CORES=$(PNR_CORES) $$target \
+	    || { echo "FAIL pnr $$block"; failed="$$failed $$block"; }; \
+	done; \
+	scripts/pnr_table.py --blocks syn/pnr_blocks.txt --work $(BUILD)/pnr $(UNITS) || failed="$$failed table"; \
+	[ -z "$$failed" ] || { echo "FAIL pnr:$$failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Cells, area, utilization, slack and DRC count of each unit from make pnr."""
+
+import argparse
+import os
+import re
+import sys
+
+STEPS = {"route": "6", "grt": "5"}
+FIGURE = re.compile(r"^mrt (cells|macros|area|utilization) ([0-9.]+)$")
+SLACK = re.compile(r"^mrt (setup|hold) (WC|BC) (\S+) (-?\d+|none)$")
+TNS = re.compile(r"^mrt (setup|hold)_tns (WC|BC) (-?\d+)$")
+DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs:.*|\s*bbox = .*|\s*congestion information:.*|\s*)$")
+
+
+def fail(message):
+    print(f"FAIL {message}")
+    sys.exit(1)
+
+
+def read_blocks(path, selected):
+    blocks = []
+    with open(path) as listing:
+        for number, line in enumerate(listing, 1):
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            if len(fields) != 2 or fields[1] not in STEPS:
+                fail(f"{path}:{number}: expected a unit and route or grt: {line.strip()}")
+            if not selected or fields[0] in selected:
+                blocks.append(tuple(fields))
+    missing = set(selected) - {unit for unit, _ in blocks}
+    if missing:
+        fail(f"not in {path}: {' '.join(sorted(missing))}")
+    return blocks
+
+
+def read_unit(path):
+    figures = {}
+    setup = {}
+    hold = {}
+    if not os.path.exists(path):
+        fail(f"missing report {path}")
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            line = line.strip()
+            match = FIGURE.match(line)
+            if match:
+                figures[match.group(1)] = float(match.group(2))
+                continue
+            match = SLACK.match(line)
+            if match:
+                check, _, clock, slack = match.groups()
+                if slack != "none":
+                    (setup if check == "setup" else hold)[clock] = int(slack)
+                continue
+            match = TNS.match(line)
+            if match:
+                figures[match.group(1) + "_tns"] = int(match.group(3))
+                continue
+            fail(f"{path}:{number}: unparsed line: {line}")
+    for name in ("cells", "macros", "area", "utilization", "setup_tns", "hold_tns"):
+        if name not in figures:
+            fail(f"{path}: no {name} figure")
+    if not setup or not hold:
+        fail(f"{path}: no setup or hold slack")
+    return figures, setup, hold
+
+
+def count_drc(path):
+    if not os.path.exists(path):
+        fail(f"missing report {path}")
+    count = 0
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            if not DRC_LINE.match(line.rstrip("\n")):
+                fail(f"{path}:{number}: unparsed line: {line.strip()}")
+            count += line.startswith("violation type:")
+    return count
+
+
+def worst(slacks):
+    clock = min(slacks, key=slacks.get)
+    text = f"{slacks[clock]:+,}"
+    return f"{text} ({clock})" if len(slacks) > 1 else text
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--blocks", default="syn/pnr_blocks.txt")
+    parser.add_argument("--work", default="build/pnr", help="folder of the unit runs")
+    parser.add_argument("units", nargs="*", help="only these units")
+    args = parser.parse_args()
+
+    print("| Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) "
+          "| Total setup WC (ps) | Worst hold BC (ps) | DRC |")
+    print("|---|---|---|---|---|---|---|---|---|")
+    for unit, step in read_blocks(args.blocks, args.units):
+        base = os.path.join(args.work, unit, "reports", "asap7", unit, "base")
+        figures, setup, hold = read_unit(os.path.join(base, f"{STEPS[step]}_mrt_unit.rpt"))
+        drc = f"{count_drc(os.path.join(base, '5_route_drc.rpt')):,}" if step == "route" else "not routed"
+        cells = f"{int(figures['cells']):,}"
+        if figures["macros"]:
+            cells += f" ({int(figures['macros'])} macros)"
+        print(f"| {unit} | {'routed' if step == 'route' else 'global route'} | {cells} "
+              f"| {figures['area']:,.0f} | {figures['utilization']:.0f} % | {worst(setup)} "
+              f"| {figures['setup_tns']:+,} | {worst(hold)} | {drc} |")
+
+
+if __name__ == "__main__":
+    main()
