@@ -104,7 +104,7 @@ def main():
             cells += f" ({int(figures['macros'])} macros)"
         print(f"| {unit} | {'routed' if step == 'route' else 'global route'} | {cells} "
               f"| {figures['area']:,.0f} | {figures['utilization']:.0f} % | {worst(setup)} "
-              f"| {figures['setup_tns']:+,} | {worst(hold)} | {drc} |")
+              f"| {figures['setup_tns']:,} | {worst(hold)} | {drc} |")
 
 
 if __name__ == "__main__":

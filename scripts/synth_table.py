@@ -161,7 +161,12 @@ def main():
     print("| Check | Corner | Clock | Slack (ps) |")
     print("|---|---|---|---|")
     for check, corner, clock, slack in read_slack(args.slack):
-        value = "no paths" if slack == "none" else f"{int(slack):+,}"
+        if slack == "none":
+            value = "no paths"
+        elif check.endswith("total"):
+            value = f"{int(slack):,}"
+        else:
+            value = f"{int(slack):+,}"
         print(f"| {check} | {corner} | {clock} | {value} |")
 
 
