@@ -13,7 +13,11 @@ read_sdc $::env(RESULTS_DIR)/2_1_floorplan.sdc
 
 # worst path of each clock
 set sta_recovery_removal_checks_enabled 0
-foreach clock [lsort [get_property [all_clocks] full_name]] {
+set clock_names {}
+foreach clock_object [all_clocks] {
+  lappend clock_names [get_property $clock_object name]
+}
+foreach clock [lsort $clock_names] {
   puts "data paths to $clock"
   report_checks -path_delay max -corner WC -to [get_clocks $clock] -format full -digits 0
   report_checks -path_delay min -corner BC -to [get_clocks $clock] -format full -digits 0

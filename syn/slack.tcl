@@ -5,7 +5,11 @@
 # before placement those nets are unbuffered.
 proc mrt_report_slack {{out stdout}} {
   set ::sta_recovery_removal_checks_enabled 0
-  foreach clock [lsort [get_property [all_clocks] full_name]] {
+  set clock_names {}
+  foreach clock_object [all_clocks] {
+    lappend clock_names [get_property $clock_object name]
+  }
+  foreach clock [lsort $clock_names] {
     foreach {check delay corner} {setup max WC hold min BC} {
       set paths [find_timing_paths -path_delay $delay -corner $corner \
         -to [get_clocks $clock] -group_path_count 1 -sort_by_slack]
