@@ -19,13 +19,17 @@ failing.
        elastic buffer overflows can come closer, and a long run of them
        behind a correction would overflow the landing ring and the queue. The
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
-   * - Timing after floorplan only
-     - make synth times mrt_top at floorplan with ideal clocks and no wire
-       parasitics, where every data path meets 2,222 ps with at least 512 ps
-       to spare (the corrected-CRC stage of mrt_lrx_fix included). No
-       placement, clock tree or routing has been run on the whole design,
-       and the figures are from the design before the link-down drain and
-       progress changes.
+   * - Layout of most units not run
+     - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
+       mrt_sb and mrt_lpc have been routed, and mrt_trn and mrt_rply taken to
+       global route. The other units have been synthesized on their own at
+       most. The whole design is timed only after floorplan (make synth),
+       with ideal clocks and no wire parasitics.
+   * - Paths between units timed against budgets
+     - A unit layout times its ports against input and output delays of
+       30 % of the period, so a path from one unit to another is never timed
+       as one path after placement. The worst such path after floorplan runs
+       from the mrt_trn active flag to an mrt_sfb queue head.
    * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails

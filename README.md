@@ -136,20 +136,97 @@ known issues are listed in doc/known_issues.rst.
 
 `make synth` synthesizes mrt_top at default parameters with Yosys (slang
 front end, module by module) for ASAP7, with the 16 store-and-forward RAMs
-as fakeram7_64x256 macros, and times it at floorplan at the slow corner (WC)
-with ideal clocks and no wire parasitics. The figures below are from the
-design as it stood before the link-down drain and progress changes
-described in the specification, which add a count per stack queue.
+as fakeram7_64x256 macros, and times it after floorplan with ideal clocks
+and no wire parasitics. Setup is checked at the slow corner (WC) and hold at
+the fast corner (BC), on data paths only. The target ends with
+scripts/synth_table.py, which reads the flow's statistics and slack reports
+and prints the cells and area of every unit instance (helper modules count
+with the unit that holds them) and the worst slack per clock. It fails on a
+missing report or section and on any line it cannot parse.
 
-| Figure | Value |
-|---|---|
-| Cells | 868,931, of which 16 fakeram7_64x256 macros |
-| Cell area | 134,830 um2, 25 % of it sequential |
-| Worst setup slack of data paths, clk (2,222 ps) | +512 ps (mrt_trn active flag to an sfb queue head) |
-| Worst setup slack of data paths, a_rx_clk and b_rx_clk | +1,053 ps and +992 ps |
-| Reset recovery on the core reset net | -1,491 ps, unbuffered |
+The cells and area below are from make synth on the current RTL. The
+instances are named from mrt_top, so u_port_a holds the units of port A and
+u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
+port wrapper mrt_port fall below the flow's keep size and are flattened into
+mrt_top, so their cells count as its own logic.
 
-The recovery figure comes from the core reset net before any buffering,
-which the flow inserts only at placement, so it is not a timing result of
-the design. Synthesis takes about an hour and the floorplan step about 20
-minutes on this machine.
+| Module | Instance | Cells | Area (um2) | Share of cells |
+|---|---|---|---|---|
+| mrt_sb | u_port_a.u_sb | 2,983 | 435 | 0.3 % |
+| mrt_sb | u_port_b.u_sb | 2,977 | 436 | 0.3 % |
+| mrt_trn | u_port_a.u_trn | 10,385 | 1,366 | 1.2 % |
+| mrt_trn | u_port_b.u_trn | 10,404 | 1,367 | 1.2 % |
+| mrt_fdec | u_port_a.u_fdec | 17,225 | 2,159 | 2.0 % |
+| mrt_fdec | u_port_b.u_fdec | 17,258 | 2,166 | 2.0 % |
+| mrt_txs | u_port_a.u_txs | 34,304 | 4,440 | 3.9 % |
+| mrt_txs | u_port_b.u_txs | 34,700 | 4,456 | 4.0 % |
+| mrt_ftx | u_port_a.u_ftx | 23,091 | 3,365 | 2.6 % |
+| mrt_ftx | u_port_b.u_ftx | 23,303 | 3,379 | 2.7 % |
+| mrt_rxeb | u_port_a.u_rxeb | 20,995 | 3,356 | 2.4 % |
+| mrt_rxeb | u_port_b.u_rxeb | 22,497 | 3,282 | 2.6 % |
+| mrt_rply | u_port_a.u_rply | 8,097 | 1,024 | 0.9 % |
+| mrt_rply | u_port_b.u_rply | 8,059 | 1,020 | 0.9 % |
+| mrt_rxln | u_port_a.u_rxln | 67,135 | 9,390 | 7.7 % |
+| mrt_rxln | u_port_b.u_rxln | 66,883 | 9,385 | 7.7 % |
+| mrt_csr | u_csr | 24,951 | 3,243 | 2.9 % |
+| mrt_lrx | u_port_a.u_lrx | 39,660 | 4,724 | 4.5 % |
+| mrt_lrx | u_port_b.u_lrx | 39,633 | 4,706 | 4.5 % |
+| mrt_sfb | u_sfb_ab | 197,855 | 35,639 | 22.7 % |
+| mrt_sfb | u_sfb_ba | 199,897 | 35,771 | 22.9 % |
+| mrt_top | mrt_top (own logic) | 1,152 | 132 | 0.1 % |
+| mrt_lpc | flattened into its parent | - | - | - |
+| mrt_top | total | 873,444 | 135,239 | 100 % |
+
+The two mrt_sfb instances hold 45 % of the cells. Almost all of them are in
+mrt_sfb_land (184,274 and 186,371 cells, about 21,800 um2 each), which is
+larger than the eight RAM macros of its direction (12,100 um2). The slack per clock
+after floorplan has not been measured on this RTL yet, because its floorplan
+step had not finished.
+
+Synthesis takes about an hour and the floorplan step about 20 minutes on
+this machine.
+
+### Place and route
+
+`make pnr` takes each unit of syn/pnr_blocks.txt through the stock OpenROAD
+flow on its own, from the same syn/config.mk and syn/constraints.sdc. Every
+clock of a unit runs at 2,222 ps. Its ports get input and output delays of
+30 % of the period as the maximum and 5 % as the minimum, against clk or, for
+the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. mrt_sfb
+places its RAMs as macros. Setup is checked at the slow corner and hold at
+the fast one. The second column of syn/pnr_blocks.txt names the last step of
+a unit: `route` goes through detailed routing and extraction, and `grt`
+stops after placement, clock tree and global route, with parasitics
+estimated from the global route. Units above about 60,000 cells stop at grt.
+Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
+runs only the named units, and `PNR_CORES` (4 by default) sets the threads
+of a run. make pnr ends with scripts/pnr_table.py, which prints the table
+below from the flow's reports and fails like the synthesis table.
+
+The table below comes from scripts/pnr_table.py on the units run so far, each
+with the step it reached. The runs were made one at a time on a machine
+shared with other jobs, so the run times are long. mrt_sb and mrt_lpc were
+routed.
+mrt_trn and mrt_rply reached global route only, and their routing has not
+been run. The other units have not been laid out yet.
+
+| Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
+|---|---|---|---|---|---|---|---|---|---|
+| mrt_sb | routed | 3,234 | 462 | 43 % | +671 | 0 | +28 | 0 | 40 min |
+| mrt_trn | global route | 10,197 | 1,368 | 40 % | +920 | 0 | +28 | not routed | 39 min |
+| mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
+| mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
+
+Utilization counts the standard cells and macros without tap cells against
+the core area. The run time includes synthesis. The worst setup path of each
+of these units starts or ends at a port, so its slack mostly shows the input
+and output budgets.
+
+`scripts/gate_sb.sh` simulates the mrt_sb netlist in Icarus with the ASAP7
+cell models: two units back to back, started from X, through reset and then
+eight messages per client in each direction. Every control output must be
+known from the first edge after reset, and every message must arrive in
+order at the same client on the other side.
+
+The routed mrt_sb netlist (6_final.v) and the synthesized one (1_2_yosys.v)
+both pass it. No other unit has a gate-level run.
