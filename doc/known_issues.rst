@@ -28,8 +28,9 @@ failing.
    * - Paths between units timed against budgets
      - A unit layout times its ports against input and output delays of
        30 % of the period, so a path from one unit to another is never timed
-       as one path after placement. The worst such path after floorplan runs
-       from the mrt_trn active flag to an mrt_sfb queue head.
+       as one path after placement. In the floorplan timing of the whole
+       design on earlier RTL, the worst path of all ran from the mrt_trn
+       active flag to an mrt_sfb queue head, so it crosses units.
    * - Elastic buffer depth 4 at 300 ppm (missed target)
      - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
        pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
