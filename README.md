@@ -144,7 +144,9 @@ and prints the cells and area of every unit instance (helper modules count
 with the unit that holds them) and the worst slack per clock. It fails on a
 missing report or section and on any line it cannot parse.
 
-The cells and area below are from make synth on the current RTL. The
+The cells and area below are from make synth on the RTL with the earlier
+corrected-CRC check (eight tables per error slot) and the earlier elastic
+buffer, before the smaller check and the free-running buffer. The
 instances are named from mrt_top, so u_port_a holds the units of port A and
 u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
 port wrapper mrt_port fall below the flow's keep size and are flattened into
