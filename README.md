@@ -208,10 +208,9 @@ below from the flow's reports and fails like the synthesis table.
 The table below comes from scripts/pnr_table.py on the units run so far, each
 with the step it reached. The layouts are of the same RTL as the synthesis
 table. The runs were made one at a time on a machine shared with other jobs,
-so the run times are long. mrt_sb and mrt_lpc were
-routed.
-mrt_trn and mrt_rply reached global route only, and their routing has not
-been run. The other units have not been laid out yet.
+so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn and
+mrt_rply reached global route only, and their routing has not been run. The
+other units have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
