@@ -21,8 +21,8 @@ failing.
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
-       mrt_sb and mrt_lpc have been routed, and mrt_trn and mrt_rply taken to
-       global route. The other units have been synthesized on their own at
+       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and
+       mrt_fdec taken to global route. The other units have been synthesized on their own at
        most. The whole design is timed only after floorplan (make synth),
        with ideal clocks and no wire parasitics.
    * - Paths between units timed against budgets

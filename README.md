@@ -208,8 +208,8 @@ below from the flow's reports and fails like the synthesis table.
 The table below comes from scripts/pnr_table.py on the units run so far, each
 with the step it reached. The layouts are of the same RTL as the synthesis
 table. The runs were made one at a time on a machine shared with other jobs,
-so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn and
-mrt_rply reached global route only, and their routing has not been run. The
+so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn,
+mrt_rply and mrt_fdec reached global route only, and their routing has not been run. The
 other units have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
@@ -218,6 +218,7 @@ other units have not been laid out yet.
 | mrt_trn | global route | 10,197 | 1,368 | 40 % | +920 | 0 | +28 | not routed | 39 min |
 | mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
 | mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
+| mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The run time includes synthesis. The worst setup path of each
