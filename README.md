@@ -209,8 +209,8 @@ The table below comes from scripts/pnr_table.py on the units run so far, each
 with the step it reached. The layouts are of the same RTL as the synthesis
 table. The runs were made one at a time on a machine shared with other jobs,
 so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn,
-mrt_rply and mrt_fdec reached global route only, and their routing has not been run. The
-other units have not been laid out yet.
+mrt_rply and mrt_fdec reached global route only, and their routing has not
+been run. The other units have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
