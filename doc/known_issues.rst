@@ -19,13 +19,64 @@ failing.
        elastic buffer overflows can come closer, and a long run of them
        behind a correction would overflow the landing ring and the queue. The
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
-   * - Timing after floorplan only
-     - make synth times mrt_top at floorplan with ideal clocks and no wire
-       parasitics, where every data path meets 2,222 ps with at least 512 ps
-       to spare (the corrected-CRC stage of mrt_lrx_fix included). No
-       placement, clock tree or routing has been run on the whole design,
-       and the figures are from the design before the link-down drain and
-       progress changes.
+   * - Layout of most units not run
+     - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
+       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and
+       mrt_fdec taken to global route. The other units have been synthesized on their own at
+       most. The whole design is timed only after floorplan (make synth),
+       with ideal clocks and no wire parasitics.
+   * - Paths between units timed against budgets
+     - A unit layout times its ports against input and output delays of
+       30 % of the period, so a path from one unit to another is never timed
+       as one path after placement. In the floorplan timing of the whole
+       design on earlier RTL, the worst path of all ran from the mrt_trn
+       active flag to an mrt_sfb queue head, so it crosses units.
+   * - Elastic buffer depth 4 at 300 ppm (missed target)
+     - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
+       pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
+       with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
+       retrain_rx_reset_eb4, flow_eb4_width8_plus and _minus). In
+       flow_eb4_width8_plus port A (8 lanes) counts 57 EB_ERR and port B (16
+       lanes) 125,581, and both send NAKs on clean hops. In
+       flow_eb4_width8_minus hop B retrains nine times and the run ends at
+       the watchdog. Both runs pass at the default depth of 8 with the same
+       plusargs.
+       No watermarks fix it. A beat shows on the read side 2 to 3 cycles
+       after its write, and its release takes the rest of 5 cycles to get
+       back, so at 16 lanes a slot can be written again 5 writes after its
+       write at the earliest. A 4-deep buffer written every cycle needs it
+       after 4, even at 0 ppm and before the skip step, the drift and the
+       unknown lag ask for 3 more beats.
+       At 8 lanes the same design could hold 300 ppm only up to a skip
+       interval of about 1,600 beats. The interface specification (Receive
+       elastic buffer) has the arithmetic. A design that read slots before
+       the synchronized write pointer showed them, with a lap stored in each
+       slot, met the target in simulation but was not taken, because such a
+       read samples flops launched by an asynchronous clock while they may be
+       changing. Best figure: depth 8 at 300 ppm of either sign at skip
+       intervals of 256 to 3,333 (tb_rxeb d8_ppm*300_*).
+   * - Credit check at a link down (testbench, fixed)
+     - The credit check of the tb_fwd reference model counted the entries that
+       the retimer gives back at a link down only when the neighbor of the
+       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
+       its own link down, as the interface specification asks (Link down), and
+       neighbor B can see the new grants about 570 ns before neighbor A clears.
+       A hop that went down while the other hop's stacks held their whole share
+       toward it therefore showed up as an over-grant on the other hop, as in
+       the depth-4 runs below. With the plusargs of retrain_rx_reset_eb4 on a
+       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
+       retimer took hop A down at 214,981 ns and the check reported stack 0 of
+       port B granted 12 with none acknowledged (limit 10).
+       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
+       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
+       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
+       duplicate error. tb_fwd now watches the link-down pulse of each port,
+       and the model counts the entries as freed from that cycle. Both runs
+       still end at the watchdog for the depth-4 reason above. The check still
+       takes every credit granted before a link down as freed, so right after a
+       link down it misses an over-grant smaller than the credits the other hop
+       held at that moment. link_down, link_down_busy and link_down_arrivals
+       pass with the change.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
