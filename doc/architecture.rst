@@ -240,6 +240,18 @@ catch up. Eight slots cover this with one spare. tb_sfb decides a corrected
 flit 14 cycles after its closing beat, three more than the RTL, and sees at
 most 7 slots in use, the one filling included.
 
+The landing storage is the largest block of the design. In make synth it
+comes to about 184,000 cells per direction, over a fifth of all cells and
+more area than the eight RAM macros it feeds. That is the price of keeping it
+in flops. Each of the 16,384 storage flops has a load mux for the beat write
+and the correction patch, and three slot selects of 2,048 bits from 8 slots
+read the ring: the RAM copy, the landing read of the transmit side and the
+bypass. We keep flops because landing slots in RAM entries would need a third
+row of macros or fewer credits and would put a RAM read into the bypass
+(design review DR-11). A smaller form would apply the correction on the copy
+and read paths instead of in the slot, and share one slot select between the
+RAM copy and the landing read. Neither has been built.
+
 The RAM is ``mrt_ram_sp`` of 2 x SFB_DEPTH words of 1,024 bits, two words per
 flit (128 x 1,024 at the default). With ``MRT_ASAP7_MACROS`` it is a grid of
 fakeram7_64x256 macros, 4 columns by 2 rows at the default, padded up to whole
