@@ -38,6 +38,9 @@ module tb_rxeb;
   int    high_mark;
   int    rx_reset_first_edge;
   int    core_reset_first_edge;
+  real   start_age_min;
+  real   start_age_max;
+  real   sync_window_ps;
 
   task automatic fail(input string what);
     errors++;
@@ -133,6 +136,7 @@ module tb_rxeb;
     logic [SERIAL_W-1:0]  serial;
     logic [MRT_TAG_W-1:0] tag;
     realtime              written;
+    logic                 after_gap;
   } beat_t;
 
   beat_t queue_expected[$];
@@ -159,8 +163,10 @@ module tb_rxeb;
   int                  core_release_edges;
   logic                await_first_write;
   logic                await_first_read;
-  logic [SERIAL_W-1:0] first_serial;
+  logic                await_resume;
+  logic                wr_after_gap;
   int                  restarts_checked;
+  int                  start_dropped;
 
   // drive the next beat half a cycle ahead of the edge that takes it
   initial begin
@@ -182,8 +188,10 @@ module tb_rxeb;
         send = 1'b0;
       end
       rxeb_wr_valid = send;
+      wr_after_gap  = 1'b0;
       if (send) begin
         if (skip_next) begin
+          wr_after_gap = gap_taken;
           rxeb_wr_tag  = TAG_SKIP_BEAT;
           rxeb_wr_data = beat_data(next_serial, TAG_SKIP_BEAT);
           // now and then a second skip set follows the first
@@ -220,11 +228,10 @@ module tb_rxeb;
       if (rxeb_wr_valid && rx_release_edges >= rx_reset_first_edge &&
           core_release_edges >= core_reset_first_edge) begin
         queue_expected.push_back('{serial: rxeb_wr_data[SERIAL_W-1:0], tag: rxeb_wr_tag,
-                                 written: $realtime});
+                                 written: $realtime, after_gap: wr_after_gap});
         if (await_first_write) begin
-          first_serial = rxeb_wr_data[SERIAL_W-1:0];
           await_first_write = 1'b0;
-          await_first_read = 1'b1;
+          await_first_read  = 1'b1;
         end
       end
     end
@@ -243,7 +250,6 @@ module tb_rxeb;
   int                  inserted_flagged;
   int                  corner_at_low;
   int                  corner_below_low;
-  int                  resync_left;
   realtime             latency_min;
   realtime             latency_max;
   logic                last_valid;
@@ -258,6 +264,7 @@ module tb_rxeb;
   int                  overflow_flags;
   int                  underflow_flags;
   int                  bad_beats;
+  int                  repeats_cut;
   int                  rx_reset_cycles;
 
   // A wrong beat must come with a flag or within flag_reach cycles after one.
@@ -305,6 +312,7 @@ module tb_rxeb;
   task automatic take_flagged(input logic [SERIAL_W-1:0] serial);
     int position;
     bad_beats++;
+    if (last_inserted) repeats_cut++;
     position = -1;
     foreach (queue_expected[index]) begin
       if (queue_expected[index].serial == serial) begin
@@ -323,6 +331,38 @@ module tb_rxeb;
     last_was_repeat = 1'b0;
     last_inserted   = 1'b0;
     delivered++;
+  endtask
+
+  // A start (reset or delivery resumed) puts the head at the set distance
+  // behind the write pointer, so the beats ahead of it may go without a flag.
+  // The first beat out must then be at a fill of 3 or 4, which is an age of
+  // 1.5 to 2.6 cycles at 16 lanes and 3 to 5.1 cycles at 8 lanes.
+  task automatic check_start(input logic [SERIAL_W-1:0] serial);
+    int      position;
+    realtime age;
+    position = -1;
+    foreach (queue_expected[index]) begin
+      if (queue_expected[index].serial == serial) begin
+        position = index;
+        break;
+      end
+    end
+    if (position < 0) begin
+      fail($sformatf("first beat %0d after a start was never taken", serial));
+      return;
+    end
+
+    age = $realtime - CLK_PERIOD / 2 - queue_expected[position].written;
+    if (age < start_age_min * CLK_PERIOD || age > start_age_max * CLK_PERIOD) begin
+      fail($sformatf(
+           "first beat %0d after a start (%0d dropped) is %0.3f cycles old",
+           serial,
+           position,
+           age / CLK_PERIOD
+           ));
+    end
+    start_dropped += position;
+    repeat (position) void'(queue_expected.pop_front());
   endtask
 
   task automatic check_beat();
@@ -358,21 +398,13 @@ module tb_rxeb;
     end
     if (last_inserted) fail("rxeb_skip_inserted without a repeated skip");
 
-    // the first beat taken after a reset is the first one delivered
-    if (await_first_read) begin
-      if (serial != first_serial) begin
-        fail($sformatf("first beat after reset is %0d, taken first was %0d", serial, first_serial));
-      end
+    // first beat after a reset or a pause
+    if (await_first_read || await_resume) begin
+      check_start(serial);
+      if (await_first_read) restarts_checked++;
       await_first_read = 1'b0;
-      restarts_checked++;
+      await_resume = 1'b0;
     end
-
-    // after reading resumes, pick up wherever the buffer resumes
-    while (resync_left > 0 && queue_expected.size() > 0 && queue_expected[0].serial != serial) begin
-      void'(queue_expected.pop_front());
-      resync_left--;
-    end
-    resync_left  = 0;
 
     // a flit beat out of order, or a skip missing without its deletion
     deleted_here = 0;
@@ -425,6 +457,10 @@ module tb_rxeb;
       end else if (rxeb_fill < 5'(low_mark) || rxeb_fill > 5'(high_mark)) begin
         fail($sformatf("skip passed once at fill %0d", rxeb_fill));
       end
+      // a gap ahead of a skip set takes a beat off a fill of 3 or 4
+      if (queue_expected[0].after_gap && !rxeb_skip_inserted) begin
+        fail($sformatf("skip after a gap passed once at fill %0d", rxeb_fill));
+      end
       if (last_valid && !last_beat.tag[MRT_TAG_SKIP] && last_flit_index == IDX_W'(LAST_INDEX)) begin
         if (rxeb_fill == 5'(low_mark) && !rxeb_skip_inserted) corner_at_low++;
         if (rxeb_skip_inserted) corner_below_low++;
@@ -455,6 +491,7 @@ module tb_rxeb;
     last_inserted = 1'b0;
     await_first_write = 1'b1;
     await_first_read = 1'b0;
+    await_resume = 1'b0;
   endtask
 
   // Start the receive clock with its rising edge the given fraction of a
@@ -482,6 +519,9 @@ module tb_rxeb;
     writing = 1'b0;
     repeat (2) @(negedge clk);
     checking = 1'b0;
+
+    // an announced repeat may fall after checking stops
+    if (last_inserted) repeats_cut++;
     rxeb_rd_enable = 1'b0;
     rst_n = 1'b0;
     rx_rst_n = 1'b0;
@@ -518,8 +558,7 @@ module tb_rxeb;
     last_valid = 1'b0;
     last_inserted = 1'b0;
     repeat (cycles) @(negedge clk);
-    // whatever the buffer still holds when reading resumes is delivered
-    resync_left = queue_expected.size();
+    await_resume   = 1'b1;
     rxeb_rd_enable = 1'b1;
   endtask
 
@@ -566,8 +605,10 @@ module tb_rxeb;
     core_release_edges = 0;
     await_first_write = 1'b1;
     await_first_read = 1'b0;
-    first_serial = '0;
+    await_resume = 1'b0;
+    wr_after_gap = 1'b0;
     restarts_checked = 0;
+    start_dropped = 0;
     delivered = 0;
     deleted_seen = 0;
     inserted_seen = 0;
@@ -575,7 +616,6 @@ module tb_rxeb;
     inserted_flagged = 0;
     corner_at_low = 0;
     corner_below_low = 0;
-    resync_left = 0;
     latency_min = 1.0e9;
     latency_max = 0.0;
     last_valid = 1'b0;
@@ -588,6 +628,7 @@ module tb_rxeb;
     overflow_flags = 0;
     underflow_flags = 0;
     bad_beats = 0;
+    repeats_cut = 0;
     rx_reset_cycles = 0;
 
     void'($value$plusargs("ppm=%f", ppm));
@@ -629,6 +670,11 @@ module tb_rxeb;
         seed
     );
     rxeb_rd_half = (half != 0);
+    // A pointer that changes inside the resolution window of the synchronizer
+    // model may be taken at either value, so the start band is widened by it.
+    if (!$value$plusargs("sync_window_ps=%f", sync_window_ps)) sync_window_ps = 20.0;
+    start_age_min = ((half != 0) ? 3.0 : 1.5) - sync_window_ps * 1ps / CLK_PERIOD;
+    start_age_max = ((half != 0) ? 5.1 : 2.6) + sync_window_ps * 1ps / CLK_PERIOD;
     rx_period = CLK_PERIOD / (1.0 + ppm * 1.0e-6);
     if (expect_flags != "clean" && expect_flags != "any" && expect_flags != "flagged") begin
       fail({"unknown expectation ", expect_flags});
@@ -673,7 +719,15 @@ module tb_rxeb;
 
     repeat (4) @(negedge clk);
     if (deleted_seen != deleted_flagged) fail("skip deletions and rxeb_skip_deleted disagree");
-    if (inserted_seen != inserted_flagged) fail("skip repeats and rxeb_skip_inserted disagree");
+    // a flagged read or the end of a segment may take the place of an announced repeat
+    if (inserted_seen + repeats_cut != inserted_flagged) begin
+      fail($sformatf(
+           "%0d skip repeats and %0d cut short, but rxeb_skip_inserted %0d times",
+           inserted_seen,
+           repeats_cut,
+           inserted_flagged
+           ));
+    end
     if (ppm > 0.0 && deleted_seen == 0) fail("no skip deleted at a positive offset");
     if (ppm < 0.0 && inserted_seen == 0) fail("no skip inserted at a negative offset");
     if (restarts_checked != segments + ((mode == "rxreset" || mode == "corereset") ? 8 : 0)) begin
@@ -684,7 +738,10 @@ module tb_rxeb;
     if (expect_flags == "flagged" && ppm < 0.0 && underflow_flags == 0) begin
       fail("never flagged an underflow");
     end
-    if ((mode == "corner" || mode == "gap") && (corner_at_low == 0 || corner_below_low == 0)) begin
+    // A gap takes the fill from 3 or 4 to 1 or 2, so the gap runs only see
+    // the skip set below the low watermark.
+    if (mode == "gap" && corner_below_low == 0) fail("no skip inserted after a closing beat");
+    if (mode == "corner" && (corner_at_low == 0 || corner_below_low == 0)) begin
       fail($sformatf(
            "corner missed: skip after a closing beat at the low watermark %0d times, below it %0d times",
            corner_at_low,
@@ -695,9 +752,9 @@ module tb_rxeb;
       fail("write pointer not held in a synchronizer window");
     end
     $display(
-        "INFO tb_rxeb %s: %0d beats, %0d skips deleted, %0d inserted, latency %0.2f to %0.2f cycles, corner %0d/%0d",
+        "INFO tb_rxeb %s: %0d beats, %0d skips deleted, %0d inserted, latency %0.2f to %0.2f cycles, corner %0d/%0d, %0d dropped at starts",
         config_name, delivered, deleted_seen, inserted_seen, latency_min / CLK_PERIOD,
-        latency_max / CLK_PERIOD, corner_at_low, corner_below_low);
+        latency_max / CLK_PERIOD, corner_at_low, corner_below_low, start_dropped);
     $display(
         "INFO tb_rxeb %s: phases%s, %0d overflow and %0d underflow flags, %0d beats out of order, synchronizer draws %0d old %0d new",
         config_name, phases_text, overflow_flags, underflow_flags, bad_beats,
