@@ -26,18 +26,26 @@ failing.
        placement, clock tree or routing has been run on the whole design,
        and the figures are from the design before the link-down drain and
        progress changes.
-   * - tb_rxeb checks the earlier watermarks
-     - tb_rxeb checks rxeb_fill against the watermarks of the earlier buffer
-       (2 at depth 4, 3 at depths 8 and 16), while the fill now counts half
-       beats and a skip set passes once at 3 and 4. Of its 42 runs other than
-       300 ppm at 4,096, 37 therefore fail on lines such as "skip passed once
-       at fill 4" although no beat is lost, repeated or corrupted, and they
-       are listed in known_failing.txt. The other five meet no skip set at
-       fill 4. A copy of the testbench with the marks set to 3 and 4 passes
-       every run of the list except the four 300 ppm runs at 4,096 (row
-       below), and 22 more runs at depth 4 (8 lanes at 300 ppm and skip
-       intervals 1,024 and 3,333, receive and core resets, pauses, the corner
-       and gap modes, 0 ppm at five phases, 200 and 240 ppm at 4,096).
+   * - Elastic buffer start after a receive reset
+     - After x_rx_rst_n is asserted alone at 16 lanes, mrt_rxeb delivers
+       the first beat stored after the reset 2.6 to 3.3 clk cycles after
+       its write, with no older beat dropped. That is a fill of 5 or 6,
+       while a start must put the head at 3 or 4 (1.5 to 2.6 cycles). At
+       depth 4 and +300 ppm the buffer then reaches the overflow mark (fill
+       7) before enough skip sets are deleted. tb_rxeb d4, d8 and
+       d16_rxreset_ppmp300 and _ppmm300 fail on it and are listed in
+       known_failing.txt. The core reset runs and the 8-lane receive reset
+       runs pass.
+   * - Unflagged read just inside the safe window past the offset
+     - In tb_rxeb d8_past_ppmm1500 (-1,500 ppm at a skip interval of 1,024,
+       8 times the specified offset) mrt_rxeb_chk stops the run at
+       211,909 ns on a head read 0.498 clk periods after its write, with no
+       underflow flag. The checker allows a thousandth of a period of
+       rounding, while the synchronizer model of the testbench may take a
+       pointer that changes up to 20 ps (0.009 period) after its edge at
+       the new value. The run is listed in known_failing.txt until either
+       the read side keeps that margin or the checker allows for the
+       window.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
@@ -92,16 +100,15 @@ failing.
        link down it misses an over-grant smaller than the credits the other hop
        held at that moment. link_down, link_down_busy and link_down_arrivals
        pass with the change.
-   * - 300 ppm at a skip interval of 4,096
-     - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
-       and d16_ppmm300_int4096 fail, the +300 ppm runs on the overflow flag
-       and the -300 ppm runs on the underflow flag, each followed by the skip
-       beat sent in place of the flagged read. At 300 ppm the age of the head
-       drifts by 1.23 beats between skip sets 4,100 beats apart, and a skip
-       set moves it by one beat. The testbench adds a second skip set to one
-       interval in eight, which is still short, so the fill runs away at any
-       depth. The specification allows 219 ppm at 4,096, and tb_rxeb
-       d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
+   * - 300 ppm past the specified offset
+     - At 300 ppm the age of the head drifts by a beat or more between skip
+       sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
+       a skip set moves it by one beat, so the fill runs away at any depth.
+       The specification allows 270 ppm at 3,333 and 219 ppm at 4,096.
+       tb_rxeb therefore lets its 300 ppm runs at 3,333 flag, expects flags
+       from its 300 ppm runs at 4,096, and checks in both that every wrong
+       beat comes with a flag, as it does in the 240 ppm runs at 4,096.
+       The runs at 265 ppm at 3,333 and 215 ppm at 4,096 must not flag.
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
