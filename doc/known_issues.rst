@@ -32,15 +32,15 @@ failing.
        its write, with no older beat dropped. That is a fill of 5 or 6,
        while a start must put the head at 3 or 4 (1.5 to 2.6 cycles). At
        depth 4 and +300 ppm the buffer then reaches the overflow mark (fill
-       7) before enough skip sets are deleted. tb_rxeb d4, d8 and
-       d16_rxreset_ppmp300 and _ppmm300 fail on it and are listed in
-       known_failing.txt. The core reset runs and the 8-lane receive reset
-       runs pass.
-   * - Unflagged read just inside the safe window past the offset
+       7) before enough skip sets are deleted. The six 16-lane receive
+       reset runs of tb_rxeb (depths 4, 8 and 16 at +300 and -300 ppm) fail
+       on it and are listed in known_failing.txt. The core reset runs and
+       the 8-lane receive reset runs pass.
+   * - Read just outside the safe window past the offset
      - In tb_rxeb d8_past_ppmm1500 (-1,500 ppm at a skip interval of 1,024,
        8 times the specified offset) mrt_rxeb_chk stops the run at
-       211,909 ns on a head read 0.498 clk periods after its write, with no
-       underflow flag. The checker allows a thousandth of a period of
+       211,909 ns on a head read taken 0.498 clk periods after its write.
+       The checker allows a thousandth of a period of
        rounding, while the synchronizer model of the testbench may take a
        pointer that changes up to 20 ps (0.009 period) after its edge at
        the new value. The run is listed in known_failing.txt until either
