@@ -36,16 +36,17 @@ failing.
        reset runs of tb_rxeb (depths 4, 8 and 16 at +300 and -300 ppm) fail
        on it and are listed in known_failing.txt. The core reset runs and
        the 8-lane receive reset runs pass.
-   * - Read just outside the safe window past the offset
-     - In tb_rxeb d8_past_ppmm1500 (-1,500 ppm at a skip interval of 1,024,
-       8 times the specified offset) mrt_rxeb_chk stops the run at
-       211,909 ns on a head read taken 0.498 clk periods after its write.
-       The checker allows a thousandth of a period of
-       rounding, while the synchronizer model of the testbench may take a
-       pointer that changes up to 20 ps (0.009 period) after its edge at
-       the new value. The run is listed in known_failing.txt until either
-       the read side keeps that margin or the checker allows for the
-       window.
+   * - Synchronizer window against the age bounds
+     - The synchronizer model of the testbench may take a pointer that
+       changes up to 20 ps (0.009 period) after its sampling edge at the new
+       value, which the pointer delay of 0 to 0.135 cycle in the
+       specification does not include. In tb_rxeb d8_past_ppmm1500 (-1,500
+       ppm at a skip interval of 1,024) mrt_rxeb_chk, which allows a
+       thousandth of a period for rounding, stops the run at 211,909 ns on a
+       head read taken 0.498 clk periods after its write. The run is listed
+       in known_failing.txt until either the read side keeps that margin or
+       the checker allows for the window. tb_rxeb widens the age band of
+       the first beat after a start by the same 20 ps.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
