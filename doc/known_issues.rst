@@ -31,52 +31,27 @@ failing.
        as one path after placement. In the floorplan timing of the whole
        design on earlier RTL, the worst path of all ran from the mrt_trn
        active flag to an mrt_sfb queue head, so it crosses units.
-   * - Elastic buffer depth 4 at 300 ppm (missed target)
-     - tb_rxeb runs d4_ppmp300_* overflow and d4_ppmm300_* report overflow
-       pulses at EB_DEPTH 4 at 16 lanes. Every depth-4 top-level run fails
-       with it (tb_top eb4_*, tb_fwd latency_eb4, range_eb4,
-       retrain_rx_reset_eb4, flow_eb4_width8_plus and _minus). In
-       flow_eb4_width8_plus port A (8 lanes) counts 57 EB_ERR and port B (16
-       lanes) 125,581, and both send NAKs on clean hops. In
-       flow_eb4_width8_minus hop B retrains nine times and the run ends at
-       the watchdog. Both runs pass at the default depth of 8 with the same
-       plusargs.
-       No watermarks fix it. A beat shows on the read side 2 to 3 cycles
-       after its write, and its release takes the rest of 5 cycles to get
-       back, so at 16 lanes a slot can be written again 5 writes after its
-       write at the earliest. A 4-deep buffer written every cycle needs it
-       after 4, even at 0 ppm and before the skip step, the drift and the
-       unknown lag ask for 3 more beats.
-       At 8 lanes the same design could hold 300 ppm only up to a skip
-       interval of about 1,600 beats. The interface specification (Receive
-       elastic buffer) has the arithmetic. A design that read slots before
-       the synchronized write pointer showed them, with a lap stored in each
-       slot, met the target in simulation but was not taken, because such a
-       read samples flops launched by an asynchronous clock while they may be
-       changing. Best figure: depth 8 at 300 ppm of either sign at skip
-       intervals of 256 to 3,333 (tb_rxeb d8_ppm*300_*).
-   * - Credit check at a link down (testbench, fixed)
-     - The credit check of the tb_fwd reference model counted the entries that
-       the retimer gives back at a link down only when the neighbor of the
-       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
-       its own link down, as the interface specification asks (Link down), and
-       neighbor B can see the new grants about 570 ns before neighbor A clears.
-       A hop that went down while the other hop's stacks held their whole share
-       toward it therefore showed up as an over-grant on the other hop, as in
-       the depth-4 runs below. With the plusargs of retrain_rx_reset_eb4 on a
-       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
-       retimer took hop A down at 214,981 ns and the check reported stack 0 of
-       port B granted 12 with none acknowledged (limit 10).
-       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
-       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
-       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
-       duplicate error. tb_fwd now watches the link-down pulse of each port,
-       and the model counts the entries as freed from that cycle. Both runs
-       still end at the watchdog for the depth-4 reason above. The check still
-       takes every credit granted before a link down as freed, so right after a
-       link down it misses an over-grant smaller than the credits the other hop
-       held at that moment. link_down, link_down_busy and link_down_arrivals
-       pass with the change.
+   * - Elastic buffer start after a receive reset
+     - After x_rx_rst_n is asserted alone at 16 lanes, mrt_rxeb delivers
+       the first beat stored after the reset 2.6 to 3.3 clk cycles after
+       its write, with no older beat dropped. That is a fill of 5 or 6,
+       while a start must put the head at 3 or 4 (1.5 to 2.6 cycles). At
+       depth 4 and +300 ppm the buffer then reaches the overflow mark (fill
+       7) before enough skip sets are deleted. The six 16-lane receive
+       reset runs of tb_rxeb (depths 4, 8 and 16 at +300 and -300 ppm) fail
+       on it and are listed in known_failing.txt. The core reset runs and
+       the 8-lane receive reset runs pass.
+   * - Synchronizer window against the age bounds
+     - The synchronizer model of the testbench may take a pointer that
+       changes up to 20 ps (0.009 period) after its sampling edge at the new
+       value, which the pointer delay of 0 to 0.135 cycle in the
+       specification does not include. In tb_rxeb d8_past_ppmm1500 (-1,500
+       ppm at a skip interval of 1,024) mrt_rxeb_chk, which allows a
+       thousandth of a period for rounding, stops the run at 211,909 ns on a
+       head read taken 0.498 clk periods after its write. The run is listed
+       in known_failing.txt until either the read side keeps that margin or
+       the checker allows for the window. tb_rxeb widens the age band of
+       the first beat after a start by the same 20 ps.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
@@ -140,16 +115,6 @@ failing.
        range_low, random_small and random_stacks2 pass with the change. A
        run that ends at the watchdog stops before its open windows are
        checked.
-   * - 300 ppm at a skip interval of 4,096
-     - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
-       and d16_ppmm300_int4096 fail, the +300 ppm runs on the overflow flag
-       and the -300 ppm runs on the underflow flag, each followed by the skip
-       beat sent in place of the flagged read. At 300 ppm the age of the head
-       drifts by 1.23 beats between skip sets 4,100 beats apart, and a skip
-       set moves it by one beat. The testbench adds a second skip set to one
-       interval in eight, which is still short, so the fill runs away at any
-       depth. The specification allows 219 ppm at 4,096, and tb_rxeb
-       d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
    * - Proof of mrt_sfb
      - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
        NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
@@ -165,6 +130,15 @@ failing.
        bound checker in simulation. mrt_rply is proved by k-induction at
        depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
        sequence numbers.
+   * - 300 ppm past the specified offset
+     - At 300 ppm the age of the head drifts by a beat or more between skip
+       sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
+       a skip set moves it by one beat, so the fill runs away at any depth.
+       The specification allows 270 ppm at 3,333 and 219 ppm at 4,096.
+       tb_rxeb therefore lets its 300 ppm runs at 3,333 flag, expects flags
+       from its 300 ppm runs at 4,096, and checks in both that every wrong
+       beat comes with a flag, as it does in the 240 ppm runs at 4,096.
+       The runs at 265 ppm at 3,333 and 215 ppm at 4,096 must not flag.
    * - Scope of the mrt_lrx and mrt_rply proofs
      - The mrt_lrx harness cuts the CRC of the flit and the correction check
        mrt_lrx_fix. Their results are free, except that the harness gives
