@@ -63,12 +63,36 @@ elab:
 model:
 	@scripts/run_models.sh
 
+# Every task of every proof runs as its own sby job under a wall-clock limit,
+# FORMAL_JOBS at a time. A task passes only if sby writes PASS to its status
+# file, so a failure, an UNKNOWN, an error or a cut by the limit fails the target.
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_LIMIT ?= 600
+PROOFS ?= $(wildcard dv/formal/*.sby)
+
 formal:
-	@ls dv/formal/*.sby >/dev/null || { echo "FAIL no proofs found"; exit 1; }
-	@set -e; for sby_file in dv/formal/*.sby; do \
-	  echo "formal $$sby_file"; \
-	  mkdir -p $(BUILD)/formal; (cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$(basename $$sby_file .sby) $$(basename $$sby_file)); \
-	done
+	@[ -n "$(PROOFS)" ] || { echo "FAIL no proofs found"; exit 1; }
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@for sby_file in $(PROOFS); do \
+	  name=$$(basename $$sby_file .sby); \
+	  tasks=$$(cd dv/formal && sby --dumpdefaults $$name.sby) || exit 1; \
+	  for task in $${tasks:-all}; do echo "$$name $$task"; done; \
+	done >$(BUILD)/formal/tasks.txt
+	@OUT=$(CURDIR)/$(BUILD)/formal LIMIT=$(FORMAL_LIMIT) xargs -P $(FORMAL_JOBS) -L1 bash -c '\
+	  name=$$1; task=$$2; args=$$task; [ "$$task" = all ] && args=; \
+	  work=$$OUT/$${name}_$$task; start=$$(date +%s); \
+	  (cd dv/formal && timeout -k 10 $$LIMIT sby -f -d $$work $$name.sby $$args) >$$OUT/$${name}_$$task.log 2>&1; \
+	  code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  status=$$(cut -d" " -f1 $$work/status 2>/dev/null); \
+	  [ $$code -eq 124 ] && status=TIMEOUT; \
+	  line="$$name $$task $${status:-ERROR} $$seconds s"; \
+	  echo "$$line" >>$$OUT/results.txt; \
+	  if [ "$$status" = PASS ] && [ $$code -eq 0 ]; then echo "formal $$line"; \
+	  else echo "FAIL formal $$line (log $$OUT/$${name}_$$task.log)"; fi' _ <$(BUILD)/formal/tasks.txt
+	@expected=$$(wc -l <$(BUILD)/formal/tasks.txt); \
+	passed=$$(grep -c " PASS " $(BUILD)/formal/results.txt); \
+	echo "formal: $$passed of $$expected tasks passed"; \
+	[ "$$passed" -eq "$$expected" ]
 
 # the unmutated runs are taken from a fresh make test where it has them
 mutants:
@@ -76,25 +100,34 @@ mutants:
 
 # The OpenROAD flow: synthesis of the whole design, then timing at floorplan
 SYN_REPORTS = $(BUILD)/syn/reports/asap7/mrt_top/base
-SYN_LOGS = $(BUILD)/syn/logs/asap7/mrt_top/base
-ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn
+ORFS = $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
-	$(ORFS) DESIGN_NAME=mrt_top floorplan
-	$(ORFS) DESIGN_NAME=mrt_top run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl RUN_LOG_NAME_STEM=data_paths
-	@grep -A5 "=== design hierarchy ===" $(SYN_REPORTS)/synth_stat.txt | tail -1
-	@grep "Chip area for top module" $(SYN_REPORTS)/synth_stat.txt
-	@grep -A1 "^worst setup slack" $(SYN_LOGS)/data_paths.log
-	@grep -q "^worst slack max" $(SYN_LOGS)/data_paths.log || { echo "FAIL no slack in data_paths.log"; exit 1; }
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn DESIGN_NAME=mrt_top floorplan
+	@rm -f $(SYN_REPORTS)/2_mrt_slack.rpt
+	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn DESIGN_NAME=mrt_top run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl RUN_LOG_NAME_STEM=data_paths
+	@scripts/synth_table.py --stat $(SYN_REPORTS)/synth_stat.txt --slack $(SYN_REPORTS)/2_mrt_slack.rpt --units syn/pnr_blocks.txt
 
-# Place and route unit by unit, from the same configuration and constraints
-PNR_BLOCKS ?= $(shell grep -v '^\#' syn/pnr_blocks.txt 2>/dev/null)
+# Place and route unit by unit, each in its own work folder, to the step
+# named in syn/pnr_blocks.txt. UNITS picks some of them.
+PNR_CORES ?= 4
+PNR_BLOCKS = $(shell awk '!/^\#/ && NF { print $$1 ":" $$2 }' syn/pnr_blocks.txt 2>/dev/null)
 
 pnr:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(PNR_BLOCKS)" ] || { echo "FAIL no blocks in syn/pnr_blocks.txt"; exit 1; }
-	@set -e; for block in $(PNR_BLOCKS); do $(ORFS) DESIGN_NAME=$$block; done
+	@failed=""; for entry in $(PNR_BLOCKS); do \
+	  block=$${entry%%:*}; step=$${entry#*:}; \
+	  [ -z "$(UNITS)" ] || [[ " $(UNITS) " == *" $$block "* ]] || continue; \
+	  case $$step in route) target=finish ;; grt) target=grt ;; \
+	    *) echo "FAIL $$block: unknown step $$step"; failed="$$failed $$block"; continue ;; esac; \
+	  echo "pnr $$block to $$step"; \
+	  $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$$block DESIGN_NAME=$$block NUM_CORES=$(PNR_CORES) $$target \
+	    || { echo "FAIL pnr $$block"; failed="$$failed $$block"; }; \
+	done; \
+	scripts/pnr_table.py --blocks syn/pnr_blocks.txt --work $(BUILD)/pnr $(UNITS) || failed="$$failed table"; \
+	[ -z "$$failed" ] || { echo "FAIL pnr:$$failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

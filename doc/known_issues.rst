@@ -19,25 +19,39 @@ failing.
        elastic buffer overflows can come closer, and a long run of them
        behind a correction would overflow the landing ring and the queue. The
        bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
-   * - Timing after floorplan only
-     - make synth times mrt_top at floorplan with ideal clocks and no wire
-       parasitics, where every data path meets 2,222 ps with at least 512 ps
-       to spare (the corrected-CRC stage of mrt_lrx_fix included). No
-       placement, clock tree or routing has been run on the whole design,
-       and the figures are from the design before the link-down drain and
-       progress changes.
-   * - tb_rxeb checks the earlier watermarks
-     - tb_rxeb checks rxeb_fill against the watermarks of the earlier buffer
-       (2 at depth 4, 3 at depths 8 and 16), while the fill now counts half
-       beats and a skip set passes once at 3 and 4. Of its 42 runs other than
-       300 ppm at 4,096, 37 therefore fail on lines such as "skip passed once
-       at fill 4" although no beat is lost, repeated or corrupted, and they
-       are listed in known_failing.txt. The other five meet no skip set at
-       fill 4. A copy of the testbench with the marks set to 3 and 4 passes
-       every run of the list except the four 300 ppm runs at 4,096 (row
-       below), and 22 more runs at depth 4 (8 lanes at 300 ppm and skip
-       intervals 1,024 and 3,333, receive and core resets, pauses, the corner
-       and gap modes, 0 ppm at five phases, 200 and 240 ppm at 4,096).
+   * - Layout of most units not run
+     - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
+       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and
+       mrt_fdec taken to global route. The other units have been synthesized on their own at
+       most. The whole design is timed only after floorplan (make synth),
+       with ideal clocks and no wire parasitics.
+   * - Paths between units timed against budgets
+     - A unit layout times its ports against input and output delays of
+       30 % of the period, so a path from one unit to another is never timed
+       as one path after placement. In the floorplan timing of the whole
+       design on earlier RTL, the worst path of all ran from the mrt_trn
+       active flag to an mrt_sfb queue head, so it crosses units.
+   * - Elastic buffer start after a receive reset
+     - After x_rx_rst_n is asserted alone at 16 lanes, mrt_rxeb delivers
+       the first beat stored after the reset 2.6 to 3.3 clk cycles after
+       its write, with no older beat dropped. That is a fill of 5 or 6,
+       while a start must put the head at 3 or 4 (1.5 to 2.6 cycles). At
+       depth 4 and +300 ppm the buffer then reaches the overflow mark (fill
+       7) before enough skip sets are deleted. The six 16-lane receive
+       reset runs of tb_rxeb (depths 4, 8 and 16 at +300 and -300 ppm) fail
+       on it and are listed in known_failing.txt. The core reset runs and
+       the 8-lane receive reset runs pass.
+   * - Synchronizer window against the age bounds
+     - The synchronizer model of the testbench may take a pointer that
+       changes up to 20 ps (0.009 period) after its sampling edge at the new
+       value, which the pointer delay of 0 to 0.135 cycle in the
+       specification does not include. In tb_rxeb d8_past_ppmm1500 (-1,500
+       ppm at a skip interval of 1,024) mrt_rxeb_chk, which allows a
+       thousandth of a period for rounding, stops the run at 211,909 ns on a
+       head read taken 0.498 clk periods after its write. The run is listed
+       in known_failing.txt until either the read side keeps that margin or
+       the checker allows for the window. tb_rxeb widens the age band of
+       the first beat after a start by the same 20 ps.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
@@ -69,62 +83,96 @@ failing.
        mark. tb_rxeb gap runs (one empty beat time ahead of some
        skip sets, 0 ppm) pass at every depth with the marks of the
        specification.
-   * - Credit check at a link down (testbench, fixed)
-     - The credit check of the tb_fwd reference model counted the entries that
-       the retimer gives back at a link down only when the neighbor of the
-       downed hop cleared on TRN_DOWN. The retimer returns them to the pool at
-       its own link down, as the interface specification asks (Link down), and
-       neighbor B can see the new grants about 570 ns before neighbor A clears.
-       A hop that went down while the other hop's stacks held their whole share
-       toward it therefore showed up as an over-grant on the other hop, as in
-       the depth-4 runs that follow. With the plusargs of retrain_rx_reset_eb4 on a
-       build with NUM_STACKS 1, SFB_DEPTH 16, RPLY_DEPTH 32 and EB_DEPTH 4, the
-       retimer took hop A down at 214,981 ns and the check reported stack 0 of
-       port B granted 12 with none acknowledged (limit 10).
-       retrain_rx_reset_eb4 itself reported 66 entries held at SFB_DEPTH 64.
-       The same plusargs at EB_DEPTH 8 with the small buffer pass with at most
-       10 held. mrt_sfb_chk did not fire and the model saw no payload, order or
-       duplicate error. tb_fwd now watches the link-down pulse of each port,
-       and the model counts the entries as freed from that cycle, and
-       retrain_rx_reset_eb4 passes with the redesigned elastic buffer. The
-       check still
-       takes every credit granted before a link down as freed, so right after a
-       link down it misses an over-grant smaller than the credits the other hop
-       held at that moment. link_down, link_down_busy and link_down_arrivals
-       pass with the change.
-   * - 300 ppm at a skip interval of 4,096
-     - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
-       and d16_ppmm300_int4096 fail, the +300 ppm runs on the overflow flag
-       and the -300 ppm runs on the underflow flag, each followed by the skip
-       beat sent in place of the flagged read. At 300 ppm the age of the head
-       drifts by 1.23 beats between skip sets 4,100 beats apart, and a skip
-       set moves it by one beat. The testbench adds a second skip set to one
-       interval in eight, which is still short, so the fill runs away at any
-       depth. The specification allows 219 ppm at 4,096, and tb_rxeb
-       d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
-   * - Unbounded proof of mrt_sfb
-     - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
-       proof of depth 12 only. An unbounded pdr run did not decide within 7
-       minutes. A k-induction at depth 10 fails on the entry count
-       assertions, because the contents of the free list and the stack
-       queues need invariants that are not written yet. mrt_rply is proved
-       by k-induction at depth 6, at RPLY_DEPTH 3 with 8-bit and at
-       RPLY_DEPTH 5 with 3-bit sequence numbers.
+   * - Credit check at a link down (testbench)
+     - The credit check of the tb_fwd reference model counts, per receiving
+       port and stack, the credits the neighbor holds unused plus the entries
+       its flits occupy in the retimer, against 4 + POOL_CAP and SFB_DEPTH.
+       It knows each flit by source, stack and index, and takes an entry as
+       released when the far neighbor acknowledges that flit or a later one
+       of its stack, since a stack leaves the buffer in order. At a link down
+       the retimer gives back the entries of exactly the flits it committed
+       from the other neighbor before that cycle (interface specification,
+       Link down). The model learns how many when the first flit committed
+       after the link down reaches the far neighbor on the new link, and
+       checks the grants made in between at that point. A flit that reaches
+       the far neighbor before it clears, or within 1 us of the link down, is
+       taken as one sent before. If no such flit
+       comes, the window closes at the end of the run with every flit sent
+       before the link down taken as given back. tb_link_self selfcheck
+       grants one credit over the limit right after a link down. The check
+       catches it, and the earlier check, which took every credit granted
+       before a link down as freed, did not. Two allowances remain, both in
+       the retimer's favor. An acknowledgment counts when the neighbor sends
+       it, not when the retimer receives it. After a neighbor's own link is
+       cleared, flits of its old link still in the retimer are not counted
+       against the new grants. In link_down, link_down_busy and
+       link_down_arrivals hop B goes down once, every stack of port A
+       settles by a later commit, and port A has at most 28 entries of a
+       stack granted or occupied (its limit, in link_down and
+       link_down_busy) and 64 in total. These runs and flow, reset,
+       lp_reset, retrain_ctrl, retrain_detect, retrain_err_limit,
+       retrain_idle_limit, retrain_rx_reset_a, retrain_rx_reset_b,
+       range_low, random_small and random_stacks2 pass with the change. A
+       run that ends at the watchdog stops before its open windows are
+       checked.
+   * - Proof of mrt_sfb
+     - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
+       NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
+       that this depth reaches a full buffer (step 13), a stack at its
+       reserve and cap with the pool exhausted (step 12) and a flush drain
+       (step 5). The harness holds a shadow of every entry and of each stack
+       queue, with the free ring, linked list, owner, head and tail
+       invariants a k-induction needs, but a one-step induction over them
+       ran 40 minutes at SFB_DEPTH 10 (and over 10 minutes at 16) on the
+       loaded machine without a result, and an abc pdr run did not converge
+       either. Credit conservation per stack is therefore not proved for
+       every depth, and the default SFB_DEPTH of 64 is only covered by the
+       bound checker in simulation. mrt_rply is proved by k-induction at
+       depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
+       sequence numbers.
+   * - 300 ppm past the specified offset
+     - At 300 ppm the age of the head drifts by a beat or more between skip
+       sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
+       a skip set moves it by one beat, so the fill runs away at any depth.
+       The specification allows 270 ppm at 3,333 and 219 ppm at 4,096.
+       tb_rxeb therefore lets its 300 ppm runs at 3,333 flag, expects flags
+       from its 300 ppm runs at 4,096, and checks in both that every wrong
+       beat comes with a flag, as it does in the 240 ppm runs at 4,096.
+       The runs at 265 ppm at 3,333 and 215 ppm at 4,096 must not flag.
    * - Scope of the mrt_lrx and mrt_rply proofs
-     - The mrt_lrx harness ties off the correction inputs, so the queue of
-       flits behind a correction is not covered by the proof. It takes the
-       framing, RS and CRC result of each flit from the unit itself and
-       checks only what follows from it. Its sfb is a stub. The ACK bound
-       (tasks ack8 and ack3) therefore rests on the stub writing every kept
-       flit within 5 cycles, and what it proves of mrt_lrx itself is that
-       the ACK names a flit in the cycle after its write. The sfb copy time
-       is not proved. mrt_lrx_chk checks the 6-cycle bound in simulation only
-       for a flit that finds no copy waiting, so flits behind a correction
-       have no ACK bound in any check. The mrt_rply bound of RPLY_DEPTH + 1
-       cycles from an ACK to the last free is proved at RPLY_DEPTH 3 and 5
-       only. The cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
-       its ACK, not the bound itself, which needs a ring full of
-       unacknowledged flits that 3-bit numbers do not allow.
+     - The mrt_lrx harness cuts the CRC of the flit and the correction check
+       mrt_lrx_fix. Their results are free, except that the harness gives
+       mrt_lrx_fix its port timing (result one cycle after fdec_fix_valid,
+       header patched at the named byte positions), so the correction
+       arithmetic is not part of the proof and rests on tb_lrx. Its sfb is a
+       stub. The ACK bounds (tasks ack8 and ack3) rest on the stub writing no
+       later than the sfb copy engine, 5 cycles after the decision or 4
+       after the previous write. That copy time is not proved. mrt_lrx_chk
+       checks the 17-cycle bound from the closing beat in every run, except
+       for a copy backlog that the sfb (or the tb_lrx stub) wrote slower
+       than that rate. A run of flits dropped between two kept ones can slow
+       the real copy engine by a cycle per dropped flit, which exempts that
+       backlog too. The mrt_rply bound of RPLY_DEPTH + 1 cycles from an ACK
+       to the last free is proved at RPLY_DEPTH 3 and 5 only. The cover3
+       task reaches a last free RPLY_DEPTH - 1 cycles after its ACK, not the
+       bound itself, which needs a ring full of unacknowledged flits that
+       3-bit numbers do not allow.
+   * - Proof run times and unfinished tasks
+     - The proof times in the README were taken with the machine shared by
+       other jobs at a load average of 30 to 40 on 8 cores, so the wall
+       times are several times what one free core would take. make formal
+       as a whole (all tasks, FORMAL_JOBS at the default) was not run. Under
+       that load the mrt_lrx task ack8 took 602 s, just over the default
+       FORMAL_LIMIT of 600 s, while sby counted 161 s of process time. The
+       mrt_lrx task cover3, with corrections live, was stopped at step 21
+       of 40 after 28 minutes. By step 19 it had reached commits with two
+       writes pending, a duplicate across the wrap of E, a commit of a
+       corrected flit with three flits waiting behind it (step 17) and a
+       clean flit committed from behind a correction. A NAK after two
+       writes, a commit at E = 7, a gap across the wrap and a kept flit at
+       the 17-cycle ACK bound were not reached by then, so make formal
+       fails on cover3 (at least by its time limit) until the task is split
+       or shortened.
    * - Coverage target
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average
@@ -177,13 +225,21 @@ failing.
        16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16),
        range_skip256, range_skip4096 and range_eb4 pass.
    * - Counterexamples of the models as directed tests
-     - doc/models.rst lists them as directed cases. The ACK during a replay
-       and the idle-hop NOP have directed unit tests (tb_txs ack_in_replay16
-       and ack_in_replay8, tb_lrx idle_nak). The replay worst cases at 8 and
-       16 lanes are held only by the 12-cycle bound of the tb_txs NAK sweeps
-       and have no directed test, and the low-power ones run against mrt_lpc
-       alone in tb_lpc and at the top level in tb_fwd lp_order_a, lp_order_b
-       and lp_flit_at_grant, the last in a changed form (next row).
+     - Each case of doc/models.rst has a directed test. The ACK during a
+       replay and the idle-hop NOP run as tb_txs ack_in_replay16 and
+       ack_in_replay8, tb_lrx idle_nak and tb_fwd lp_nop, and the low-power
+       ones against mrt_lpc alone in tb_lpc and at the top level in tb_fwd
+       lp_order_a, lp_order_b and lp_flit_at_grant, the last in a changed
+       form (next row). The replay worst cases run at the unit as tb_txs
+       replay_worst8, replay_worst8_read, replay_worst16 and
+       replay_worst16_busy, which place NAKs at every cycle offset against a
+       flit on the wire and against the skip sets of a read. All hold the
+       12-cycle bound, but with a flit on the wire the replay takes 12 cycles
+       at 8 lanes and 10 at 16 lanes, 2 more than the transmit pipeline
+       model's worst case. At 8 lanes a flit that reaches the wire 2 cycles
+       after the NAK is not taken back, and no cycle is left to spare. The model's own traces do not occur in the RTL. At the ports
+       the replay bound has no directed test and rests on the NAK checks of
+       the tb_fwd runs.
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit

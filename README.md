@@ -129,45 +129,158 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
-lanes and 10 at 8 lanes from the NAK's acceptance. `make formal` proves the
-mrt_lrx properties (depth 8) and the mrt_rply properties (depth 6) by
-k-induction, each once with 8-bit and once with 3-bit sequence numbers, and
-checks mrt_sfb (depth 12) and mrt_rxeb (depth 400, about 35 minutes per task)
-as bounded proofs. With 3-bit sequence numbers (tasks seq3) the sequence
-space wraps every 8 flits and a sender may have at most 3 flits
-unacknowledged. There mrt_lrx commits only the flit E and always commits a
-good flit E that has a credit, drops a flit 4 to 7 behind E as a duplicate
-and NAKs one 1 to 3 ahead. mrt_rply, at RPLY_DEPTH 5, never lets more than 3
-flits go unacknowledged and replays and frees its descriptors in push order.
-The cover3 tasks reach a full window, a replay, a commit, a duplicate and a
-gap across the wrap.
+lanes and 10 at 8 lanes from the NAK's acceptance.
 
-Both units also have an ACK progress bound. The mrt_lrx tasks ack8 and ack3
-let the sfb stub write every kept flit within 5 cycles of its decision, the
-copy time when no other copy waits, and prove that the ACK offered to mrt_txs
-then names it within 6 cycles. The mrt_rply tasks seq8 and seq3 prove that
-the last descriptor an ACK covers is freed at most RPLY_DEPTH + 1 cycles after
-the ACK. The bound checkers repeat both in every unit and top-level run. The
-known issues are listed in doc/known_issues.rst.
+`make formal` runs every task of the proofs in dv/formal as its own sby job,
+`FORMAL_JOBS` at a time, and fails unless each one reports PASS within
+`FORMAL_LIMIT` seconds (600 by default). `PROOFS` narrows it to the named
+.sby files. doc/test_plan.rst pairs each proved property with the bound
+checker assertion that repeats it in every run containing the unit. The
+tasks below were run with sby on the committed .sby files (mrt_rply and
+mrt_sfb through `make formal PROOFS=...`) on a machine shared with other jobs
+at a load average of 30 to 40 on 8 cores, so the wall times are several
+times what a free core would take. The process time in the last column is
+the one sby reports in its summary.
+
+| Task | Engine | Depth | Result | Wall time | Process time |
+|---|---|---|---|---|---|
+| mrt_lrx seq8 | smtbmc yices, k-induction | 3 | proved | 175 s | 21 s |
+| mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 211 s | 26 s |
+| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | proved | 602 s | 161 s |
+| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | proved | 588 s | 156 s |
+| mrt_lrx cover3 | smtbmc yices, cover | 40 | stopped at step 21 after 28 min with 4 of 8 covers reached (see known issues) | | |
+| mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 67 s | 9 s |
+| mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 128 s | 16 s |
+| mrt_rply cover3 | smtbmc yices, cover | 30 | all covers reached | 9 s | 1 s |
+| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 384 s | 67 s |
+| mrt_sfb cover | smtbmc yices, cover | 16 | all 3 covers reached (steps 5, 12, 13) | 74 s | 12 s |
+| mrt_rxeb full, half | abc bmc3, bounded | 400 | not run here, about 30 minutes each before, so cut by the limit | | |
+| mrt_rxeb cover | smtbmc yices, cover | 160 | not run here | | |
+
+With 3-bit sequence numbers the sequence space wraps every 8 flits and a
+sender may have at most 3 flits unacknowledged. The mrt_lrx harness drives
+back-to-back flits with free headers, verdicts and correction results, so
+corrected flits come in any order with clean ones, and checks that every
+closing beat is decided once, in arrival order, on its corrected header, that
+only the flit E is committed and a good flit E with a credit always is, that
+a flit behind E is dropped as a duplicate and one ahead of E is NAKed. The
+CRC of the flit and the correction check mrt_lrx_fix are cut, and the harness
+gives mrt_lrx_fix only its port timing, so the correction arithmetic itself
+is left to tb_lrx. The ack tasks add the ACK bounds. Their sfb stub writes
+kept flits no later than the sfb copy engine (5 cycles after the decision, or
+4 after the previous write), and the proof shows that a kept flit that finds
+no copy waiting is named by the ACK within 6 cycles of its decision, and
+every kept flit, behind a correction or not, within 17 cycles of its closing
+beat. mrt_rply, at
+RPLY_DEPTH 5, never lets more than 3 flits go unacknowledged, replays and
+frees its descriptors in push order, and frees the last descriptor an ACK
+covers at most RPLY_DEPTH + 1 cycles after the ACK. The mrt_sfb harness
+keeps a shadow of every entry and of each stack queue and checks that the
+credits of each stack stay within its reserve and cap, that every entry is
+free, queued on exactly one stack or held, and that each stack gives its
+entries back in commit order. That check is bounded, at SFB_DEPTH 10 to
+depth 14, which its cover task shows to reach a full buffer, a stack at its
+reserve and cap with the pool exhausted, and a flush. The known issues are
+listed in doc/known_issues.rst.
 
 ### Synthesis
 
 `make synth` synthesizes mrt_top at default parameters with Yosys (slang
 front end, module by module) for ASAP7, with the 16 store-and-forward RAMs
-as fakeram7_64x256 macros, and times it at floorplan at the slow corner (WC)
-with ideal clocks and no wire parasitics. The figures below are from the
-design as it stood before the link-down drain and progress changes
-described in the specification, which add a count per stack queue.
+as fakeram7_64x256 macros, and times it after floorplan with ideal clocks
+and no wire parasitics. Setup is checked at the slow corner (WC) and hold at
+the fast corner (BC), on data paths only. The target ends with
+scripts/synth_table.py, which reads the flow's statistics and slack reports
+and prints the cells and area of every unit instance (helper modules count
+with the unit that holds them) and the worst slack per clock. It fails on a
+missing report or section and on any line it cannot parse.
 
-| Figure | Value |
-|---|---|
-| Cells | 868,931, of which 16 fakeram7_64x256 macros |
-| Cell area | 134,830 um2, 25 % of it sequential |
-| Worst setup slack of data paths, clk (2,222 ps) | +512 ps (mrt_trn active flag to an sfb queue head) |
-| Worst setup slack of data paths, a_rx_clk and b_rx_clk | +1,053 ps and +992 ps |
-| Reset recovery on the core reset net | -1,491 ps, unbuffered |
+The cells and area below are from make synth on the RTL with the earlier
+corrected-CRC check (eight tables per error slot) and the earlier elastic
+buffer, before the smaller check and the free-running buffer. The
+instances are named from mrt_top, so u_port_a holds the units of port A and
+u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
+port wrapper mrt_port fall below the flow's keep size and are flattened into
+mrt_top, so their cells count as its own logic.
 
-The recovery figure comes from the core reset net before any buffering,
-which the flow inserts only at placement, so it is not a timing result of
-the design. Synthesis takes about an hour and the floorplan step about 20
-minutes on this machine.
+| Module | Instance | Cells | Area (um2) | Share of cells |
+|---|---|---|---|---|
+| mrt_sb | u_port_a.u_sb | 2,983 | 435 | 0.3 % |
+| mrt_sb | u_port_b.u_sb | 2,977 | 436 | 0.3 % |
+| mrt_trn | u_port_a.u_trn | 10,385 | 1,366 | 1.2 % |
+| mrt_trn | u_port_b.u_trn | 10,404 | 1,367 | 1.2 % |
+| mrt_fdec | u_port_a.u_fdec | 17,225 | 2,159 | 2.0 % |
+| mrt_fdec | u_port_b.u_fdec | 17,258 | 2,166 | 2.0 % |
+| mrt_txs | u_port_a.u_txs | 34,304 | 4,440 | 3.9 % |
+| mrt_txs | u_port_b.u_txs | 34,700 | 4,456 | 4.0 % |
+| mrt_ftx | u_port_a.u_ftx | 23,091 | 3,365 | 2.6 % |
+| mrt_ftx | u_port_b.u_ftx | 23,303 | 3,379 | 2.7 % |
+| mrt_rxeb | u_port_a.u_rxeb | 20,995 | 3,356 | 2.4 % |
+| mrt_rxeb | u_port_b.u_rxeb | 22,497 | 3,282 | 2.6 % |
+| mrt_rply | u_port_a.u_rply | 8,097 | 1,024 | 0.9 % |
+| mrt_rply | u_port_b.u_rply | 8,059 | 1,020 | 0.9 % |
+| mrt_rxln | u_port_a.u_rxln | 67,135 | 9,390 | 7.7 % |
+| mrt_rxln | u_port_b.u_rxln | 66,883 | 9,385 | 7.7 % |
+| mrt_csr | u_csr | 24,951 | 3,243 | 2.9 % |
+| mrt_lrx | u_port_a.u_lrx | 39,660 | 4,724 | 4.5 % |
+| mrt_lrx | u_port_b.u_lrx | 39,633 | 4,706 | 4.5 % |
+| mrt_sfb | u_sfb_ab | 197,855 | 35,639 | 22.7 % |
+| mrt_sfb | u_sfb_ba | 199,897 | 35,771 | 22.9 % |
+| mrt_top | mrt_top (own logic) | 1,152 | 132 | 0.1 % |
+| mrt_lpc | flattened into its parent | - | - | - |
+| mrt_top | total | 873,444 | 135,239 | 100 % |
+
+The two mrt_sfb instances hold 45 % of the cells. Almost all of them are in
+mrt_sfb_land (184,274 and 186,371 cells, about 21,800 um2 each), which is
+larger than the eight RAM macros of its direction (12,100 um2). The slack per clock
+after floorplan has not been measured on this RTL yet, because its floorplan
+step had not finished.
+
+Synthesis takes about an hour and the floorplan step about 20 minutes on
+this machine.
+
+### Place and route
+
+`make pnr` takes each unit of syn/pnr_blocks.txt through the stock OpenROAD
+flow on its own, from the same syn/config.mk and syn/constraints.sdc. Every
+clock of a unit runs at 2,222 ps. Its ports get input and output delays of
+30 % of the period as the maximum and 5 % as the minimum, against clk or, for
+the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. mrt_sfb
+places its RAMs as macros. Setup is checked at the slow corner and hold at
+the fast one. The second column of syn/pnr_blocks.txt names the last step of
+a unit: `route` goes through detailed routing and extraction, and `grt`
+stops after placement, clock tree and global route, with parasitics
+estimated from the global route. Units above about 60,000 cells stop at grt.
+Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
+runs only the named units, and `PNR_CORES` (4 by default) sets the threads
+of a run. make pnr ends with scripts/pnr_table.py, which prints the table
+below from the flow's reports and fails like the synthesis table.
+
+The table below comes from scripts/pnr_table.py on the units run so far, each
+with the step it reached. The layouts are of the same RTL as the synthesis
+table. The runs were made one at a time on a machine shared with other jobs,
+so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn,
+mrt_rply and mrt_fdec reached global route only, and their routing has not
+been run. The other units have not been laid out yet.
+
+| Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
+|---|---|---|---|---|---|---|---|---|---|
+| mrt_sb | routed | 3,234 | 462 | 43 % | +671 | 0 | +28 | 0 | 40 min |
+| mrt_trn | global route | 10,197 | 1,368 | 40 % | +920 | 0 | +28 | not routed | 39 min |
+| mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
+| mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
+| mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
+
+Utilization counts the standard cells and macros without tap cells against
+the core area. The run time includes synthesis. The worst setup path of each
+of these units starts or ends at a port, so its slack mostly shows the input
+and output budgets.
+
+`scripts/gate_sb.sh` simulates the mrt_sb netlist in Icarus with the ASAP7
+cell models: two units back to back, started from X, through reset and then
+eight messages per client in each direction. Every control output must be
+known from the first edge after reset, and every message must arrive in
+order at the same client on the other side.
+
+The routed mrt_sb netlist (6_final.v) and the synthesized one (1_2_yosys.v)
+both pass it. No other unit has a gate-level run.
