@@ -2,21 +2,32 @@
 # free headers, verdicts and corrections in any order with clean flits, by
 # k-induction at depth 3. seq8 has 8-bit and seq3 3-bit sequence numbers.
 # ack8 and ack3 add the ACK bounds, with the sfb stub writing no later than
-# the sfb copy engine. cover3 looks for commits, a NAK, a commit, a duplicate
-# and a gap across the wrap, three flits behind a correction and a kept flit
-# at the 17-cycle ACK bound.
+# the sfb copy engine. The covers are split three ways because one cover task
+# with corrections live did not get past step 21 in half an hour. cover_seq
+# holds no flit fixable and reaches a NAK after two writes, a commit, a
+# duplicate and a gap across the wrap of E. cover_fix reaches two writes
+# pending and three flits behind a correction. cover_ack looks for a kept flit
+# at the 17-cycle ACK bound only from step 18 on, because no flit can reach
+# that age earlier and the checks of the earlier steps cost the most.
 [tasks]
 seq8 prove
 seq3 prove
 ack8 prove
 ack3 prove
-cover3
+cover_seq
+cover_fix
+cover_ack
 
 [options]
 prove: mode prove
 prove: depth 3
-cover3: mode cover
-cover3: depth 40
+cover_seq: mode cover
+cover_seq: depth 40
+cover_fix: mode cover
+cover_fix: depth 24
+cover_ack: mode cover
+cover_ack: depth 28
+cover_ack: skip 18
 
 [engines]
 smtbmc yices
@@ -24,7 +35,9 @@ smtbmc yices
 [script]
 seq8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=8 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 seq3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
-cover3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+cover_seq: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 -G FIX_LIVE=0 -G COVER_SET=0 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+cover_fix: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 -G COVER_SET=1 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
+cover_ack: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 -G COVER_SET=2 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 ack8: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=8 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 ack3: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G SEQ_W=3 -G COPY_MAX=5 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_fv.sv --top mrt_lrx_fv
 prep -flatten -top mrt_lrx_fv

@@ -2,7 +2,9 @@
 module mrt_lrx_fv #(
     parameter NUM_STACKS = 4,
     parameter SEQ_W      = 8,
-    parameter COPY_MAX   = 0
+    parameter COPY_MAX   = 0,
+    parameter FIX_LIVE   = 1,
+    parameter COVER_SET  = 0
 ) (
     input wire                  clk,
     input wire [          31:0] fv_hdr,
@@ -87,8 +89,9 @@ module mrt_lrx_fv #(
     end
   end
 
-  // verdicts and correction results, free within the mrt_fdec rules
-  wire                       fdec_fixable = fv_close_s2 && fv_fixable;
+  // Verdicts and correction results, free within the mrt_fdec rules. With
+  // FIX_LIVE at 0 no flit is fixable, which keeps the long sequence covers affordable.
+  wire                       fdec_fixable = FIX_LIVE != 0 && fv_close_s2 && fv_fixable;
   wire                       fdec_clean = fv_clean && !fv_fixable;
   reg  [    FIX_LATENCY-1:0] fv_fix_run;
   wire                       fdec_fix_valid = fv_fix_run[FIX_LATENCY-1];
@@ -547,17 +550,26 @@ module mrt_lrx_fv #(
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));
 
-      // reachable: commits with writes pending, a NAK after two writes, a
-      // commit, a duplicate and a gap across the wrap of E, three flits
-      // waiting behind a correction and a kept flit at the ACK bound
-      cover (lrx_commit_keep && fv_expected == SEQ_TWO && fv_pending == 3'd2);
-      cover (fv_written == SEQ_TWO && !fv_nak_state_q && lrx_nak_req);
-      cover (lrx_commit_keep && fv_expected == {SW{1'b1}});
-      cover (fv_judged && fv_dist_dec >= SEQ_HALF && fv_seq_dec > fv_expected);
-      cover (fv_judged && fv_ahead_dec && fv_seq_dec < fv_expected);
-      cover (lrx_commit_keep && fv_q_any && fv_q_fix[fv_q_head] && fv_q_count == WAIT_MAX);
-      cover (lrx_commit_keep && fv_q_any && !fv_q_fix[fv_q_head] && fv_pending == 3'd2);
-      cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND - 1'b1);
+      // Cover sets: 0 without corrections, a NAK after two writes, a
+      // commit, a duplicate and a gap across the wrap of E. 1 with
+      // corrections, a commit with two writes pending, three flits waiting
+      // behind a correction and a clean flit committed from behind one. 2 a
+      // kept flit at the ACK bound. Two writes pending need back-to-back
+      // commits, which only a correction gives.
+      if (COVER_SET == 0) begin
+        cover (fv_written == SEQ_TWO && !fv_nak_state_q && lrx_nak_req);
+        cover (lrx_commit_keep && fv_expected == {SW{1'b1}});
+        cover (fv_judged && fv_dist_dec >= SEQ_HALF && fv_seq_dec > fv_expected);
+        cover (fv_judged && fv_ahead_dec && fv_seq_dec < fv_expected);
+      end
+      if (COVER_SET == 1) begin
+        cover (lrx_commit_keep && fv_expected == SEQ_TWO && fv_pending == 3'd2);
+        cover (lrx_commit_keep && fv_q_any && fv_q_fix[fv_q_head] && fv_q_count == WAIT_MAX);
+        cover (lrx_commit_keep && fv_q_any && !fv_q_fix[fv_q_head] && fv_pending == 3'd2);
+      end
+      if (COVER_SET == 2) begin
+        cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND - 1'b1);
+      end
     end
   end
 
