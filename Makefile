@@ -66,9 +66,9 @@ model:
 # Every task of every proof runs as its own sby job under a wall-clock limit,
 # FORMAL_JOBS at a time. A task passes only if sby writes PASS to its status
 # file, so a failure, an UNKNOWN, an error or a cut by the limit fails the target.
-# The limit is about five times the process time of the slowest task (mrt_lrx
-# ack8), so a task still passes on a 2-core machine or beside other jobs, and
-# a hung task is stopped well inside the 15 minutes the target may take.
+# The limit is over twice the process time of the slowest task (mrt_lrx
+# cover_ack, about 380 s), so a task still passes on a slower core or beside
+# other jobs, and a hung task is stopped inside the 15 minutes the target may take.
 FORMAL_JOBS ?= $(shell nproc)
 FORMAL_LIMIT ?= 900
 PROOFS ?= $(wildcard dv/formal/*.sby)

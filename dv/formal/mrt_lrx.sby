@@ -8,7 +8,7 @@
 # duplicate and a gap across the wrap of E. cover_fix reaches two writes
 # pending and three flits behind a correction. cover_ack looks for a kept flit
 # at the 17-cycle ACK bound only from step 18 on, because no flit can reach
-# that age earlier and the checks of the earlier steps cost the most.
+# that age earlier.
 [tasks]
 seq8 prove
 seq3 prove
