@@ -127,11 +127,14 @@ failing.
        for a copy backlog that the sfb (or the tb_lrx stub) wrote slower
        than that rate. A run of flits dropped between two kept ones can slow
        the real copy engine by a cycle per dropped flit, which exempts that
-       backlog too. The mrt_rply bound of RPLY_DEPTH + 1 cycles from an ACK
-       to the last free is proved at RPLY_DEPTH 3 and 5 only. The cover3
-       task reaches a last free RPLY_DEPTH - 1 cycles after its ACK, not the
-       bound itself, which needs a ring full of unacknowledged flits that
-       3-bit numbers do not allow.
+       backlog too. The sequence covers of mrt_lrx (task cover_seq) run
+       with no flit fixable, so they show the NAK, the wrap of E, the
+       duplicate and the gap only among clean and bad flits, while the
+       proofs have corrections live. The mrt_rply bound of RPLY_DEPTH + 1
+       cycles from an ACK to the last free is proved at RPLY_DEPTH 3 and 5
+       only. Its cover3 task reaches a last free RPLY_DEPTH - 1 cycles after
+       its ACK, not the bound itself, which needs a ring full of
+       unacknowledged flits that 3-bit numbers do not allow.
    * - Receive latency after a random initial state (tb_lane identity, spares)
      - Every run now starts from random flop values drawn from its own seed.
        With the seeds of their names (549609993 and 1189539285, the first
@@ -147,22 +150,17 @@ failing.
        both runs reach the check state in the same cycle. So some state that
        sets the phase of the training sets, in the lane path or in the
        testbench, is not cleared by reset. It has not been traced to a flop.
-   * - Proof run times and unfinished tasks
-     - The proof times in the README were taken with the machine shared by
-       other jobs at a load average of 30 to 40 on 8 cores, so the wall
-       times are several times what one free core would take. make formal
-       as a whole (all tasks, FORMAL_JOBS at the default) was not run. Under
-       that load the mrt_lrx task ack8 took 602 s, just over the default
-       FORMAL_LIMIT of 600 s, while sby counted 161 s of process time. The
-       mrt_lrx task cover3, with corrections live, was stopped at step 21
-       of 40 after 28 minutes. By step 19 it had reached commits with two
-       writes pending, a duplicate across the wrap of E, a commit of a
-       corrected flit with three flits waiting behind it (step 17) and a
-       clean flit committed from behind a correction. A NAK after two
-       writes, a commit at E = 7, a gap across the wrap and a kept flit at
-       the 17-cycle ACK bound were not reached by then, so make formal
-       fails on cover3 (at least by its time limit) until the task is split
-       or shortened.
+   * - Proof run times
+     - make formal has been run whole once, with FORMAL_JOBS=4 on a machine
+       shared with other jobs at a load average of 13 to 25 on 8 cores. It
+       passed all 20 tasks in 17 minutes of wall time and 1,628 s of process
+       time. It has not been run alone on the machine, nor on 2 cores, so the
+       CI wall time is an estimate. With a core per task the longest chain is
+       mrt_lrx cover_ack at about 380 s of process time, which should bring
+       the target well under 15 minutes on 8 cores, and the process time
+       divided by two (about 14 minutes) on 2 cores. Under the load above
+       cover_ack took 824 s of wall time against the FORMAL_LIMIT of 900 s,
+       so a much heavier load can still cut it.
    * - Coverage target
      - make coverage has not been run on a full make test. The one full make
        test with coverage was stopped after 50 minutes under a load average

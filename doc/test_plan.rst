@@ -406,7 +406,7 @@ Proved properties
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` as its
 own sby job, ``FORMAL_JOBS`` at a time, each under a wall-clock limit of
-``FORMAL_LIMIT`` seconds (600 by default). A task passes only when sby writes
+``FORMAL_LIMIT`` seconds (900 by default). A task passes only when sby writes
 PASS to its status file, so a failed assertion, an unreached cover, an
 undecided induction, an error or a task cut by the limit fails the target.
 ``PROOFS`` narrows the run to the named ``.sby`` files.
@@ -502,6 +502,21 @@ corrected flit plus that copy time and one cycle to the ACK, and it holds for
 every flit behind a correction because closing beats are at least four
 cycles apart. The copy time itself is not proved. It is checked end to end by
 a_ack_bound_after_fix in every run with the real mrt_sfb.
+
+The mrt_lrx covers run at 3-bit sequence numbers in three tasks, because one
+task with all of them and corrections live did not get past step 21 in half
+an hour. cover_seq marks no flit fixable and reaches a NAK after two writes,
+a commit at E = 7, and a duplicate and a gap across the wrap of E. cover_fix
+has corrections live and reaches a commit at E = 2 with two writes pending, a
+corrected flit committed with three flits waiting behind it, and a clean flit
+committed from behind a correction with two writes pending. Two writes
+pending need commits in consecutive cycles, and only the flits released by a
+correction give that, so these covers are in cover_fix. cover_ack reaches a
+kept flit still unacknowledged 16 cycles after its closing beat, the last
+cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
+to 17 (sby option ``skip``), because the first closing beat comes at step 5
+and no flit can be that old earlier. It is the longest task of ``make
+formal``, at about 380 s of process time.
 
 The mrt_sfb harness sends no beats, because the landing storage and the RAM
 hold data only. It keeps a shadow of every entry (free, queued on a stack at

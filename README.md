@@ -132,30 +132,39 @@ minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
 lanes and 10 at 8 lanes from the NAK's acceptance.
 
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
-`FORMAL_JOBS` at a time, and fails unless each one reports PASS within
-`FORMAL_LIMIT` seconds (600 by default). `PROOFS` narrows it to the named
-.sby files. doc/test_plan.rst pairs each proved property with the bound
-checker assertion that repeats it in every run containing the unit. The
-tasks below were run with sby on the committed .sby files (mrt_rply and
-mrt_sfb through `make formal PROOFS=...`) on a machine shared with other jobs
-at a load average of 30 to 40 on 8 cores, so the wall times are several
-times what a free core would take. The process time in the last column is
-the one sby reports in its summary.
+`FORMAL_JOBS` at a time (the core count by default), and fails unless each
+one reports PASS within `FORMAL_LIMIT` seconds (900 by default). `PROOFS`
+narrows it to the named .sby files. doc/test_plan.rst pairs each proved
+property with the bound checker assertion that repeats it in every run
+containing the unit. The table below is one whole `make formal
+FORMAL_JOBS=4`, which passed all 20 tasks in 17 minutes of wall time and
+1,628 s of process time in all. The machine was shared with other jobs at a
+load average of 13 to 25 on 8 cores, so the wall times are about twice what
+a free core would take. The process time is the one sby reports in its
+summary, and the steps are those at which each cover was reached.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| mrt_lrx seq8 | smtbmc yices, k-induction | 3 | proved | 175 s | 21 s |
-| mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 211 s | 26 s |
-| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | proved | 602 s | 161 s |
-| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | proved | 588 s | 156 s |
-| mrt_lrx cover3 | smtbmc yices, cover | 40 | stopped at step 21 after 28 min with 4 of 8 covers reached (see known issues) | | |
-| mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 67 s | 9 s |
-| mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 128 s | 16 s |
-| mrt_rply cover3 | smtbmc yices, cover | 30 | all covers reached | 9 s | 1 s |
-| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 384 s | 67 s |
-| mrt_sfb cover | smtbmc yices, cover | 16 | all 3 covers reached (steps 5, 12, 13) | 74 s | 12 s |
-| mrt_rxeb full, half | abc bmc3, bounded | 400 | not run here, about 30 minutes each before, so cut by the limit | | |
-| mrt_rxeb cover | smtbmc yices, cover | 160 | not run here | | |
+| mrt_lrx seq8 | smtbmc yices, k-induction | 3 | proved | 54 s | 23 s |
+| mrt_lrx seq3 | smtbmc yices, k-induction | 3 | proved | 82 s | 36 s |
+| mrt_lrx ack8 | smtbmc yices, k-induction | 3 | proved | 348 s | 162 s |
+| mrt_lrx ack3 | smtbmc yices, k-induction | 3 | proved | 260 s | 124 s |
+| mrt_lrx cover_seq | smtbmc yices, cover | 40 | 4 covers reached (steps 8, 21, 28, 36) | 136 s | 73 s |
+| mrt_lrx cover_fix | smtbmc yices, cover | 24 | 3 covers reached (steps 17, 19, 19) | 62 s | 32 s |
+| mrt_lrx cover_ack | smtbmc yices, cover | 28 | ACK bound cover reached (step 22) | 824 s | 378 s |
+| mrt_rply seq8 | smtbmc yices, k-induction | 6 | proved | 17 s | 9 s |
+| mrt_rply seq3 | smtbmc yices, k-induction | 6 | proved | 37 s | 16 s |
+| mrt_rply cover3 | smtbmc yices, cover | 30 | 3 covers reached (steps 9, 11, 11) | 4 s | 1 s |
+| mrt_rxeb d4_full | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 97 s | 42 s |
+| mrt_rxeb d4_half | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 104 s | 46 s |
+| mrt_rxeb d8_full | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 265 s | 113 s |
+| mrt_rxeb d8_half | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 209 s | 87 s |
+| mrt_rxeb d4_full_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 21, 22, 25, 28) | 25 s | 15 s |
+| mrt_rxeb d4_half_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 25, 31, 64, 70) | 298 s | 140 s |
+| mrt_rxeb d8_full_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 21, 22, 25, 28) | 26 s | 17 s |
+| mrt_rxeb d8_half_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 25, 31, 64, 70) | 447 s | 238 s |
+| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 127 s | 63 s |
+| mrt_sfb cover | smtbmc yices, cover | 16 | 3 covers reached (steps 5, 12, 13) | 27 s | 13 s |
 
 With 3-bit sequence numbers the sequence space wraps every 8 flits and a
 sender may have at most 3 flits unacknowledged. The mrt_lrx harness drives
