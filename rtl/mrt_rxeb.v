@@ -38,6 +38,7 @@ module mrt_rxeb #(
   localparam RXEB_PTR_W = RXEB_ADDR_W + 2;
   localparam RXEB_EST_W = RXEB_PTR_W + 2;
   localparam RXEB_SYNC_STAGES = 2;
+  localparam RXEB_SETTLE_W = 3;
 
   // Fill estimate in half beats, the age of the head beat at its read less
   // the pointer path delay, rounded down. The marks are the same at every
@@ -185,12 +186,20 @@ module mrt_rxeb #(
       .q    (rxeb_rd_fall_gray)
   );
 
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_ptr;
-  reg  [RXEB_PTR_W-1:0] rxeb_rd_rise_prev;
-  reg                   rxeb_rd_run;
-  reg                   rxeb_rd_wait;
-  reg                   rxeb_rd_held;
-  reg                   rxeb_rd_half_q;
+  reg  [   RXEB_PTR_W-1:0] rxeb_rd_ptr;
+  reg  [   RXEB_PTR_W-1:0] rxeb_rd_rise_prev;
+  reg                      rxeb_rd_run;
+  reg                      rxeb_rd_wait;
+  reg                      rxeb_rd_held;
+  reg                      rxeb_rd_half_q;
+  reg  [RXEB_SETTLE_W-1:0] rxeb_rd_settle;
+  wire                     rxeb_rd_settled;
+
+  // The rising-edge synchronizer gives its first real sample a cycle after
+  // the falling-edge one, and the older sample a cycle after that, so we
+  // hold the read side until all three show the write pointer. A start on
+  // a stale sample would sit a beat or more above the band.
+  assign rxeb_rd_settled = rxeb_rd_settle[RXEB_SETTLE_W-1];
 
   // fill estimate for the read at the next edge
   wire [RXEB_PTR_W-1:0] rxeb_rd_rise_s0;
@@ -256,9 +265,9 @@ module mrt_rxeb #(
 
     if (!rxeb_rd_run || !rxeb_rd_enable) begin
       // stopped: follow the writer at the set distance, start inside it
-      if (rxeb_rd_above_high_s0) begin
+      if (rxeb_rd_settled && rxeb_rd_above_high_s0) begin
         rxeb_rd_restart_now_s0 = 1'b1;
-      end else if (rxeb_rd_enable && rxeb_rd_start_s0) begin
+      end else if (rxeb_rd_settled && rxeb_rd_enable && rxeb_rd_start_s0) begin
         rxeb_rd_take_s0 = 1'b1;
         rxeb_rd_step_s0 = RXEB_STEP_1;
       end
@@ -293,7 +302,9 @@ module mrt_rxeb #(
       rxeb_rd_wait <= 1'b0;
       rxeb_rd_held <= 1'b0;
       rxeb_rd_half_q <= 1'b0;
+      rxeb_rd_settle <= {RXEB_SETTLE_W{1'b0}};
     end else begin
+      rxeb_rd_settle <= {rxeb_rd_settle[RXEB_SETTLE_W-2:0], 1'b1};
       rxeb_rd_rise_prev <= rxeb_rd_rise_s0;
       if (rxeb_rd_restart_now_s0) begin
         rxeb_rd_ptr <= rxeb_rd_restart_s0;
