@@ -55,6 +55,21 @@ module mrt_rxeb_chk #(
   // thousandth of a period for rounding.
   localparam real AGE_ROUNDING = 0.001;
 
+  // Longest write pointer path to the first synchronizer stage, in clk periods
+  localparam real POINTER_DELAY_MAX = 0.135;
+
+  // The testbench synchronizer model may take a pointer change up to its
+  // window after the sampling edge, where silicon has the clock-to-output
+  // delay of the pointer flop. We widen the pointer delay and the low edge
+  // of the age window by that window so that the model's early captures
+  // are not taken for design faults.
+  real sync_window;
+  real sync_window_ps;
+
+  initial begin
+    if (!$value$plusargs("sync_window_ps=%f", sync_window_ps)) sync_window_ps = 20.0;
+  end
+
   initial begin
     a_depth_supported :
     assert (EB_DEPTH == 4 || EB_DEPTH == 8 || EB_DEPTH == 16)
@@ -82,6 +97,7 @@ module mrt_rxeb_chk #(
   always @(posedge clk) begin
     if (clk_last_rise > 0.0) clk_period = $realtime - clk_last_rise;
     clk_last_rise = $realtime;
+    if (clk_period > 0.0) sync_window = sync_window_ps * 1ps / clk_period;
   end
 
   always @(posedge rx_clk) begin
@@ -97,24 +113,45 @@ module mrt_rxeb_chk #(
   logic    [EB_DEPTH-1:0] slot_valid;
   realtime              write_spacing;
   realtime              last_write;
+  realtime              last_gap;
 
   initial begin
     slot_valid = '0;
     write_spacing = 0.0;
     last_write = 0.0;
+    last_gap = 0.0;
   end
 
+  // A write that follows an empty beat time marks a gap, after which the
+  // fill counts fewer beats than the age would give.
   always @(posedge rx_clk) begin
     if (!rxeb_wr_rst_n) begin
       slot_valid <= '0;
+      last_write = 0.0;
     end else if (rxeb_wr_valid) begin
       slot_written[rxeb_wr_ptr[ADDR_W-1:0]] <= $realtime;
       slot_index[rxeb_wr_ptr[ADDR_W-1:0]] <= rxeb_wr_ptr;
       slot_valid[rxeb_wr_ptr[ADDR_W-1:0]] <= 1'b1;
-      if (last_write > 0.0) write_spacing = $realtime - last_write;
+      if (last_write > 0.0) begin
+        write_spacing = $realtime - last_write;
+        if (write_spacing > rx_period * (rxeb_rd_half_q ? 2.5 : 1.5)) last_gap = $realtime;
+      end
       last_write = $realtime;
     end
   end
+
+  // Fill the estimate should give for a head beat of the given age in clk
+  // periods, counted in beats written by the times the pointer samples
+  // stand for. The samples sit 2 and 1.5 cycles before the read at 16
+  // lanes and 2 and 3 cycles before it at 8 lanes.
+  function automatic int fill_for_age(input real age);
+    real beat;
+    beat = rx_period / clk_period;
+    if (rxeb_rd_half_q) begin
+      return $rtoi($floor((age - 2.0) / (2.0 * beat))) + $rtoi($floor((age - 3.0) / (2.0 * beat))) + 3;
+    end
+    return $rtoi($floor((age - 2.0) / beat)) + $rtoi($floor((age - 1.5) / beat)) + 4;
+  endfunction
 
   // ---------------------------------------------------------------------
   // age of every read
@@ -140,7 +177,7 @@ module mrt_rxeb_chk #(
     // the slot is written again after EB_DEPTH beats, 1 or 2 write periods each
     span = EB_DEPTH * (rxeb_rd_half_q ? 2.0 : 1.0);
     a_read_age_min :
-    assert (age_clk >= AGE_MIN - AGE_ROUNDING)
+    assert (age_clk >= AGE_MIN - sync_window - AGE_ROUNDING)
     else $error("mrt_rxeb: %s read of beat %0d %0.3f clk periods after its write", what, index,
                 age_clk);
     a_read_age_max :
@@ -149,9 +186,34 @@ module mrt_rxeb_chk #(
                 what, index, age_rx, span - AGE_GUARD);
   endtask
 
+  // The estimate must match the age of the head beat within the pointer
+  // delay, so that a start or a skip decision on a stale or wrong sample
+  // shows up here. A write gap since the head's write only lowers the fill.
+  task automatic check_fill(input logic [PTR_W-1:0] index);
+    logic [ADDR_W-1:0] slot;
+    real               age;
+    int                fill_low;
+    int                fill_high;
+    slot = index[ADDR_W-1:0];
+    if (!slot_valid[slot] || slot_index[slot] != index) return;
+    if (clk_period == 0.0 || rx_period == 0.0) return;
+    age = ($realtime - slot_written[slot]) / clk_period;
+    fill_low = fill_for_age(age - POINTER_DELAY_MAX - sync_window - AGE_ROUNDING);
+    fill_high = fill_for_age(age + sync_window + AGE_ROUNDING);
+    a_fill_below_age :
+    assert (int'(est) <= fill_high)
+    else $error("mrt_rxeb: fill %0d for beat %0d at %0.3f clk periods old, %0d at most", est, index,
+                age, fill_high);
+    a_fill_above_age :
+    assert (int'(est) >= fill_low || last_gap > slot_written[slot])
+    else $error("mrt_rxeb: fill %0d for beat %0d at %0.3f clk periods old, %0d at least", est, index,
+                age, fill_low);
+  endtask
+
   always @(posedge clk) begin
     if (rxeb_rd_rst_n && rxeb_wr_rst_n && rxeb_rd_take_s0) begin
       check_read(rxeb_rd_ptr, "head");
+      check_fill(rxeb_rd_ptr);
       if (rxeb_rd_delete_s0) check_read(PTR_W'(rxeb_rd_ptr + 1'b1), "next");
     end
   end
