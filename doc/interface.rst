@@ -331,6 +331,16 @@ at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If
 the fill is 2 or less it waits. While the port does not deliver, the read side
 keeps following the write side this way.
 
+A pointer change close to a sampling edge can be taken at either value, so
+the fill after a move can also come out at 2 or 5. The read side then waits
+or moves the head again until it sees 3 or 4, which can take a few cycles
+after the port starts to deliver. Every beat ahead of the first one delivered
+is dropped without an error, including beats written after the start, and
+the first delivered beat may sit anywhere in a flit. What is fixed is its
+age, 1.5 to 2.6 cycles at 16 lanes and 3 to 5.1 cycles at 8 lanes as for any
+read at fills 3 and 4. From that beat on, every beat is delivered once and in
+order, apart from skip sets at the marks.
+
 An underflow or overflow is detected at the read that would deliver a beat
 outside the safe window below, before the beat leaves. That read delivers a
 skip beat instead, which breaks the flit at the link layer, the error is
@@ -352,10 +362,14 @@ x_rx_clk, and after rst_n rises it stores beats from the third rising edge of
 x_rx_clk on. Beats offered earlier are not stored, and beats held when either
 reset is asserted are lost. The read side leaves reset with the core, or on
 the second rising edge of clk after the write side when x_rx_rst_n is asserted
-alone, and starts as described above from the first write pointer it sees. If
-the write side has already stored beats beyond the set distance, the read side
-starts at the set distance behind that pointer and the older beats are dropped
-without an error.
+alone. The synchronizers are reset with it, and the rising-edge one shows its
+first new sample a cycle after the falling-edge one, so the read side ignores
+the fill for three cycles, until both samples and the older rising-edge sample
+were taken after the reset. It then starts as described above. If the write
+side has already stored beats beyond the set distance, which is the normal
+case after x_rx_rst_n alone, the read side starts at the set distance behind
+the pointer and the older beats are dropped without an error. The first beat
+delivered after a reset therefore has the same age as at any start.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~
@@ -369,6 +383,14 @@ EB_DEPTH - 0.1 cycles at 16 lanes and 0.5 to 2 x EB_DEPTH - 0.1 cycles at 8
 lanes. The write pointer path to the first synchronizer stage is bounded at
 300 ps (0.135 cycle), so the fill reads the age less a delay d of 0 to 0.135
 cycle.
+
+The lower end of d holds because a first stage never takes a pointer change
+that reaches it later than its hold time after the edge, and the
+clock-to-output delay of the pointer flop alone is longer than that. The
+testbench synchronizer model has no such delay and takes a change up to 20
+ps after the edge at random, so in simulation d runs from -20 ps (-0.009
+cycle) to 20 ps. The bound checker widens d and the lower edge of the safe
+window by the model's window for that reason.
 
 Between two skip sets at the head the age drifts by the clock offset times
 the beats in between, a drift of D beats. At 300 ppm D is 0.08 beat at a skip
