@@ -52,6 +52,22 @@ failing.
        the new constraints. The false paths of the other crossings
        match cells by name (sync_first, cdc_src_data_q) and asynchronous
        reset pins by RESET*, which suits the ASAP7 flops only.
+   * - Lower bound of the elastic buffer pointer delay
+     - The fill reads the age less a pointer delay of at least 0, which
+       holds only while the clock-to-output and wire delay of the gray write
+       pointer exceed the hold time of the first synchronizer stage. The
+       crossing has no hold check in the constraints, so this rests on the
+       ASAP7 flop figures alone. The testbench synchronizer model breaks it
+       by up to 20 ps on purpose, and mrt_rxeb_chk lowers the half-period
+       age limit by the model's window (0.009 cycle) to match. Without that
+       allowance tb_rxeb d8_past_ppmm1500 stops on a read 0.498 cycle after
+       its write.
+   * - Fill check after a write gap
+     - mrt_rxeb_chk compares the fill with the age of the head beat on every
+       read. After a gap in the write stream the fill is lower than the age
+       gives, so the lower side of that check is skipped for a head beat
+       written before the write that follows a gap. The upper side and the
+       age window are still checked.
    * - Scope of the mrt_rxeb proof
      - make formal checks mrt_rxeb as a bounded proof of depth 80 (40 core
        cycles) at depths 4 and 8. A formal step is half a clock period, so
