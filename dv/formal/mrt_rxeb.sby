@@ -4,7 +4,7 @@
 # harness sends a skip set at least every 9 beats and lets the clocks slip by
 # half a period at most every 9 cycles, which is half a beat per skip
 # interval at both rates. The cover tasks reach a deletion, an insertion and
-# both edges of the band. Each task needs under two and a half minutes of CPU.
+# both edges of the band. The eight tasks take about 12 minutes of CPU together.
 [tasks]
 d4_full bmc
 d4_half bmc
