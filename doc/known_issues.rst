@@ -109,15 +109,14 @@ failing.
        held at that moment. link_down, link_down_busy and link_down_arrivals
        pass with the change.
    * - 300 ppm at a skip interval of 4,096
-     - tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096, d16_ppmp300_int4096
-       and d16_ppmm300_int4096 fail, the +300 ppm runs on the overflow flag
-       and the -300 ppm runs on the underflow flag, each followed by the skip
-       beat sent in place of the flagged read. At 300 ppm the age of the head
-       drifts by 1.23 beats between skip sets 4,100 beats apart, and a skip
-       set moves it by one beat. The testbench adds a second skip set to one
-       interval in eight, which is still short, so the fill runs away at any
-       depth. The specification allows 219 ppm at 4,096, and tb_rxeb
-       d8_ppm*240_int4096 and d16_ppm*240_int4096 pass.
+     - At 300 ppm the age of the head drifts by 1.23 beats between skip sets
+       4,100 beats apart, and a skip set moves it by one beat. The testbench
+       adds a second skip set to one interval in eight, which is still short,
+       so the fill runs away at any depth. The specification allows 219 ppm
+       at 4,096. tb_rxeb d8_ppmp300_int4096, d8_ppmm300_int4096,
+       d16_ppmp300_int4096 and d16_ppmm300_int4096 therefore expect the
+       overflow flag (+300 ppm) or the underflow flag (-300 ppm) and pass,
+       and d8_ppm*240_int4096 and d16_ppm*240_int4096 pass without a flag.
    * - Unbounded proof of mrt_sfb
      - make formal checks mrt_sfb (SFB_DEPTH 16, NUM_STACKS 2) as a bounded
        proof of depth 12 only. An unbounded pdr run did not decide within 7
