@@ -31,27 +31,6 @@ failing.
        as one path after placement. In the floorplan timing of the whole
        design on earlier RTL, the worst path of all ran from the mrt_trn
        active flag to an mrt_sfb queue head, so it crosses units.
-   * - Elastic buffer start after a receive reset
-     - After x_rx_rst_n is asserted alone at 16 lanes, mrt_rxeb delivers
-       the first beat stored after the reset 2.6 to 3.3 clk cycles after
-       its write, with no older beat dropped. That is a fill of 5 or 6,
-       while a start must put the head at 3 or 4 (1.5 to 2.6 cycles). At
-       depth 4 and +300 ppm the buffer then reaches the overflow mark (fill
-       7) before enough skip sets are deleted. The six 16-lane receive
-       reset runs of tb_rxeb (depths 4, 8 and 16 at +300 and -300 ppm) fail
-       on it and are listed in known_failing.txt. The core reset runs and
-       the 8-lane receive reset runs pass.
-   * - Synchronizer window against the age bounds
-     - The synchronizer model of the testbench may take a pointer that
-       changes up to 20 ps (0.009 period) after its sampling edge at the new
-       value, which the pointer delay of 0 to 0.135 cycle in the
-       specification does not include. In tb_rxeb d8_past_ppmm1500 (-1,500
-       ppm at a skip interval of 1,024) mrt_rxeb_chk, which allows a
-       thousandth of a period for rounding, stops the run at 211,909 ns on a
-       head read taken 0.498 clk periods after its write. The run is listed
-       in known_failing.txt until either the read side keeps that margin or
-       the checker allows for the window. tb_rxeb widens the age band of
-       the first beat after a start by the same 20 ps.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA

@@ -110,9 +110,9 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 
 | Target | Limit | Measured | Run |
 |---|---|---|---|
-| Forwarding latency, clean flit, zero skew, 4 of 4 slot phases | 24 | 20 to 24 | tb_fwd/latency_skew0 |
-| Forwarding latency, clean flit, largest skew and bit offsets | 24 | 20 to 24 | tb_fwd/latency_skew_max |
-| Forwarding latency, skip set met on receive or transmit | 28 | at most 24 | tb_fwd/latency_skew_max |
+| Forwarding latency, clean flit, zero skew, 4 of 4 slot phases | 24 | 18 to 21 | tb_fwd/latency_skew0 |
+| Forwarding latency, clean flit, largest skew and bit offsets | 24 | 18 to 21 | tb_fwd/latency_skew_max |
+| Forwarding latency, skip set met on receive or transmit | 28 | at most 21 | tb_fwd/latency_skew_max |
 | Forwarding latency, flit with a corrected codeword | 36 | 29 to 33 | tb_fwd/fix_latency |
 | Forwarding latency, flit waiting behind a corrected flit | 36 | 29 to 33 | tb_fwd/fix_latency |
 | Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_plus_long |
@@ -122,10 +122,10 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Replay after a NAK at the ports, 8 lanes | 32 | 32 | tb_fwd/errors_width8 |
 | Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 30 | tb_fwd/degrade8 |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
-| Elastic buffer, +300 and -300 ppm, depths 8 and 16, skip intervals 256 to 3,333 | no overflow or underflow | held | tb_rxeb |
-| Elastic buffer, +300 and -300 ppm, skip interval 4,096 (specified up to 219 ppm) | none | runs away at every depth (known issue) | tb_rxeb/d8_ppm*300_int4096, d16_ppm*300_int4096 |
-| Elastic buffer, +300 and -300 ppm, depth 4 | no overflow or underflow | overflows | tb_rxeb (known issue) |
-| Forwarding latency, clean flit, EB_DEPTH 16 | 24 | 20 to 24 | tb_fwd/latency_eb16 |
+| Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held | tb_rxeb/d*_ppm* |
+| Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held | tb_rxeb/*265*, *215* |
+| Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | flagged | tb_rxeb/*int3333, *int4096, *past* |
+| Forwarding latency, clean flit, EB_DEPTH 4 and 16 | 24 | 18 to 21 at both | tb_fwd/latency_eb4, latency_eb16 |
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
