@@ -58,9 +58,12 @@ done
 
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
-unoptimized() {
+# Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
+# took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
+build_flags() {
   case " tb_csr tb_lane tb_lpc tb_lrx tb_sb tb_sfb tb_trn tb_wrappers " in
     *" $1 "*) echo "OPT_FAST=-O0 VK_PCH_I_FAST=" ;;
+    *) echo "OPT_FAST=-O1" ;;
   esac
 }
 
@@ -71,8 +74,8 @@ build_one() {
   mkdir -p "$dir"
   # Test code takes little of the run time, but gcc takes minutes to optimize the large
   # coroutines that Verilator makes of initial blocks. Files that hold mostly initial-block code,
-  # and any file over 8 MB, are compiled without optimization first. The rest keeps
-  # the default flags. Both makes take their slots from the jobserver of the make
+  # and any file over 8 MB, are compiled without optimization first. The rest takes
+  # the flags of build_flags(). Both makes take their slots from the jobserver of the make
   # that runs this.
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -90,7 +93,7 @@ build_one() {
       { make -s -C "$dir" -f "V$tb.mk" $test_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
         >>"$dir/build.log" 2>&1 && rm -f "$dir"/*.gch; }; } &&
     make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) \
-      $(unoptimized "$tb") sim >>"$dir/build.log" 2>&1; then
+      $(build_flags "$tb") sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
     # CPU time of the compile, for the run-time budget
     times >"$dir/times.txt"
@@ -168,7 +171,7 @@ mkdir -p "$out/verdicts"
   echo ".PHONY: all$builds$goals"
 } >"$out/jobs.mk"
 
-export -f build_one run_one unoptimized
+export -f build_one run_one build_flags
 export out coverage_opts
 make -s -k -j "$jobs" -f "$out/jobs.mk" all
 cat "$out"/verdicts/* 2>/dev/null | sort >"$out/results.txt"
