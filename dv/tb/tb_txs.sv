@@ -364,6 +364,18 @@ module tb_txs;
   } ret_item_t;
   ret_item_t ret_q[$];
 
+  // NAK naming the flit before the oldest, so every unacknowledged flit goes again
+  function automatic ret_item_t nak_item(input bit directed);
+    nak_item.arrive = cyc;
+    nak_item.ack = tb_oldest - 1;
+    nak_item.nak = 1'b1;
+    nak_item.cr_stack = 0;
+    nak_item.cr_count = 8'(rx_granted[0]);
+    nak_item.oow = 0;
+    nak_item.timeout = 0;
+    nak_item.directed = directed;
+  endfunction
+
   // replay bound
   bit replay_wait = 0;
   int replay_from = 0;
@@ -826,16 +838,7 @@ module tb_txs;
     // the NAK names the flit before the oldest, so every unacknowledged flit goes again
     if (case_state == ST_SCHEDULED && cyc == case_drive) begin
       if (tb_oldest != tb_next && !replay_wait) begin
-        ret_item_t item;
-        item.arrive = cyc;
-        item.ack = tb_oldest - 1;
-        item.nak = 1'b1;
-        item.cr_stack = 0;
-        item.cr_count = 8'(rx_granted[0]);
-        item.oow = 0;
-        item.timeout = 0;
-        item.directed = 1;
-        ret_q.push_front(item);
+        ret_q.push_front(nak_item(1'b1));
         case_state = ST_DRIVEN;
       end else begin
         case_abandon();
@@ -1025,16 +1028,7 @@ module tb_txs;
       ret_next = cyc + 4 + below(6);
     end
     if (nak_every > 0 && down == 0 && below(nak_every) == 0) begin
-      ret_item_t item;
-      item.arrive = cyc;
-      item.ack = tb_oldest - 1;
-      item.nak = 1'b1;
-      item.cr_stack = 0;
-      item.cr_count = 8'(rx_granted[0]);
-      item.oow = 0;
-      item.timeout = 0;
-      item.directed = 0;
-      ret_q.push_front(item);
+      ret_q.push_front(nak_item(1'b0));
       if (ack_in_replay > 0) push_ack_in_replay();
     end
     if (oow_every > 0 && down == 0 && !produce_stop && below(
