@@ -739,8 +739,21 @@ lane loss                        retrain                                        
 retrains without progress        link down, fatal                                 0x0C
 sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
 NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
+closing beat too early           no flit ends, NAK, PROTO_ERR counted             0x0F
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
 ================================ ================================================ =========
+
+A closing beat (a flit beat with index 3) ends a flit only when at least
+three flit beats, of any index, came after the closing beat that last ended a
+flit. A closing beat that comes sooner is too early: it ends no flit, takes
+no landing slot and is never committed, and the receiver sends a NAK, counts
+PROTO_ERR and logs code 0x0F. Skip beats are not flit beats. The count
+starts full when the port becomes ACTIVE, so the first closing beat of an
+active period always ends a flit, and a too-early closing beat before the
+first beat 0 of an active period is ignored without a NAK or a count. For example, after a
+closing beat that ended a flit, the beats 2, 3 (a flit that lost its first
+two beats in an elastic buffer overflow) give a too-early closing beat, and
+the beats 0, 1, 2, 3 that follow end the next flit as usual.
 
 A flit whose closing beat does not follow beats 0, 1 and 2 without a skip
 beat in between is dropped with a NAK and counted nowhere, because the
