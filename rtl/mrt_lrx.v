@@ -6,7 +6,8 @@
 // so decisions stay in arrival order and the queue drains one per cycle. The
 // ACK sent back follows the flits the sfb has written, and the ACK, NAK and
 // credit fields of every good flit go to this port's replay ring and
-// transmit scheduler.
+// transmit scheduler. A closing beat that mrt_port marked too early gets no
+// decision, only a framing event with a NAK.
 module mrt_lrx (
     clk,
     rst_n,
@@ -57,6 +58,7 @@ module mrt_lrx (
     lrx_err_stack,
     lrx_err_credit,
     lrx_err_nop_seq,
+    lrx_err_framing,
     lrx_duplicate,
     lrx_err_hdr,
     lrx_corrected_count,
@@ -148,6 +150,7 @@ module mrt_lrx (
   output reg lrx_err_stack;
   output reg lrx_err_credit;
   output reg lrx_err_nop_seq;
+  output reg lrx_err_framing;
   output reg lrx_duplicate;
   output reg [MRT_HDR_W-1:0] lrx_err_hdr;
   output reg [MRT_FIX_COUNT_W-1:0] lrx_corrected_count;
@@ -159,11 +162,13 @@ module mrt_lrx (
   wire [IDX_W-1:0] lrx_beat_idx;
   wire             lrx_first;
   wire             lrx_close;
+  wire             lrx_early;
 
   assign lrx_flit_beat = rxeb_rd_valid & ~rxeb_rd_tag[MRT_TAG_SKIP];
   assign lrx_beat_idx  = rxeb_rd_tag[IDX_W-1:0];
   assign lrx_first     = lrx_flit_beat & (lrx_beat_idx == IDX_FIRST);
   assign lrx_close     = lrx_flit_beat & (lrx_beat_idx == IDX_CLOSE);
+  assign lrx_early     = rxeb_rd_valid & (rxeb_rd_tag == MRT_TAG_EARLY_CLOSE);
 
   // framing
   // lrx_frame_run counts the flit beats 0, 1, 2 seen in order since the last
@@ -262,6 +267,22 @@ module mrt_lrx (
     end
   end
 
+  // too-early closing beat
+  // mrt_port has already taken it out of the flit stream, so it ends no flit
+  // and gets no decision. It counts only after a beat 0 of the active period.
+  reg lrx_early_s1;
+  reg lrx_early_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_early_s1 <= 1'b0;
+      lrx_early_s2 <= 1'b0;
+    end else begin
+      lrx_early_s1 <= lrx_early & lrx_enable & lrx_started;
+      lrx_early_s2 <= lrx_early_s1;
+    end
+  end
+
   // pending flits, in arrival order
   // A flit waits here while a correction ahead of it (or its own) is not
   // done. Every entry still has its undecided landing slot in the sfb, so the
@@ -273,6 +294,7 @@ module mrt_lrx (
   reg  [ PEND_SLOTS-1:0] lrx_pend_clean;
   reg  [ PEND_SLOTS-1:0] lrx_pend_wait;
   reg  [ PEND_SLOTS-1:0] lrx_pend_crc_ok;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_early;
   reg  [  MRT_HDR_W-1:0] lrx_pend_hdr     [0:PEND_SLOTS-1];
   reg  [      CRC_W-1:0] lrx_pend_diff    [0:PEND_SLOTS-1];
 
@@ -328,6 +350,20 @@ module mrt_lrx (
   assign lrx_pop = lrx_head_ready;
   assign lrx_push_s2 = lrx_close_s2 & (lrx_head_valid | lrx_new_wait_s2);
 
+  // The NAK of a too-early closing beat follows the decisions of the flits
+  // that closed before it. With one of them still in the queue, we flag the
+  // newest entry and raise the NAK at its decision. Several early closing
+  // beats behind one flit give one NAK event, which is all NAK state keeps.
+  wire [PEND_SLOT_W-1:0] lrx_tail_slot;
+  wire                   lrx_tail_waits;
+  wire                   lrx_early_held_s2;
+  wire                   lrx_early_nak;
+
+  assign lrx_tail_slot = lrx_pend_wr[PEND_SLOT_W-1:0] - 1'b1;
+  assign lrx_tail_waits = lrx_head_valid & ~(lrx_pop & (lrx_pend_wr == lrx_pend_rd + PEND_ONE));
+  assign lrx_early_held_s2 = lrx_early_s2 & lrx_tail_waits;
+  assign lrx_early_nak = (lrx_early_s2 & ~lrx_tail_waits) | (lrx_pop & lrx_pend_early[lrx_head_slot]);
+
   integer pend_slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -339,6 +375,7 @@ module mrt_lrx (
       lrx_pend_clean  <= {PEND_SLOTS{1'b0}};
       lrx_pend_wait   <= {PEND_SLOTS{1'b0}};
       lrx_pend_crc_ok <= {PEND_SLOTS{1'b0}};
+      lrx_pend_early  <= {PEND_SLOTS{1'b0}};
     end else begin
       if (lrx_push_s2) begin
         lrx_pend_wr <= lrx_pend_wr + PEND_ONE;
@@ -347,7 +384,9 @@ module mrt_lrx (
         lrx_pend_clean[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_clean_s2;
         lrx_pend_wait[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_wait_s2;
         lrx_pend_crc_ok[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_crc_ok_s2;
+        lrx_pend_early[lrx_pend_wr[PEND_SLOT_W-1:0]] <= 1'b0;
       end
+      if (lrx_early_held_s2) lrx_pend_early[lrx_tail_slot] <= 1'b1;
       if (lrx_pop) lrx_pend_rd <= lrx_pend_rd + PEND_ONE;
     end
   end
@@ -454,6 +493,8 @@ module mrt_lrx (
   wire                         lrx_no_credit_dec;
   wire                         lrx_nak_event_dec;
   wire                         lrx_nak_clear_dec;
+  wire                         lrx_nak_state_dec;
+  wire                         lrx_early_nak_dec;
   wire                         lrx_cr_stack_ok_dec;
   wire [MRT_HDR_CRCOUNT_W-1:0] lrx_cr_step_dec;
   wire                         lrx_cr_news_dec;
@@ -490,6 +531,11 @@ module mrt_lrx (
   assign lrx_nak_event_dec = lrx_malformed_dec | lrx_uncorrectable_dec | lrx_crc_fail_dec |
       lrx_type_bad_dec | lrx_stack_bad_dec | lrx_gap_dec | lrx_no_credit_dec;
   assign lrx_nak_clear_dec = lrx_keep_dec | (lrx_use_fields_dec & lrx_nop_dec & lrx_dist_zero_dec);
+
+  // A flit decided in the cycle of an early NAK closed before the early
+  // closing beat, so its effect on the NAK state comes first.
+  assign lrx_early_nak_dec = lrx_early_nak & lrx_enable;
+  assign lrx_nak_state_dec = ~lrx_nak_clear_dec & (lrx_nak_event_dec | lrx_nak_state);
 
   // credit field, taken only when 1 to 127 ahead of the count held
   assign lrx_cr_stack_ok_dec = STACK_LEGAL[lrx_cr_stack_dec];
@@ -577,12 +623,9 @@ module mrt_lrx (
       lrx_nak_state <= 1'b0;
       lrx_nak_req   <= 1'b0;
     end else begin
-      if (lrx_nak_clear_dec) begin
-        lrx_nak_state <= 1'b0;
-      end else if (lrx_nak_event_dec) begin
-        lrx_nak_state <= 1'b1;
-      end
-      lrx_nak_req <= (lrx_nak_event_dec & ~lrx_nak_state) | (lrx_nak_req & ~txs_nak_sent);
+      lrx_nak_state <= lrx_nak_state_dec | lrx_early_nak_dec;
+      lrx_nak_req <= (lrx_nak_event_dec & ~lrx_nak_state) | (lrx_early_nak_dec & ~lrx_nak_state_dec) |
+          (lrx_nak_req & ~txs_nak_sent);
     end
   end
 
@@ -606,6 +649,7 @@ module mrt_lrx (
       lrx_err_stack         <= 1'b0;
       lrx_err_credit        <= 1'b0;
       lrx_err_nop_seq       <= 1'b0;
+      lrx_err_framing       <= 1'b0;
       lrx_duplicate         <= 1'b0;
       lrx_err_hdr           <= {MRT_HDR_W{1'b0}};
       lrx_corrected_count   <= {MRT_FIX_COUNT_W{1'b0}};
@@ -622,6 +666,7 @@ module mrt_lrx (
       lrx_err_stack         <= lrx_stack_bad_dec;
       lrx_err_credit        <= lrx_cr_bad_dec;
       lrx_err_nop_seq       <= lrx_nop_behind_dec;
+      lrx_err_framing       <= lrx_early_s2 & lrx_enable;
       lrx_duplicate         <= lrx_duplicate_dec;
       lrx_corrected_count   <= lrx_fix_accept ? lrx_fix_count_s11 : {MRT_FIX_COUNT_W{1'b0}};
       if (lrx_any_error_dec | lrx_duplicate_dec) lrx_err_hdr <= lrx_hdr_dec;

@@ -245,6 +245,9 @@ module mrt_port #(
   wire rxeb_overflow;
   wire rxeb_skip_deleted;
   wire rxeb_skip_inserted;
+  wire rxeb_rd_valid;
+  wire [MRT_TAG_W-1:0] rxeb_rd_tag;
+  wire [MRT_BEAT_W-1:0] rxeb_rd_data;
 
   mrt_rxeb #(
       .EB_DEPTH(EB_DEPTH)
@@ -258,15 +261,49 @@ module mrt_port #(
       .rst_n             (rst_n),
       .rxeb_rd_enable    (trn_active),
       .rxeb_rd_half      (trn_width8),
-      .rxeb_rd_valid     (port_rx_valid),
-      .rxeb_rd_tag       (port_rx_tag),
-      .rxeb_rd_data      (port_rx_data),
+      .rxeb_rd_valid     (rxeb_rd_valid),
+      .rxeb_rd_tag       (rxeb_rd_tag),
+      .rxeb_rd_data      (rxeb_rd_data),
       .rxeb_underflow    (rxeb_underflow),
       .rxeb_overflow     (rxeb_overflow),
       .rxeb_skip_deleted (rxeb_skip_deleted),
       .rxeb_skip_inserted(rxeb_skip_inserted),
       .rxeb_fill         (sts_eb_fill)
   );
+
+  // closing beat gate
+  // A closing beat ends a flit only after three flit beats since the last one
+  // that did. An earlier one goes to mrt_fdec, mrt_lrx and the landing storage
+  // as MRT_TAG_EARLY_CLOSE, which all of them take for a skip beat. The gate
+  // reads flops only, because the beat tag already drives every landing slot.
+  localparam FRAME_COUNT_W = 2;
+  localparam [FRAME_COUNT_W-1:0] FRAME_FULL = 2'd3;
+  localparam [MRT_BEAT_IDX_W-1:0] FRAME_CLOSE_IDX = 2'd3;
+
+  reg  [FRAME_COUNT_W-1:0] port_frame_beats_q;
+  wire                     port_rx_flit_beat;
+  wire                     port_rx_close;
+  wire                     port_rx_early;
+
+  assign port_rx_flit_beat = rxeb_rd_valid & ~rxeb_rd_tag[MRT_TAG_SKIP];
+  assign port_rx_close = port_rx_flit_beat & (rxeb_rd_tag[MRT_BEAT_IDX_W-1:0] == FRAME_CLOSE_IDX);
+  assign port_rx_early = port_rx_close & (port_frame_beats_q != FRAME_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_frame_beats_q <= FRAME_FULL;
+    end else if (!trn_active) begin
+      port_frame_beats_q <= FRAME_FULL;
+    end else if (port_rx_close && !port_rx_early) begin
+      port_frame_beats_q <= {FRAME_COUNT_W{1'b0}};
+    end else if (port_rx_flit_beat && (port_frame_beats_q != FRAME_FULL)) begin
+      port_frame_beats_q <= port_frame_beats_q + 1'b1;
+    end
+  end
+
+  assign port_rx_valid = rxeb_rd_valid;
+  assign port_rx_tag   = port_rx_early ? MRT_TAG_EARLY_CLOSE : rxeb_rd_tag;
+  assign port_rx_data  = rxeb_rd_data;
 
   // syndromes, verdict and correction
   wire                       fdec_verdict_valid;
@@ -321,6 +358,7 @@ module mrt_port #(
   wire                         lrx_err_stack;
   wire                         lrx_err_credit;
   wire                         lrx_err_nop_seq;
+  wire                         lrx_err_framing;
   wire                         lrx_duplicate;
   wire [        MRT_HDR_W-1:0] lrx_err_hdr;
   wire                         lrx_fix_lane_valid;
@@ -380,6 +418,7 @@ module mrt_port #(
       .lrx_err_stack        (lrx_err_stack),
       .lrx_err_credit       (lrx_err_credit),
       .lrx_err_nop_seq      (lrx_err_nop_seq),
+      .lrx_err_framing      (lrx_err_framing),
       .lrx_duplicate        (lrx_duplicate),
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (evt_corrected),
@@ -670,7 +709,7 @@ module mrt_port #(
   wire eb_error;
 
   assign lrx_proto_err = lrx_err_no_credit | lrx_err_type | lrx_err_stack | lrx_err_credit |
-      lrx_err_nop_seq;
+      lrx_err_nop_seq | lrx_err_framing;
   assign eb_error = rxeb_overflow | rxeb_underflow;
 
   assign evt_hop = {
@@ -763,6 +802,8 @@ module mrt_port #(
     end else if (lrx_err_nop_seq) begin
       err_code_c   = MRT_ERR_NOP_SEQ;
       err_detail_c = lrx_err_hdr;
+    end else if (lrx_err_framing) begin
+      err_code_c = MRT_ERR_EARLY_CLOSE;
     end else if (rxeb_overflow) begin
       err_code_c = MRT_ERR_EB_OVERFLOW;
     end else if (rxeb_underflow) begin

@@ -215,6 +215,7 @@ module mrt_lrx_fv #(
       .lrx_err_stack        (),
       .lrx_err_credit       (),
       .lrx_err_nop_seq      (),
+      .lrx_err_framing      (),
       .lrx_duplicate        (),
       .lrx_err_hdr          (),
       .lrx_corrected_count  (),

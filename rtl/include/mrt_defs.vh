@@ -77,6 +77,10 @@ localparam MRT_RESERVED_PER_STACK = 4;
 localparam MRT_TAG_W = 3;
 localparam MRT_TAG_SKIP = 2;
 
+// A closing beat that came too early leaves mrt_port as a skip beat with
+// index 3. The elastic buffer only makes skip beats with index 0.
+localparam [2:0] MRT_TAG_EARLY_CLOSE = 3'b111;
+
 // line patterns, one 32-bit word per lane
 localparam [31:0] MRT_TS_MARKER = 32'hB3C7_0F2D;
 localparam [15:0] MRT_TS_ID_TAG = 16'hC35A;

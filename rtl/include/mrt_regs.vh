@@ -145,6 +145,7 @@ localparam [7:0] MRT_ERR_LANE_LOSS = 8'h0B;
 localparam [7:0] MRT_ERR_NO_PROGRESS = 8'h0C;
 localparam [7:0] MRT_ERR_SB_CRC = 8'h0D;
 localparam [7:0] MRT_ERR_NOP_SEQ = 8'h0E;
+localparam [7:0] MRT_ERR_EARLY_CLOSE = 8'h0F;
 
 // counters, 32 bits, saturating, clear on read
 localparam MRT_CNT_W = 32;

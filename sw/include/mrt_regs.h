@@ -170,5 +170,6 @@
 #define MRT_ERR_NO_PROGRESS        0x0Cu
 #define MRT_ERR_SB_CRC             0x0Du
 #define MRT_ERR_NOP_SEQ            0x0Eu
+#define MRT_ERR_EARLY_CLOSE        0x0Fu
 
 #endif /* MRT_REGS_H */
