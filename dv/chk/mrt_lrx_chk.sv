@@ -4,6 +4,7 @@ module mrt_lrx_chk #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  lrx_enable,
     input logic                  lrx_clear,
     input logic                  rxeb_rd_valid,
     input logic [           2:0] rxeb_rd_tag,
@@ -22,6 +23,7 @@ module mrt_lrx_chk #(
     input logic                  lrx_decide_dec,
     input logic                  lrx_good_dec,
     input logic                  lrx_nak_event_dec,
+    input logic                  lrx_nak_clear_dec,
     input logic [          31:0] lrx_hdr_dec,
     input logic                  fdec_fixable,
     input logic                  fdec_fix_valid,
@@ -36,6 +38,8 @@ module mrt_lrx_chk #(
 
   localparam int TAG_SKIP = 2;
   localparam logic [1:0] IDX_CLOSE = 2'd3;
+  localparam logic [2:0] TAG_EARLY_CLOSE = 3'b111;
+  localparam logic [1:0] SPACING_FULL = 2'd3;
   localparam int PENDING_W = 9;
   localparam int PEND_SLOTS = 8;
   localparam int CLEAN_DELAY = 2;
@@ -44,6 +48,26 @@ module mrt_lrx_chk #(
 
   logic closing;
   assign closing = rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && (rxeb_rd_tag[1:0] == IDX_CLOSE);
+
+  // Closing beats are at least four flit beats apart while the hop is active.
+  // A beat that mrt_port marked as a too-early closing beat was a flit beat,
+  // so it counts.
+  logic [1:0] beats_since_close;
+  logic       counted_beat;
+
+  assign counted_beat = rxeb_rd_valid && (!rxeb_rd_tag[TAG_SKIP] || rxeb_rd_tag == TAG_EARLY_CLOSE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beats_since_close <= SPACING_FULL;
+    else if (!lrx_enable) beats_since_close <= SPACING_FULL;
+    else if (closing) beats_since_close <= '0;
+    else if (counted_beat && beats_since_close != SPACING_FULL) beats_since_close <= beats_since_close + 2'd1;
+  end
+
+  a_close_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closing && lrx_enable |-> beats_since_close == SPACING_FULL)
+  else $error("mrt_lrx: closing beat less than four flit beats after the last one");
 
   // commits kept and not yet written
   logic [PENDING_W-1:0] pending;
@@ -318,11 +342,13 @@ module mrt_lrx_chk #(
       lrx_nak_req && !txs_nak_sent && !lrx_clear |=> lrx_nak_req)
   else $error("mrt_lrx: NAK request dropped before it was sent");
 
+  // A too-early closing beat may enter a new NAK state in the cycle in which
+  // an older flit clears the old one.
   a_nak_once :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       lrx_nak_req
   ) |-> $past(
-      !lrx_nak_state
+      !lrx_nak_state || lrx_nak_clear_dec
   ) && lrx_nak_state)
   else $error("mrt_lrx: second NAK while in NAK state");
 
@@ -337,6 +363,7 @@ module mrt_lrx_chk #(
   logic       cov_stack;
   logic       cov_credit;
   logic       cov_nop_seq;
+  logic       cov_framing;
   logic       cov_duplicate;
   logic       cov_rxack_valid;
   logic       cov_cr_valid;
@@ -351,6 +378,7 @@ module mrt_lrx_chk #(
   assign cov_stack = mrt_lrx.lrx_err_stack;
   assign cov_credit = mrt_lrx.lrx_err_credit;
   assign cov_nop_seq = mrt_lrx.lrx_err_nop_seq;
+  assign cov_framing = mrt_lrx.lrx_err_framing;
   assign cov_duplicate = mrt_lrx.lrx_duplicate;
   assign cov_rxack_valid = mrt_lrx.lrx_rxack_valid;
   assign cov_cr_valid = mrt_lrx.lrx_cr_valid;
@@ -380,6 +408,9 @@ module mrt_lrx_chk #(
 
   cp_err_nop_behind :
   cover property (@(posedge clk) disable iff (!rst_n) cov_nop_seq);
+
+  cp_err_early_close :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_framing);
 
   cp_err_duplicate :
   cover property (@(posedge clk) disable iff (!rst_n) cov_duplicate);
@@ -423,6 +454,7 @@ bind mrt_lrx mrt_lrx_chk #(
 ) u_mrt_lrx_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .lrx_enable        (lrx_enable),
     .lrx_clear         (lrx_clear),
     .rxeb_rd_valid     (rxeb_rd_valid),
     .rxeb_rd_tag       (rxeb_rd_tag),
@@ -441,6 +473,7 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_decide_dec    (lrx_decide_dec),
     .lrx_good_dec      (lrx_good_dec),
     .lrx_nak_event_dec (lrx_nak_event_dec),
+    .lrx_nak_clear_dec (lrx_nak_clear_dec),
     .lrx_hdr_dec       (lrx_hdr_dec),
     .fdec_fixable      (fdec_fixable),
     .fdec_fix_valid    (fdec_fix_valid),

@@ -322,6 +322,12 @@ module mrt_rxeb_chk #(
       (rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && order_known && rxeb_rd_run)
       |-> rxeb_rd_tag[IDX_W-1:0] == last_index + 1'b1);
 
+  // MRT_TAG_EARLY_CLOSE is free for mrt_port only while every skip beat
+  // leaves here with index 0.
+  a_skip_index_zero :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      rxeb_rd_valid && rxeb_rd_tag[TAG_SKIP] |-> rxeb_rd_tag[IDX_W-1:0] == '0);
+
   a_insert_repeats_skip :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
       (rxeb_rd_valid && repeat_due)
