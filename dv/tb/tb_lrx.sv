@@ -25,6 +25,17 @@ module tb_lrx;
   localparam int MAL_SWAP = 4;
   localparam int MAL_KINDS = 5;
 
+  // shapes that give too-early closing beats: a flit that lost beats 0 and 1,
+  // a run of lone closing beats after the flit, flit beats of any index
+  // before it
+  localparam int EARLY_HEAD_LOST = 0;
+  localparam int EARLY_CLOSE_RUN = 1;
+  localparam int EARLY_GARBAGE = 2;
+  localparam int EARLY_KINDS = 3;
+  localparam int EARLY_RUN_MAX = 8;
+  localparam logic [2:0] TAG_EARLY_CLOSE = 3'b111;
+  localparam int GATE_FULL = 3;
+
   // event bits, in the order of ev_names
   localparam int EV_GOOD = 0;
   localparam int EV_PROGRESS = 1;
@@ -37,7 +48,8 @@ module tb_lrx;
   localparam int EV_CREDIT = 8;
   localparam int EV_NOP_SEQ = 9;
   localparam int EV_DUP = 10;
-  localparam int EVENTS = 11;
+  localparam int EV_FRAMING = 11;
+  localparam int EVENTS = 12;
   localparam int EV_ERROR_MASK = 11'b111_1111_1100;
 
   string ev_names[EVENTS] = '{
@@ -51,7 +63,8 @@ module tb_lrx;
       "stack",
       "credit",
       "nop_seq",
-      "duplicate"
+      "duplicate",
+      "framing"
   };
 
   // run options
@@ -66,6 +79,7 @@ module tb_lrx;
   int miscorrect_pct = 0;
   int hdr_fix_pct = 30;
   int malformed_pct = 0;
+  int early_pct = 0;
   int lose_pct = 0;
   int dup_pct = 0;
   int nop_pct = 20;
@@ -138,6 +152,7 @@ module tb_lrx;
   logic lrx_err_stack;
   logic lrx_err_credit;
   logic lrx_err_nop_seq;
+  logic lrx_err_framing;
   logic lrx_duplicate;
   logic [31:0] lrx_err_hdr;
 
@@ -193,6 +208,7 @@ module tb_lrx;
       .lrx_err_stack        (lrx_err_stack),
       .lrx_err_credit       (lrx_err_credit),
       .lrx_err_nop_seq      (lrx_err_nop_seq),
+      .lrx_err_framing      (lrx_err_framing),
       .lrx_duplicate        (lrx_duplicate),
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (lrx_corrected_count),
@@ -291,10 +307,12 @@ module tb_lrx;
   typedef struct {
     bit wait_only;
     int wait_cycles;
+    string pattern;
     logic [31:0] hdr;
     bit lose;
     bit bad_crc;
     bit unclean;
+    int fix;
   } item_t;
 
   item_t script[$];
@@ -309,9 +327,11 @@ module tb_lrx;
     return seal(flit);
   endfunction
 
+  // Skip beats take any index but 3, because a skip tag with index 3 is the
+  // too-early closing beat that mrt_port sends on.
   function automatic void push_skip();
     beat_t beat;
-    beat.tag = {1'b1, 2'(below(4))};
+    beat.tag = {1'b1, 2'(below(3))};
     beat.data = {(BEAT_W / 32) {SKIP_WORD}};
     beat.unclean = 0;
     beat.fix_kind = FIX_NONE;
@@ -380,8 +400,18 @@ module tb_lrx;
     end
   endfunction
 
+  function automatic beat_t raw_beat(input logic [2:0] tag);
+    beat_t beat;
+    beat.tag = tag;
+    for (int word = 0; word < BEAT_W / 32; word++) beat.data[32*word+:32] = next_rand();
+    beat.unclean = 0;
+    beat.fix_kind = FIX_NONE;
+    return beat;
+  endfunction
+
   function automatic void push_flit(input logic [FLIT_W-1:0] flit, input bit unclean,
-                                    input int malformed, input int fix = FIX_NONE);
+                                    input int malformed, input int fix = FIX_NONE,
+                                    input int early = -1, input int run = 0);
     beat_t beats[$];
     beat_t close;
     logic [FLIT_W-1:0] sent = flit;
@@ -408,7 +438,7 @@ module tb_lrx;
       MAL_DROP_BEAT: beats.delete(below(3));
       MAL_SKIP_INSIDE: begin
         beat_t skip;
-        skip.tag = {1'b1, 2'(below(4))};
+        skip.tag = {1'b1, 2'(below(3))};
         skip.data = {(BEAT_W / 32) {SKIP_WORD}};
         skip.unclean = 0;
         skip.fix_kind = FIX_NONE;
@@ -423,7 +453,24 @@ module tb_lrx;
       end
       default: ;
     endcase
+    case (early)
+      EARLY_HEAD_LOST: begin
+        void'(beats.pop_front());
+        void'(beats.pop_front());
+      end
+      EARLY_CLOSE_RUN: for (int count = 0; count < run; count++) beats.push_back(raw_beat(3'd3));
+      EARLY_GARBAGE: for (int count = 0; count < run; count++) beats.push_front(raw_beat(3'(below(4))));
+      default: ;
+    endcase
     foreach (beats[index]) beat_queue.push_back(beats[index]);
+  endfunction
+
+  // beats of a pattern string: 0 to 3 a flit beat of that index, s a skip beat
+  function automatic void push_pattern(input string pattern);
+    for (int index = 0; index < pattern.len(); index++) begin
+      if (pattern[index] == "s") push_skip();
+      else beat_queue.push_back(raw_beat(3'(pattern[index] - "0")));
+    end
   endfunction
 
   function automatic logic [31:0] random_fields(input logic [31:0] hdr);
@@ -507,10 +554,16 @@ module tb_lrx;
     begin
       logic [FLIT_W-1:0] flit = body(hdr);
       int fix = FIX_NONE;
+      int early = -1;
+      int run = 0;
       bit unclean = chance(unclean_pct);
       if (!unclean && chance(fix_pct)) fix = chance(miscorrect_pct) ? FIX_WRONG : FIX_TRUE;
       if (fix == FIX_NONE && chance(crc_pct)) flit[below(8*(CRC_BYTE+4))] ^= 1'b1;
-      push_flit(flit, unclean, malformed, fix);
+      if (early_pct > 0 && chance(early_pct)) begin
+        early = below(EARLY_KINDS);
+        run   = 1 + below(EARLY_RUN_MAX);
+      end
+      push_flit(flit, unclean, malformed, fix, early, run);
     end
   endtask
 
@@ -522,12 +575,16 @@ module tb_lrx;
       wait_until = cycle + item.wait_cycles;
       return;
     end
+    if (item.pattern != "") begin
+      push_pattern(item.pattern);
+      return;
+    end
     flits_made++;
     if (item.lose) return;
     begin
       logic [FLIT_W-1:0] flit = body(item.hdr);
       if (item.bad_crc) flit[8*CRC_BYTE+3] ^= 1'b1;
-      push_flit(flit, item.unclean, -1);
+      push_flit(flit, item.unclean, -1, item.fix);
     end
   endtask
 
@@ -558,6 +615,11 @@ module tb_lrx;
   record_t records[$];
   history_t history[$];
   int last_due = 0;
+
+  // A too-early closing beat gives its framing pulse two cycles after it,
+  // and its NAK after the decisions of the flits that closed before it.
+  int early_pulse_at[$];
+  int early_nak_at[$];
   int exp_lanes[$];
   logic [2:0] exp_corrected = '0;
   int corrected_flits = 0;
@@ -577,6 +639,7 @@ module tb_lrx;
   int nak_count = 0;
   int timeout_count = 0;
   int keep_count = 0;
+  int malformed_count = 0;
   int wraps = 0;
 
   // sfb and txs stubs
@@ -627,6 +690,10 @@ module tb_lrx;
       last_due = record.due;
       records.push_back(record);
     end
+    if (valid && beat.tag == TAG_EARLY_CLOSE && enable && started) begin
+      early_pulse_at.push_back(when + 2);
+      early_nak_at.push_back((last_due > when + 2) ? last_due : when + 2);
+    end
     if (!enable) begin
       history.delete();
       started = 0;
@@ -658,8 +725,10 @@ module tb_lrx;
     if (!lrx_commit_valid) fail("no commit decision for a closing beat");
     // a flit whose beat 0 came before the active period is not decided
     if (lrx_enable && !record.cut) begin
-      if (!record.formed) nak = 1;
-      else if (!record.rs_ok) begin
+      if (!record.formed) begin
+        nak = 1;
+        malformed_count++;
+      end else if (!record.rs_ok) begin
         nak = 1;
         events[EV_UNCORR] = 1;
       end else if (!record.crc_good) begin
@@ -757,6 +826,7 @@ module tb_lrx;
 
     // registered events of the previous decision
     seen = {
+      lrx_err_framing,
       lrx_duplicate,
       lrx_err_nop_seq,
       lrx_err_credit,
@@ -809,6 +879,19 @@ module tb_lrx;
       fail("decision without a closing beat");
     end
 
+    // too-early closing beats: a NAK as for a bad flit, behind this decision
+    while (early_nak_at.size() > 0 && early_nak_at[0] == cycle) begin
+      void'(early_nak_at.pop_front());
+      if (lrx_enable) begin
+        raise = raise || !ref_nak_state;
+        ref_nak_state = 1;
+      end
+    end
+    while (early_pulse_at.size() > 0 && early_pulse_at[0] == cycle) begin
+      void'(early_pulse_at.pop_front());
+      if (lrx_enable) exp_events[EV_FRAMING] = 1;
+    end
+
     // NAK request: raised above, dropped by the send
     if (txs_nak_sent) begin
       if (!req_now) fail("stub sent a NAK nobody asked for");
@@ -848,6 +931,7 @@ module tb_lrx;
   // ---------------------------------------------------------------------
   int outage_end = -1;
   int cut_index = -1;
+  int gate_beats = GATE_FULL;
   bit clear_done = 0;
   bit hold_timer = 0;
 
@@ -899,6 +983,20 @@ module tb_lrx;
       else enable_next = 0;
     end
     lrx_enable <= enable_next;
+
+    // the closing beat gate of mrt_port: a closing beat ends a flit only
+    // after three flit beats since the last one that did, and the count is
+    // full while the hop is not active
+    if (valid && !beat.tag[2]) begin
+      if (beat.tag[1:0] == 2'd3 && gate_beats == GATE_FULL) begin
+        gate_beats = 0;
+      end else begin
+        if (beat.tag[1:0] == 2'd3) beat.tag = TAG_EARLY_CLOSE;
+        if (gate_beats < GATE_FULL) gate_beats++;
+      end
+    end
+    if (!enable_next) gate_beats = GATE_FULL;
+
     rxeb_rd_valid <= valid;
     rxeb_rd_tag <= beat.tag;
     rxeb_rd_data <= beat.data;
@@ -959,13 +1057,16 @@ module tb_lrx;
   // directed cases
   // ---------------------------------------------------------------------
   function automatic void add_flit(input logic [1:0] kind, input logic [7:0] seq,
-                                   input bit lose = 0, input bit bad_crc = 0);
+                                   input bit lose = 0, input bit bad_crc = 0,
+                                   input int fix = FIX_NONE);
     item_t item;
     item.wait_only = 0;
+    item.pattern = "";
     item.hdr = make_hdr(kind, 0, seq, 8'(next_rand()), 0, 0, 0);
     item.lose = lose;
     item.bad_crc = bad_crc;
     item.unclean = 0;
+    item.fix = fix;
     script.push_back(item);
   endfunction
 
@@ -973,6 +1074,14 @@ module tb_lrx;
     item_t item;
     item.wait_only   = 1;
     item.wait_cycles = cycles;
+    item.pattern     = "";
+    script.push_back(item);
+  endfunction
+
+  function automatic void add_pattern(input string pattern);
+    item_t item;
+    item.wait_only = 0;
+    item.pattern   = pattern;
     script.push_back(item);
   endfunction
 
@@ -1015,6 +1124,55 @@ module tb_lrx;
   function automatic void build_start_cut();
     for (int index = 0; index < 3; index++) add_flit(TYPE_NOP, 0);
     for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // Too-early closing beats of a truncated flit. The hop turns active on the
+  // closing beat of a flit, which ends it, so the beats 2, 3 that follow
+  // come before any beat 0 and are ignored. Later, beats 2, 3 and beats
+  // 1, 2, 3 each end no flit and give one NAK, and the whole flit that
+  // follows each of them is kept.
+  function automatic void build_early_truncated();
+    add_pattern("0123");
+    add_pattern("23");
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1);
+    add_pattern("23");
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 2);
+    add_flit(TYPE_NOP, 3);
+    add_pattern("123");
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // Garbage beats between flits. After a flit end, the beats 1 3 0 3 2 3 3
+  // hold three too-early closing beats and one that ends a malformed flit,
+  // and later the beats s 3 s 3 hold two more too-early ones.
+  function automatic void build_early_garbage();
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1);
+    add_pattern("1303233");
+    add_flit(TYPE_PAYLOAD, 2);
+    add_wait(30);
+    add_pattern("s3s3");
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
+  // A run of 29 closing beats right behind a corrected flit: every fourth
+  // ends a flit, so 7 malformed flits and 22 too-early closing beats, and the
+  // flit after the run is corrected as well.
+  localparam int BURST_CLOSES = 29;
+
+  function automatic void build_early_burst();
+    string run = "";
+    for (int count = 0; count < BURST_CLOSES; count++) run = {run, "3"};
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1, 0, 0, FIX_TRUE);
+    add_pattern(run);
+    add_flit(TYPE_PAYLOAD, 2, 0, 0, FIX_TRUE);
+    add_flit(TYPE_PAYLOAD, 3);
     add_flit(TYPE_NOP, 4);
   endfunction
 
@@ -1105,6 +1263,7 @@ module tb_lrx;
     void'($value$plusargs("miscorrect_pct=%d", miscorrect_pct));
     void'($value$plusargs("hdr_fix_pct=%d", hdr_fix_pct));
     void'($value$plusargs("malformed_pct=%d", malformed_pct));
+    void'($value$plusargs("early_pct=%d", early_pct));
     void'($value$plusargs("lose_pct=%d", lose_pct));
     void'($value$plusargs("dup_pct=%d", dup_pct));
     void'($value$plusargs("nop_pct=%d", nop_pct));
@@ -1145,6 +1304,19 @@ module tb_lrx;
         scripted  = 1;
         cut_index = 1 + int'(seed % 3);
         build_start_cut();
+      end
+      "early_truncated": begin
+        scripted  = 1;
+        cut_index = 3;
+        build_early_truncated();
+      end
+      "early_garbage": begin
+        scripted = 1;
+        build_early_garbage();
+      end
+      "early_burst": begin
+        scripted = 1;
+        build_early_burst();
       end
       "timer", "random": ;
       default: begin
@@ -1190,6 +1362,8 @@ module tb_lrx;
     running = 0;
 
     if (records.size() != 0) fail("closing beats left without a decision");
+    if (early_nak_at.size() != 0 || early_pulse_at.size() != 0)
+      fail("too-early closing beats left without their events");
     if (exp_lanes.size() != 0) fail("corrected symbols never reached their lanes");
     report();
   end
@@ -1227,6 +1401,30 @@ module tb_lrx;
       if (nak_count != 0 || keep_count != 4)
         fail($sformatf(
              "start cut: %0d NAKs and %0d commits, expected 0 and 4", nak_count, keep_count));
+    end
+    // the counts below follow from the closing beat rule of the interface
+    if (test == "early_truncated") begin
+      if (nak_count != 2 || keep_count != 4 || event_count[EV_FRAMING] != 2)
+        fail($sformatf(
+             "early truncated: %0d NAKs, %0d commits, %0d framing events, expected 2, 4 and 2",
+             nak_count, keep_count, event_count[EV_FRAMING]));
+      if ((event_count[EV_CRC] | event_count[EV_UNCORR] | event_count[EV_GAP]) != 0)
+        fail("early truncated: a flit error besides the framing events");
+    end
+    if (test == "early_garbage") begin
+      if (nak_count != 2 || keep_count != 4 || event_count[EV_FRAMING] != 5 ||
+          malformed_count != 1)
+        fail($sformatf(
+             "early garbage: %0d NAKs, %0d commits, %0d framing events, %0d malformed, expected 2, 4, 5 and 1",
+             nak_count, keep_count, event_count[EV_FRAMING], malformed_count));
+    end
+    if (test == "early_burst") begin
+      if (nak_count != 1 || keep_count != 4 || event_count[EV_FRAMING] != BURST_CLOSES - 7 ||
+          malformed_count != 7 || corrected_flits != 2)
+        fail($sformatf(
+             "early burst: %0d NAKs, %0d commits, %0d framing events, %0d malformed, %0d corrected, expected 1, 4, %0d, 7 and 2",
+             nak_count, keep_count, event_count[EV_FRAMING], malformed_count, corrected_flits,
+             BURST_CLOSES - 7));
     end
     if ($test$plusargs("need_progress") && (busy_commits == 0 || idle_commits == 0))
       fail($sformatf("commits with the replay ring busy %0d and idle %0d, need both", busy_commits,
