@@ -48,14 +48,19 @@ two ``mrt_sb`` instances.
 counter vector, the seven interrupt events and one error log candidate per
 cycle. When several errors arrive in one cycle the port offers the first of:
 fatal, CRC, uncorrectable, gap, no credit, unknown type, bad stack, ACK
-window, credit window, NOP sequence, elastic buffer overflow, underflow,
-sideband CRC.
+window, credit window, NOP sequence, early closing beat, elastic buffer
+overflow, underflow, lane loss, sideband CRC.
 
 ``mrt_port`` also turns the corrected symbols that ``mrt_lrx`` reports, one
 per cycle with the beat lane that carried it, into the ``evt_lane_fix`` pulse
 of its physical receive lane through the receive lane map (at 8 lanes beat
 lane L uses logical lane L mod 8), and passes the symbol count of an accepted
 correction as ``evt_corrected``.
+
+Between ``mrt_rxeb`` and the units that read the beat stream, ``mrt_port``
+holds the closing beat gate, which marks closing beats that come too early
+(see Receive beat stream). It counts their framing events in PROTO_ERR and
+logs them with code 0x0F.
 
 Units
 -----
@@ -143,7 +148,8 @@ final syndromes, so the verdict comes two cycles after the closing beat. The
 state is the 64-bit running syndrome and the registered outputs.
 
 ``mrt_fdec`` also follows the framing rule of ``mrt_lrx`` (beats 0 to 3 in a
-row without a skip beat), and a well-formed flit with nonzero syndromes is
+row without a skip beat, and a too-early closing beat counts as a skip beat),
+and a well-formed flit with nonzero syndromes is
 marked ``fdec_fixable`` in its verdict and starts ``mrt_fdec_fix`` (Peterson
 solve in the log domain), whose result leaves exactly 8 cycles after the
 verdict. Malformed flits are dropped by ``mrt_lrx`` whatever their syndromes,
@@ -159,6 +165,20 @@ against E, the next expected sequence number. The checks are applied in the
 order RS, CRC, type, stack, sequence number, credit, and only the first
 failure is reported. The ACK, NAK and credit fields of every good flit of a
 known type go to the port's ``mrt_rply`` and ``mrt_txs``.
+
+A closing beat that ``mrt_port`` marked too early (tag
+``MRT_TAG_EARLY_CLOSE``, see Receive beat stream) is no flit to us. It
+breaks the framing run like a skip beat and gets no decision and no
+``lrx_commit_valid``. It raises a framing event instead, provided the hop is
+active and a beat 0 has come since it turned active: ``lrx_err_framing``
+pulses three cycles after the beat, and a NAK event follows the decisions of
+every flit that closed before it. With the pending queue empty the NAK event
+comes in the cycle its decision would have come. Otherwise we flag the newest
+queue entry, and the NAK event comes right after that entry's decision, in
+the same cycle. So a burst of early closing beats behind a corrected flit E
+gives one NAK after E is kept, not one before it that E would then clear.
+Several early closing beats behind one flit make one NAK event, which is all
+the NAK state can tell apart, and the pulses still count each of them.
 
 A clean flit with nothing ahead of it is decided in its verdict cycle, two
 cycles after its closing beat. A flit marked ``fdec_fixable`` goes into a
@@ -211,7 +231,9 @@ so it names only flits that are written. It is 255 after reset and after
 ``lrx_clear``.
 
 A NAK event sets the NAK state and, if the state was clear, raises
-``lrx_nak_req``. The request stays up until ``txs_nak_sent``, even if the
+``lrx_nak_req``. When a decision clears the state in the cycle of an early
+closing beat's NAK event, the clear comes first, so that NAK event starts a
+new NAK state and raises the request. The request stays up until ``txs_nak_sent``, even if the
 state clears first, because ``mrt_txs`` may already have built the header.
 The state clears on a kept flit or a good NOP whose seq equals E. The state is
 a few flops: E, the ACK, the credit count held for each stack, the NAK state,
@@ -436,8 +458,32 @@ need no flit identifier between them. The flit is well formed only if the
 three beats before the closing beat were valid flit beats with indices 0, 1
 and 2 and no skip beat came between them. mrt_lrx judges this and drops a
 malformed flit like a bad one. Reading starts wherever the head is when
-trn_active rises, so the first flit may be cut; mrt_lrx drops a closing beat
+trn_active rises, so the first flit may be cut. mrt_lrx drops a closing beat
 that comes before the first beat 0 of the active period without a NAK.
+
+The three consumers take the stream from ``port_rx_valid``, ``port_rx_tag``
+and ``port_rx_data`` of ``mrt_port``, not from ``mrt_rxeb`` directly. In
+between sits the closing beat gate, which applies the rule of interface.rst
+(Errors) once for all of them. A 2-bit count of the flit beats since the last
+closing beat that ended a flit saturates at 3, and a closing beat ends a flit
+only when it finds the count at 3. It then clears the count. A closing beat
+that finds the count lower goes out with the tag ``MRT_TAG_EARLY_CLOSE``
+(3'b111, a skip beat with index 3) and adds one to the count like any other
+flit beat. The count is held at 3 while trn_active is low, so the first
+closing beat of an active period always ends a flit. For example, after a
+flit end the beats 3, 3, 3, 3 give three early closing beats and the fourth
+ends a (malformed) flit, so closing beats reach the consumers at least four
+beats apart and the landing ring and the pending queue of mrt_lrx fill no
+faster than with well-formed flits.
+
+The gate is combinational on the registered ``mrt_rxeb`` outputs and the
+count flop, so it adds no cycle to the forwarding latency. It leaves
+trn_active out of the tag path because the tag already fans out to every
+landing slot. Every consumer takes 3'b111 for a skip beat (its skip bit is
+set), so mrt_fdec computes no verdict and the landing storage writes nothing
+for it. The value is free because ``mrt_rxeb`` only delivers skip beats with
+index 0, which mrt_rxeb_chk asserts, and mrt_lrx_chk asserts the four-beat
+spacing of the closing beats it sees while the hop is active.
 
 mrt_rxln and mrt_trn
 ~~~~~~~~~~~~~~~~~~~~
@@ -588,8 +634,8 @@ sfb_commit_done       1     in  pulse: the oldest committed flit is written and 
                                 be acknowledged
 ===================== ===== === =====================================================
 
-lrx_commit_valid comes once for every closing beat, in arrival order, from 2
-to 11 cycles after it, even while the hop is not active (keep is then 0), so
+lrx_commit_valid comes once for every closing beat that ends a flit, in
+arrival order, from 2 to 11 cycles after it, even while the hop is not active (keep is then 0), so
 the landing storage stays in step. It is combinational from lrx flops, the
 verdict and sfb_credit_ok, so sfb_credit_ok must not depend on lrx_commit_* in
 the same cycle. lrx_ack_seq shows a sfb_commit_done of cycle t in cycle t+1.
@@ -632,10 +678,12 @@ lrx_commit_progress 1     out pulse: a payload flit was kept while
                               rply_outstanding was low
 lrx_nak_sent        1     out txs_nak_sent delayed by one cycle
 lrx_err_*           1     out crc, uncorrectable, gap, no_credit, type, stack,
-                              credit, nop_seq: one pulse per error
+                              credit, nop_seq, framing: one pulse per error
+                              (framing: a too-early closing beat)
 lrx_duplicate       1     out pulse: duplicate payload flit dropped
 lrx_err_hdr         32    out received header (after correction) of the flit
                               behind the latest error or duplicate pulse
+                              (a framing pulse leaves it)
 lrx_corrected_count 3     out symbols of a corrected flit that passed the CRC,
                               one cycle after its decision, else 0
 lrx_fix_lane_valid  1     out pulse: one corrected symbol, from the cycle after

@@ -750,10 +750,13 @@ no landing slot and is never committed, and the receiver sends a NAK, counts
 PROTO_ERR and logs code 0x0F. Skip beats are not flit beats. The count
 starts full when the port becomes ACTIVE, so the first closing beat of an
 active period always ends a flit, and a too-early closing beat before the
-first beat 0 of an active period is ignored without a NAK or a count. For example, after a
-closing beat that ended a flit, the beats 2, 3 (a flit that lost its first
-two beats in an elastic buffer overflow) give a too-early closing beat, and
-the beats 0, 1, 2, 3 that follow end the next flit as usual.
+first beat 0 of an active period is ignored without a NAK or a count. A
+too-early closing beat is a flit beat, so it counts toward the three. For
+example, after a closing beat that ended a flit, the beats 2, 3 (a flit that
+lost its first two beats in an elastic buffer overflow) give a too-early
+closing beat, and the beats 0, 1, 2, 3 that follow end the next flit as
+usual. A run of closing beats 3, 3, 3, 3 after a flit end gives three
+too-early closing beats, and the fourth ends a flit.
 
 A flit whose closing beat does not follow beats 0, 1 and 2 without a skip
 beat in between is dropped with a NAK and counted nowhere, because the

@@ -12,13 +12,6 @@ failing.
 
    * - Item
      - Reason
-   * - Closing beats less than four beats apart behind a correction
-     - mrt_lrx holds flits behind a correction for up to 9 cycles in a queue
-       of 8, one per landing slot. Well-formed flits need four beats each, so
-       at most three wait at once. Only closing beats left alone by repeated
-       elastic buffer overflows can come closer, and a long run of them
-       behind a correction would overflow the landing ring and the queue. The
-       bound checkers of mrt_sfb and mrt_lrx flag it. No test produces it.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and

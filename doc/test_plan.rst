@@ -108,6 +108,10 @@ specification, in its order, and one for the duplicate.
      - NOP sequence number behind E (0x0E)
      - mrt_lrx_chk
      - tb_lrx/nop_behind
+   * - ``cp_err_early_close``
+     - closing beat too early (0x0F)
+     - mrt_lrx_chk
+     - tb_lrx/early_back_to_back, tb_lrx/early_random, tb_lrx/early_outages
    * - ``cp_err_duplicate``
      - duplicate payload flit dropped
      - mrt_lrx_chk
@@ -450,7 +454,9 @@ induction invariants and have no checker twin.
      - mrt_lrx_chk a_ack_not_ahead, a_ack_moves_on_done, a_ack_progress
    * - mrt_lrx seq8, seq3
      - No second NAK while in NAK state.
-     - mrt_lrx_chk a_nak_once
+     - mrt_lrx_chk a_nak_once, which also lets a too-early closing beat
+       start a new NAK state in the cycle a decision clears the old one (the
+       proof drives no such beat)
    * - mrt_lrx ack8, ack3
      - A kept flit that finds no copy waiting is named by the ACK at most 6
        cycles after its decision.
