@@ -149,12 +149,12 @@ state is the 64-bit running syndrome and the registered outputs.
 
 ``mrt_fdec`` also follows the framing rule of ``mrt_lrx`` (beats 0 to 3 in a
 row without a skip beat, and a too-early closing beat counts as a skip beat),
-and a well-formed flit with nonzero syndromes is
-marked ``fdec_fixable`` in its verdict and starts ``mrt_fdec_fix`` (Peterson
-solve in the log domain), whose result leaves exactly 8 cycles after the
-verdict. Malformed flits are dropped by ``mrt_lrx`` whatever their syndromes,
-so they never wait. Because a well-formed flit needs four beats, two flits
-that wait for a correction are at least four cycles apart.
+and a well-formed flit with nonzero syndromes is marked ``fdec_fixable`` in
+its verdict and starts ``mrt_fdec_fix`` (Peterson solve in the log domain),
+whose result leaves exactly 8 cycles after the verdict. Malformed flits are
+dropped by ``mrt_lrx`` whatever their syndromes, so they never wait. Because a
+well-formed flit needs four beats, two flits that wait for a correction are at
+least four cycles apart.
 
 mrt_lrx
 ~~~~~~~
@@ -170,7 +170,7 @@ A closing beat that ``mrt_port`` marked too early (tag
 ``MRT_TAG_EARLY_CLOSE``, see Receive beat stream) is no flit to us. It
 breaks the framing run like a skip beat and gets no decision and no
 ``lrx_commit_valid``. It raises a framing event instead, provided the hop is
-active and a beat 0 has come since it turned active: ``lrx_err_framing``
+active and a beat 0 has come since it turned active. ``lrx_err_framing``
 pulses three cycles after the beat, and a NAK event follows the decisions of
 every flit that closed before it. With the pending queue empty the NAK event
 comes in the cycle its decision would have come. Otherwise we flag the newest
@@ -233,13 +233,13 @@ so it names only flits that are written. It is 255 after reset and after
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early
 closing beat's NAK event, the clear comes first, so that NAK event starts a
-new NAK state and raises the request. The request stays up until ``txs_nak_sent``, even if the
-state clears first, because ``mrt_txs`` may already have built the header.
-The state clears on a kept flit or a good NOP whose seq equals E. The state is
-a few flops: E, the ACK, the credit count held for each stack, the NAK state,
-the replay timer and its registered limit (a new REPLAY_TIMEOUT applies one
-cycle late). Event pulses for counters and the log come one cycle after the
-decision.
+new NAK state and raises the request. The request stays up until
+``txs_nak_sent``, even if the state clears first, because ``mrt_txs`` may
+already have built the header. The state clears on a kept flit or a good NOP
+whose seq equals E. The state is a few flops: E, the ACK, the credit count
+held for each stack, the NAK state, the replay timer and its registered limit
+(a new REPLAY_TIMEOUT applies one cycle late). Event pulses for counters and
+the log come one cycle after the decision.
 
 mrt_sfb
 ~~~~~~~
@@ -635,10 +635,11 @@ sfb_commit_done       1     in  pulse: the oldest committed flit is written and 
 ===================== ===== === =====================================================
 
 lrx_commit_valid comes once for every closing beat that ends a flit, in
-arrival order, from 2 to 11 cycles after it, even while the hop is not active (keep is then 0), so
-the landing storage stays in step. It is combinational from lrx flops, the
-verdict and sfb_credit_ok, so sfb_credit_ok must not depend on lrx_commit_* in
-the same cycle. lrx_ack_seq shows a sfb_commit_done of cycle t in cycle t+1.
+arrival order, from 2 to 11 cycles after it, even while the hop is not active
+(keep is then 0), so the landing storage stays in step. It is combinational
+from lrx flops, the verdict and sfb_credit_ok, so sfb_credit_ok must not
+depend on lrx_commit_* in the same cycle. lrx_ack_seq shows a sfb_commit_done
+of cycle t in cycle t+1.
 
 Landing storage has 8 slots, released in arrival order. With back-to-back
 flits behind corrections at most 7 slots are in use. A kept flit is
