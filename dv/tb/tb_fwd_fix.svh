@@ -132,11 +132,22 @@
   bit fix_gone[longint];
   mark_t marks[2][$];
   int fix_hist[LAT_CLASSES][64];
+  bit [3:0] fix_phases[LAT_CLASSES];
+  real fix_skip_seen[2];
   int fix_count[LAT_CLASSES];
   int fix_worst[LAT_CLASSES];
   bit fix_check_latency = 1'b0;
   longint corrected_payload_in[2];
   longint corrected_payload_out[2];
+
+  // first flit to arrive after a backlog behind a correction has left, per source port
+  real backlog_left[2];
+  bit backlog_open[2];
+  int return_count;
+  int return_min;
+  int return_max;
+  int return_gap_min;
+  int return_gap_max;
 
   // receive lane under byte b of a flit at port p
   function automatic int byte_lane(int port, int b);
@@ -248,6 +259,8 @@
     int latency;
     real arrive;
     int arrive_class;
+    bit after_backlog;
+    int gap;
 
     // NAKs on the wire, each needs a bad arrival at this port not yet used
     if (rec.flit[20] && rec.flit[31:0] != 0) begin
@@ -262,6 +275,7 @@
                 port_name(port), rec.flit[19:12]));
       end
     end
+    slot_start(2 + port, slot_begin(rec, fix_out[port].width));
     if (rec.flit[1:0] != TYPE_PAYLOAD) return;
     key  = tag_key(rec.flit);
     from = 1 - port;
@@ -284,8 +298,24 @@
 
     arrive = fix_arrive[from][key];
     arrive_class = fix_arrive_class[from][key];
+    after_backlog = 1'b0;
+    gap = 0;
+    if (kind >= LAT_CORRECTED) begin
+      backlog_open[from] = 1'b1;
+      if (rec.time_first > backlog_left[from]) backlog_left[from] = rec.time_first;
+    end else if (backlog_open[from] && arrive > backlog_left[from]) begin
+      backlog_open[from] = 1'b0;
+      after_backlog = 1'b1;
+      gap = cycles_between(backlog_left[from], arrive);
+      if (return_count == 0 || latency < return_min) return_min = latency;
+      if (return_count == 0 || gap < return_gap_min) return_gap_min = gap;
+      if (latency > return_max) return_max = latency;
+      if (gap > return_gap_max) return_gap_max = gap;
+      return_count++;
+    end
     fix_arrive[from].delete(key);
     fix_arrive_class[from].delete(key);
+    fix_phases[kind][slot_phase(2 + port, arrive, fix_out[port].width)] = 1'b1;
     fix_count[kind]++;
     if (latency > fix_worst[kind]) fix_worst[kind] = latency;
     fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
@@ -300,12 +330,14 @@
             (rec.last_skip >= arrive) ? ", skip set on transmit" : ""));
     if (kind == 0 && latency > LATENCY_CLEAN)
       check(1'b0, $sformatf(
-            "clean flit forwarded to port %s after %0d cycles (limit %0d)", port_name(port),
-            latency, LATENCY_CLEAN));
+            "clean flit forwarded to port %s after %0d cycles (limit %0d)%0s", port_name(port),
+            latency, LATENCY_CLEAN, after_backlog ? $sformatf(
+            ", arrived %0d cycles after the backlog behind a correction left", gap) : ""));
     if (kind == 1 && latency > LATENCY_SKIP)
       check(1'b0, $sformatf(
-            "flit meeting a skip set forwarded to port %s after %0d cycles (limit %0d)",
-            port_name(port), latency, LATENCY_SKIP));
+            "flit meeting a skip set forwarded to port %s after %0d cycles (limit %0d)%0s",
+            port_name(port), latency, LATENCY_SKIP, after_backlog ? $sformatf(
+            ", arrived %0d cycles after the backlog behind a correction left", gap) : ""));
   endfunction
 
   always @(posedge clk) begin
@@ -334,6 +366,10 @@
     tb_port_mon::flit_rec_t rec;
     if (fix_watch) begin
       for (int p = 0; p < 2; p++) begin
+        if (fix_out[p].last_skip_time != fix_skip_seen[p]) begin
+          fix_skip_seen[p] = fix_out[p].last_skip_time;
+          slot_start(2 + p, fix_skip_seen[p]);
+        end
         while (fix_in[p].flits.size() > 0) begin
           rec = fix_in[p].flits.pop_front();
           fix_take_in(p, rec);
@@ -356,10 +392,19 @@
       naks_unexplained[p] = 0;
       corrected_payload_in[p] = 0;
       corrected_payload_out[p] = 0;
+      backlog_left[p] = -1.0e9;
+      backlog_open[p] = 1'b0;
+      fix_skip_seen[p] = fix_out[p].last_skip_time;
     end
+    return_count = 0;
+    return_min = 0;
+    return_max = 0;
+    return_gap_min = 0;
+    return_gap_max = 0;
     for (int k = 0; k < LAT_CLASSES; k++) begin
       fix_count[k] = 0;
       fix_worst[k] = 0;
+      fix_phases[k] = '0;
       for (int c = 0; c < 64; c++) fix_hist[k][c] = 0;
     end
     #(1ns);
@@ -477,13 +522,9 @@
     for (int k = 0; k < LAT_CLASSES; k++) begin
       if (fix_count[k] == 0) continue;
       line   = "";
-      phases = '0;
-      for (int c = 0; c < 64; c++) begin
-        if (fix_hist[k][c] > 0) begin
-          line = {line, $sformatf(" %0d:%0d", c, fix_hist[k][c])};
-          phases[c%4] = 1'b1;
-        end
-      end
+      phases = fix_phases[k];
+      for (int c = 0; c < 64; c++)
+      if (fix_hist[k][c] > 0) line = {line, $sformatf(" %0d:%0d", c, fix_hist[k][c])};
       $display("correction path latency, %0s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
                names[k], fix_count[k], fix_worst[k], popcount18({14'd0, phases}), line);
       if (fix_check_latency && (k == 0 || k == LAT_CORRECTED))
@@ -613,11 +654,21 @@
     check_no_nak();
   endtask
 
-  // bursts of back-to-back flits on every stack, every second one led by a corrected flit
+  function automatic bit nothing_pending(tb_nbr_link link);
+    for (int s = 0; s < NUM_STACKS; s++) if (link.pending[s] > 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Bursts of back-to-back flits on every stack, every second one led by a corrected flit,
+  // with a NOP after each flit in every fourth burst. Single flits follow each burst, the
+  // first at a random distance and the others further apart than the corrected limit, so
+  // the first of them to arrive once the backlog has left waits behind nothing.
   task automatic run_fix_latency();
     int bursts;
+    int slot;
     bit [2047:0] mask;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 200;
+    slot = (u_nbr_a.width8 || u_nbr_b.width8) ? 8 : 4;
     set_rates(0);
     repeat (1000) @(posedge clk);
     fix_check_latency = 1'b1;
@@ -629,9 +680,16 @@
           if (p == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
           else u_nbr_b.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
         end
+        links[p].min_gap = (k % 4 == 3) ? 1 : 0;
         for (int s = 0; s < NUM_STACKS; s++) links[p].add_payloads(s, 2);
       end
       repeat (8) @(posedge clk);
+      while (!(nothing_pending(la) && nothing_pending(lb))) @(posedge clk);
+      repeat ((2 + prng_below(rng, 12)) * slot) @(posedge clk);
+      for (int t = 0; t < 3; t++) begin
+        for (int p = 0; p < 2; p++) links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
+        repeat ((LATENCY_CORRECTED / slot + 3 + prng_below(rng, 3)) * slot) @(posedge clk);
+      end
       while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
       repeat (300 + prng_below(rng, 200)) @(posedge clk);
     end
@@ -641,6 +699,10 @@
           "only %0d corrected flits measured", fix_count[LAT_CORRECTED]));
     check(fix_count[LAT_BEHIND] >= 4 * bursts, $sformatf(
           "only %0d flits measured behind a correction", fix_count[LAT_BEHIND]));
+    $display("return after a correction: %0d flits arriving %0d to %0d cycles after the backlog left, forwarded after %0d to %0d cycles",
+             return_count, return_gap_min, return_gap_max, return_min, return_max);
+    check(return_count >= bursts - 2, $sformatf(
+          "only %0d flits measured after a backlog behind a correction had left", return_count));
     check_no_nak();
   endtask
 
