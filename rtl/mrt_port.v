@@ -45,10 +45,6 @@ module mrt_port #(
     txbuf_rd_valid,
     txbuf_rd_idx,
     txbuf_rd_data,
-    txbuf_byp_valid,
-    txbuf_byp_stack,
-    txbuf_byp_entry,
-    txbuf_byp_flit,
     txbuf_dropped,
     rply_free_valid,
     rply_free_entry,
@@ -143,10 +139,6 @@ module mrt_port #(
   input wire txbuf_rd_valid;
   input wire [MRT_BEAT_IDX_W-1:0] txbuf_rd_idx;
   input wire [MRT_BEAT_W-1:0] txbuf_rd_data;
-  input wire txbuf_byp_valid;
-  input wire [MRT_STACK_W-1:0] txbuf_byp_stack;
-  input wire [ENTRY_W-1:0] txbuf_byp_entry;
-  input wire [MRT_FLIT_W-1:0] txbuf_byp_flit;
   input wire txbuf_dropped;
   output wire rply_free_valid;
   output wire [ENTRY_W-1:0] rply_free_entry;
@@ -485,10 +477,6 @@ module mrt_port #(
       .sfb_rd_valid     (txbuf_rd_valid),
       .sfb_rd_idx       (txbuf_rd_idx),
       .sfb_rd_data      (txbuf_rd_data),
-      .sfb_byp_valid    (txbuf_byp_valid),
-      .sfb_byp_stack    (txbuf_byp_stack),
-      .sfb_byp_entry    (txbuf_byp_entry),
-      .sfb_byp_flit     (txbuf_byp_flit),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),

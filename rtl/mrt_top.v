@@ -158,10 +158,6 @@ module mrt_top #(
   wire                            a_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] a_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] a_txbuf_rd_data;
-  wire                            a_txbuf_byp_valid;
-  wire [         MRT_STACK_W-1:0] a_txbuf_byp_stack;
-  wire [             ENTRY_W-1:0] a_txbuf_byp_entry;
-  wire [          MRT_FLIT_W-1:0] a_txbuf_byp_flit;
   wire                            a_txbuf_dropped;
   wire                            a_rply_free_valid;
   wire [             ENTRY_W-1:0] a_rply_free_entry;
@@ -222,10 +218,6 @@ module mrt_top #(
   wire                            b_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] b_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] b_txbuf_rd_data;
-  wire                            b_txbuf_byp_valid;
-  wire [         MRT_STACK_W-1:0] b_txbuf_byp_stack;
-  wire [             ENTRY_W-1:0] b_txbuf_byp_entry;
-  wire [          MRT_FLIT_W-1:0] b_txbuf_byp_flit;
   wire                            b_txbuf_dropped;
   wire                            b_rply_free_valid;
   wire [             ENTRY_W-1:0] b_rply_free_entry;
@@ -304,10 +296,6 @@ module mrt_top #(
       .txbuf_rd_valid       (a_txbuf_rd_valid),
       .txbuf_rd_idx         (a_txbuf_rd_idx),
       .txbuf_rd_data        (a_txbuf_rd_data),
-      .txbuf_byp_valid      (a_txbuf_byp_valid),
-      .txbuf_byp_stack      (a_txbuf_byp_stack),
-      .txbuf_byp_entry      (a_txbuf_byp_entry),
-      .txbuf_byp_flit       (a_txbuf_byp_flit),
       .txbuf_dropped        (a_txbuf_dropped),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -399,10 +387,6 @@ module mrt_top #(
       .txbuf_rd_valid       (b_txbuf_rd_valid),
       .txbuf_rd_idx         (b_txbuf_rd_idx),
       .txbuf_rd_data        (b_txbuf_rd_data),
-      .txbuf_byp_valid      (b_txbuf_byp_valid),
-      .txbuf_byp_stack      (b_txbuf_byp_stack),
-      .txbuf_byp_entry      (b_txbuf_byp_entry),
-      .txbuf_byp_flit       (b_txbuf_byp_flit),
       .txbuf_dropped        (b_txbuf_dropped),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -456,6 +440,9 @@ module mrt_top #(
   wire sfb_ab_empty;
   wire sfb_ba_empty;
 
+  // The bypass outputs stay open, because mrt_txs reads every flit through the
+  // read port.
+  /* verilator lint_off PINCONNECTEMPTY */
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
       .SFB_DEPTH (SFB_DEPTH)
@@ -484,10 +471,10 @@ module mrt_top #(
       .sfb_rd_valid         (b_txbuf_rd_valid),
       .sfb_rd_idx           (b_txbuf_rd_idx),
       .sfb_rd_data          (b_txbuf_rd_data),
-      .sfb_byp_valid        (b_txbuf_byp_valid),
-      .sfb_byp_stack        (b_txbuf_byp_stack),
-      .sfb_byp_entry        (b_txbuf_byp_entry),
-      .sfb_byp_flit         (b_txbuf_byp_flit),
+      .sfb_byp_valid        (),
+      .sfb_byp_stack        (),
+      .sfb_byp_entry        (),
+      .sfb_byp_flit         (),
       .sfb_cr_count         (a_rxbuf_cr_count),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -526,10 +513,10 @@ module mrt_top #(
       .sfb_rd_valid         (a_txbuf_rd_valid),
       .sfb_rd_idx           (a_txbuf_rd_idx),
       .sfb_rd_data          (a_txbuf_rd_data),
-      .sfb_byp_valid        (a_txbuf_byp_valid),
-      .sfb_byp_stack        (a_txbuf_byp_stack),
-      .sfb_byp_entry        (a_txbuf_byp_entry),
-      .sfb_byp_flit         (a_txbuf_byp_flit),
+      .sfb_byp_valid        (),
+      .sfb_byp_stack        (),
+      .sfb_byp_entry        (),
+      .sfb_byp_flit         (),
       .sfb_cr_count         (b_rxbuf_cr_count),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -539,6 +526,7 @@ module mrt_top #(
       .sfb_dropped          (a_txbuf_dropped),
       .sfb_empty            (sfb_ba_empty)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // low-power coordination
   mrt_lpc u_lpc (

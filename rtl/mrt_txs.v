@@ -1,10 +1,10 @@
 // Transmit scheduler of one port. A flit is chosen as soon as one of two flit
 // buffers is free: the replay head first, otherwise a new flit by deficit round
-// robin, read from the sfb RAM or taken from the bypass. The beat register in
-// front of mrt_ftx picks what starts at each flit boundary only when it loads
-// the first beat, so a flit that lands late can still claim a slot that would
-// have carried a NOP. The header is rewritten on the way out and the CRC is
-// carried across with the header delta.
+// robin, and every flit is filled through the sfb read port. The beat register
+// in front of mrt_ftx picks what starts at each flit boundary only when it
+// loads the first beat, so a flit that lands late can still claim a slot that
+// would have carried a NOP. The header is rewritten on the way out and the CRC
+// is carried across with the header delta.
 module mrt_txs (
     clk,
     rst_n,
@@ -32,10 +32,6 @@ module mrt_txs (
     sfb_rd_valid,
     sfb_rd_idx,
     sfb_rd_data,
-    sfb_byp_valid,
-    sfb_byp_stack,
-    sfb_byp_entry,
-    sfb_byp_flit,
     txs_push_valid,
     txs_push_entry,
     txs_push_stack,
@@ -80,13 +76,11 @@ module mrt_txs (
   localparam BUFFERS = 2;
   localparam UNIT_W = 2;
   localparam RD_GAP_W = 2;
-  localparam BYP_W = 3;
   localparam [MRT_BEAT_IDX_W-1:0] IDX_FIRST = 2'd0;
   localparam [MRT_BEAT_IDX_W-1:0] IDX_ONE = 2'd1;
   localparam [MRT_BEAT_IDX_W-1:0] IDX_BEFORE_LAST = 2'd2;
   localparam [MRT_BEAT_IDX_W-1:0] IDX_LAST = 2'd3;
   localparam [RD_GAP_W-1:0] RD_GAP = 2'd3;
-  localparam [BYP_W-1:0] BYP_WINDOW = 3'd3;
   localparam [STW-1:0] STACK_ZERO = {STW{1'b0}};
   localparam [31:0] LAST_STACK_VALUE = NS - 1;
   localparam [STW-1:0] LAST_STACK = LAST_STACK_VALUE[STW-1:0];
@@ -127,10 +121,6 @@ module mrt_txs (
   input wire sfb_rd_valid;
   input wire [MRT_BEAT_IDX_W-1:0] sfb_rd_idx;
   input wire [BW-1:0] sfb_rd_data;
-  input wire sfb_byp_valid;
-  input wire [STW-1:0] sfb_byp_stack;
-  input wire [EW-1:0] sfb_byp_entry;
-  input wire [MRT_FLIT_W-1:0] sfb_byp_flit;
 
   // replay ring
   output wire txs_push_valid;
@@ -271,27 +261,6 @@ module mrt_txs (
   assign txs_landing_stays = txs_ret_first ? txs_p2_stays : txs_ret_stays;
   assign txs_ret_write = sfb_rd_valid & txs_ret_live & txs_landing_stays;
 
-  // bypass on offer for the cycle of sfb_byp_valid and three more
-  reg [BYP_W-1:0] txs_byp_left_q;
-  reg [STW-1:0] txs_byp_stack_q;
-  reg [EW-1:0] txs_byp_entry_q;
-
-  wire txs_byp_avail;
-  wire [STW-1:0] txs_byp_stack;
-  wire [EW-1:0] txs_byp_entry;
-  wire [MRT_MAX_STACKS-1:0] txs_byp_match;
-
-  assign txs_byp_avail = sfb_byp_valid | (txs_byp_left_q != 3'd0);
-  assign txs_byp_stack = sfb_byp_valid ? sfb_byp_stack : txs_byp_stack_q;
-  assign txs_byp_entry = sfb_byp_valid ? sfb_byp_entry : txs_byp_entry_q;
-
-  generate
-    for (stack = 0; stack < MRT_MAX_STACKS; stack = stack + 1) begin : g_byp
-      assign txs_byp_match[stack] = txs_byp_avail & (txs_byp_stack == stack) &
-          (txs_q_head_all[EW*stack+:EW] == txs_byp_entry);
-    end
-  endgenerate
-
   // choice of the next flit
   wire txs_can_read;
   wire txs_buf_free;
@@ -303,7 +272,6 @@ module mrt_txs (
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [NS-1:0] txs_credit_ok;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire txs_pick_byp;
   wire txs_take;
   wire txs_alloc;
   wire [EW-1:0] txs_pick_entry;
@@ -314,9 +282,8 @@ module mrt_txs (
   assign txs_replay_go  = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
 
   // A stack with a queued flit is a candidate whether or not its head can be
-  // fetched in this cycle. The round robin choice then waits for the read
-  // phase, up to three cycles, so a bypass flit of a later stack in turn
-  // cannot take the free buffer from a head that only waits for the RAM.
+  // read in this cycle. The round robin choice then waits for the read phase,
+  // up to three cycles, and keeps the free buffer and the turn meanwhile.
   generate
     for (stack = 0; stack < NS; stack = stack + 1) begin : g_ready
       assign txs_stack_ready[stack] = txs_pick_allow & sfb_q_valid[stack];
@@ -340,9 +307,8 @@ module mrt_txs (
       .drr_pick_stack (txs_pick_stack)
   );
 
-  assign txs_pick_byp = txs_byp_match[txs_pick_stack];
   assign txs_pick_entry = txs_q_head_all[EW*txs_pick_stack+:EW];
-  assign txs_take = txs_pick_valid & (txs_pick_byp | txs_can_read);
+  assign txs_take = txs_pick_valid & txs_can_read;
   assign txs_alloc = txs_replay_go | txs_take;
 
   assign txs_q_pop = txs_take;
@@ -351,7 +317,7 @@ module mrt_txs (
   assign txs_push_entry = txs_pick_entry;
   assign txs_push_stack = txs_pick_stack;
   assign txs_replay_pop = txs_replay_go;
-  assign txs_rd_valid = txs_replay_go | (txs_take & ~txs_pick_byp);
+  assign txs_rd_valid = txs_replay_go | txs_take;
   assign txs_rd_entry = txs_replay_go ? rply_replay_entry : txs_pick_entry;
 
   // buffer bookkeeping
@@ -393,12 +359,10 @@ module mrt_txs (
   genvar beat;
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
-      wire txs_fill_byp;
       wire txs_fill_new;
       wire txs_fill_ret;
 
       assign txs_fill_new = txs_alloc & (txs_alloc_buf == buffer);
-      assign txs_fill_byp = txs_fill_new & ~txs_replay_go & txs_pick_byp;
       assign txs_fill_ret = txs_ret_write & (txs_ret_buf == buffer);
 
       always @(posedge clk or negedge rst_n) begin
@@ -407,7 +371,7 @@ module mrt_txs (
           txs_buf_seq_q[buffer] <= {SW{1'b0}};
           txs_buf_stack_q[buffer] <= STACK_ZERO;
         end else if (txs_fill_new) begin
-          txs_buf_have_q[4*buffer+:4] <= txs_fill_byp ? 4'b1111 : 4'b0000;
+          txs_buf_have_q[4*buffer+:4] <= 4'b0000;
           txs_buf_seq_q[buffer] <= txs_replay_go ? rply_replay_seq : rply_next_seq;
           txs_buf_stack_q[buffer] <= txs_replay_go ? rply_replay_stack : txs_pick_stack;
         end else if (txs_fill_ret) begin
@@ -417,9 +381,7 @@ module mrt_txs (
 
       for (beat = 0; beat < MRT_BEATS; beat = beat + 1) begin : g_beat
         always @(posedge clk) begin
-          if (txs_fill_byp) begin
-            txs_buf_data_q[4*buffer+beat] <= sfb_byp_flit[BW*beat+:BW];
-          end else if (txs_fill_ret && (sfb_rd_idx == beat)) begin
+          if (txs_fill_ret && (sfb_rd_idx == beat)) begin
             txs_buf_data_q[4*buffer+beat] <= sfb_rd_data;
           end
         end
@@ -452,26 +414,6 @@ module mrt_txs (
         txs_ret_buf_q  <= txs_rd_p2_buf_q;
       end else begin
         txs_ret_live_q <= txs_ret_live_q & txs_ret_stays;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txs_byp_left_q  <= 3'd0;
-      txs_byp_stack_q <= STACK_ZERO;
-      txs_byp_entry_q <= {EW{1'b0}};
-    end else begin
-      if (txs_take && txs_pick_byp) begin
-        txs_byp_left_q <= 3'd0;
-      end else if (sfb_byp_valid) begin
-        txs_byp_left_q <= BYP_WINDOW;
-      end else if (txs_byp_left_q != 3'd0) begin
-        txs_byp_left_q <= txs_byp_left_q - 1'b1;
-      end
-      if (sfb_byp_valid) begin
-        txs_byp_stack_q <= sfb_byp_stack;
-        txs_byp_entry_q <= sfb_byp_entry;
       end
     end
   end
@@ -583,9 +525,11 @@ module mrt_txs (
       (txs_ret_write & txs_ret_first & (txs_ret_buf == txs_head_q));
   assign txs_flit_ready = txs_buf_valid_q[txs_head_q] & ~txs_takeback & txs_head_first;
 
-  // no NOP while a flit is chosen or a replay is pending, so the wire waits
-  // on skip sets and a NOP never announces a sequence number out of order
-  assign txs_nop_ok = ~(|txs_buf_valid_q) & ~txs_alloc & ~rply_replay_valid & ~rply_replay_start;
+  // No NOP while a flit is chosen, waits for the read phase or is being read,
+  // or while a replay is pending. A NOP would hold the slot for a whole flit
+  // time, so the wire waits on skip sets instead, and a NOP never announces a
+  // sequence number out of order.
+  assign txs_nop_ok = ~(|txs_buf_valid_q) & ~txs_pick_valid & ~rply_replay_valid & ~rply_replay_start;
 
   always @(*) begin
     if (txs_skip_due) begin
