@@ -1,4 +1,4 @@
-// NAK, credit, replay order and bound, DRR and beat source checks for mrt_txs.
+// NAK, credit, replay order and bound, DRR, slot binding and beat source checks for mrt_txs.
 module mrt_txs_chk #(
     parameter int NUM_STACKS = 4
 ) (
@@ -31,6 +31,8 @@ module mrt_txs_chk #(
     input logic [             7:0] rply_next_seq,
     input logic [             1:0] txs_buf_valid_q,
     input logic                    txs_load_next,
+    input logic                    txs_load_start,
+    input logic [             1:0] txs_start_kind,
     input logic                    txs_src_nop,
     input logic                    txs_src_landing,
     input logic                    txs_src_have,
@@ -158,7 +160,7 @@ module mrt_txs_chk #(
   else $error("mrt_txs: turn left stack %0d before its quantum", chk_turn);
 
   // A queued head that only waits for the read phase keeps its place, so no
-  // stack behind it in round robin order, bypass or not, is taken first.
+  // stack behind it in round robin order is taken first.
   function automatic int drr_rank(int s);
     if (s == int'(chk_turn) && chk_run < chk_quantum) return 0;
     return ((s - int'(chk_turn) - 1 + NS) % NS) + 1;
@@ -244,6 +246,19 @@ module mrt_txs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       txs_load_next && !txs_src_nop |-> txs_src_landing || txs_src_have)
   else $error("mrt_txs: flit beat loaded before it arrived");
+
+  // A chosen flit keeps its slot while it waits for the read phase or its
+  // first beat, and so does a pending replay: the boundary carries a skip set,
+  // never a NOP.
+  logic chk_nop_start;
+
+  assign chk_nop_start = txs_load_start && txs_start_kind == 2'd1 && txs_src_nop;
+
+  a_nop_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_nop_start |-> txs_buf_valid_q == 2'b00 && !txs_pick_valid && !rply_replay_valid &&
+          !rply_replay_start)
+  else $error("mrt_txs: NOP started while a chosen flit or a replay waits for its data");
 
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -339,6 +354,8 @@ bind mrt_txs mrt_txs_chk #(
     .rply_next_seq    (rply_next_seq),
     .txs_buf_valid_q  (txs_buf_valid_q),
     .txs_load_next    (txs_load_next),
+    .txs_load_start   (txs_load_start),
+    .txs_start_kind   (txs_start_kind),
     .txs_src_nop      (txs_src_nop),
     .txs_src_landing  (txs_src_landing),
     .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}]),
