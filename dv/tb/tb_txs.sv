@@ -35,7 +35,8 @@ module tb_txs;
   bit drr_check = 0;
   int min_throughput = 0;
   int nakreq_pct = 2;
-  int byp_pct = 100;
+  int copy_lag = 10;
+  int rd_phase = 0;
   int ack_hold_every = 0;
   int ack_hold_len = 0;
   int ack_in_replay = 0;
@@ -80,10 +81,6 @@ module tb_txs;
   logic sfb_rd_valid = 1'b0;
   logic [1:0] sfb_rd_idx = '0;
   logic [BEAT_W-1:0] sfb_rd_data = '0;
-  logic sfb_byp_valid = 1'b0;
-  logic [1:0] sfb_byp_stack = '0;
-  logic [EW-1:0] sfb_byp_entry = '0;
-  logic [FLIT_W-1:0] sfb_byp_flit = '0;
   logic txs_push_valid;
   logic [EW-1:0] txs_push_entry;
   logic [1:0] txs_push_stack;
@@ -148,10 +145,6 @@ module tb_txs;
       .sfb_rd_valid     (sfb_rd_valid),
       .sfb_rd_idx       (sfb_rd_idx),
       .sfb_rd_data      (sfb_rd_data),
-      .sfb_byp_valid    (sfb_byp_valid),
-      .sfb_byp_stack    (sfb_byp_stack),
-      .sfb_byp_entry    (sfb_byp_entry),
-      .sfb_byp_flit     (sfb_byp_flit),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),
@@ -255,14 +248,17 @@ module tb_txs;
   endfunction
 
   // ---------------------------------------------------------------------
-  // sfb stub: entries, stack queues, RAM reads and the bypass
+  // sfb stub: entries, stack queues, RAM copies and the read port
   // ---------------------------------------------------------------------
   localparam int ST_FREE = 0;
   localparam int ST_QUEUED = 1;
   localparam int ST_RING = 2;
 
   logic [FLIT_W-1:0] flit_mem[SFB_DEPTH];
+  logic [FLIT_W-1:0] ram_mem[SFB_DEPTH];
   int entry_state[SFB_DEPTH];
+  int copy_due[SFB_DEPTH];
+  int shown_at[SFB_DEPTH];
   int free_list[$];
   int stack_q[NS][$];
   int ring_order[$];
@@ -272,10 +268,21 @@ module tb_txs;
   bit produce_stop = 0;
   bit return_stop = 0;
   int last_accept = -100;
-  int byp_left = 0;
   logic [BEAT_W-1:0] rd_beat[8];
   int rd_idx[8];
   int rd_at[8];
+
+  // RAM copies in commit order, at least four cycles apart as the sfb writes them
+  typedef struct {
+    int due;
+    int entry;
+    logic [FLIT_W-1:0] flit;
+  } copy_item_t;
+  copy_item_t copy_q[$];
+  int last_copy = 0;
+  int land_reads = 0;
+  int ram_reads = 0;
+  int fresh_reads = 0;
 
   function automatic logic [FLIT_W-1:0] make_flit(input logic [7:0] stack, input logic [23:0] id);
     logic [FLIT_W-1:0] flit;
@@ -416,9 +423,10 @@ module tb_txs;
   int start_cycle[$];
   int start_kind[$];
 
-  // bypass latency
-  bit byp_waiting = 0;
-  int byp_seen_cycle = 0;
+  // latency from the first cycle a queue shows the flit to its first beat taken
+  bit lat_waiting = 0;
+  int lat_seen_cycle = 0;
+  int ready_parity = 0;
   int lat_best = 1000;
   int lat_worst = 0;
   int lat_count = 0;
@@ -460,9 +468,7 @@ module tb_txs;
         entry = stack_q[txs_q_stack].pop_front();
         if (entry != int'(txs_push_entry)) fail("push entry is not the queue head");
         if (txs_push_stack != txs_q_stack) fail("push stack differs from pop stack");
-        if (!txs_rd_valid) begin
-          if (byp_left == 0 || entry != int'(sfb_byp_entry)) fail("bypass pop outside the window");
-        end
+        if (!txs_rd_valid || txs_rd_entry != txs_push_entry) fail("new flit not read as it is taken");
         entry_state[entry] = ST_RING;
         ring_order.push_back(entry);
         if (rply_next_seq != tb_next) fail("push sequence number");
@@ -523,15 +529,35 @@ module tb_txs;
       free_wait = 0;
     end
 
-    // RAM reads: accept, then four beats two cycles later
+    // RAM copies written by now
+    while (copy_q.size() > 0 && copy_q[0].due <= cyc) begin
+      copy_item_t item;
+      item = copy_q.pop_front();
+      ram_mem[item.entry] = item.flit;
+    end
+
+    // Reads: accepted in the read phase, four beats from two cycles later. An
+    // entry whose RAM copy is not written yet is read from its landing slot with
+    // the same timing. The RAM holds the previous flit of the entry until then.
     if (txs_rd_valid) begin
+      logic [FLIT_W-1:0] source;
+      int entry;
+      entry = int'(txs_rd_entry);
       if (!sfb_rd_ready) fail("read request while not ready");
-      if (entry_state[txs_rd_entry] == ST_FREE) fail("read of a free entry");
+      if (entry_state[entry] != ST_RING) fail("read of an entry not taken");
+      if (cyc < copy_due[entry]) begin
+        source = flit_mem[entry];
+        land_reads++;
+      end else begin
+        source = ram_mem[entry];
+        ram_reads++;
+      end
+      if (cyc == shown_at[entry]) fresh_reads++;
       last_accept = cyc;
       for (int k = 0; k < 4; k++) begin
         rd_at[(cyc+2+k)%8]   = cyc + 2 + k;
         rd_idx[(cyc+2+k)%8]  = k;
-        rd_beat[(cyc+2+k)%8] = flit_mem[txs_rd_entry][BEAT_W*k+:BEAT_W];
+        rd_beat[(cyc+2+k)%8] = source[BEAT_W*k+:BEAT_W];
       end
     end
     if (rd_at[(cyc+1)%8] == cyc + 1) begin
@@ -541,12 +567,7 @@ module tb_txs;
     end else begin
       sfb_rd_valid <= 1'b0;
     end
-    sfb_rd_ready  <= ((cyc + 1) % 2 == 0) && (cyc + 1 - last_accept >= 4);
-
-    // bypass window
-    sfb_byp_valid <= 1'b0;
-    if (byp_left > 0) byp_left--;
-    if (txs_q_pop && !txs_rd_valid) byp_left = 0;
+    sfb_rd_ready  <= ((cyc + 1) % 2 == rd_phase) && (cyc + 1 - last_accept >= 4);
 
     // commits from upstream
     if (!produce_stop && !flushed_hold() && worst_case != 2 && chance(
@@ -557,30 +578,39 @@ module tb_txs;
       stack = 2'(below(NS));
       if (stack_q[stack].size() < SFB_DEPTH / NS - 2 &&
           (!latency_mode || (stack_q[stack].size() == 0 && idle_for_latency()))) begin
-        entry = free_list.pop_front();
-        flit_mem[entry] = make_flit(8'(stack), 24'(next_id[stack]));
-        next_id[stack]++;
-        produced[stack]++;
-        entry_state[entry] = ST_QUEUED;
-        if (stack_q[stack].size() == 0 && byp_left == 0 && chance(byp_pct)) begin
-          sfb_byp_valid <= 1'b1;
-          sfb_byp_stack <= 2'(stack);
-          sfb_byp_entry <= EW'(entry);
-          sfb_byp_flit  <= flit_mem[entry];
-          byp_left = 4;
-          if (latency_mode) begin
-            byp_waiting = 1;
-            byp_seen_cycle = cyc + 1;
-          end
+        if (latency_mode) begin
+          lat_waiting = 1;
+          lat_seen_cycle = cyc + 1;
         end
-        stack_q[stack].push_back(entry);
+        commit(int'(stack));
       end
     end
 
     for (int s = 0; s < NS; s++) begin
       sfb_q_valid[s] <= stack_q[s].size() > 0;
       sfb_q_head[EW*s+:EW] <= (stack_q[s].size() > 0) ? EW'(stack_q[s][0]) : '0;
+      if (stack_q[s].size() > 0 && shown_at[stack_q[s][0]] < 0) shown_at[stack_q[s][0]] = cyc + 1;
     end
+  endtask
+
+  // a kept flit takes a free entry and joins its stack queue, and its RAM copy follows
+  task automatic commit(input int stack);
+    int entry;
+    copy_item_t item;
+    entry = free_list.pop_front();
+    flit_mem[entry] = make_flit(8'(stack), 24'(next_id[stack]));
+    next_id[stack]++;
+    produced[stack]++;
+    entry_state[entry] = ST_QUEUED;
+    shown_at[entry] = -1;
+    item.due = cyc + 3 + below(copy_lag);
+    if (item.due < last_copy + 4) item.due = last_copy + 4;
+    item.entry = entry;
+    item.flit = flit_mem[entry];
+    copy_q.push_back(item);
+    copy_due[entry] = item.due;
+    last_copy = item.due;
+    stack_q[stack].push_back(entry);
   endtask
 
   function automatic bit flushed_hold();
@@ -591,7 +621,7 @@ module tb_txs;
     for (int s = 0; s < NS; s++) begin
       if (stack_q[s].size() != 0) return 1'b0;
     end
-    return (byp_waiting == 0) && (wire_next == tb_next) && (cyc - last_payload > 12) && (cyc > 200) &&
+    return (lat_waiting == 0) && (wire_next == tb_next) && (cyc - last_payload > 12) && (cyc > 200) &&
         (below(
         8
     ) == 0);
@@ -643,6 +673,7 @@ module tb_txs;
   endtask
 
   task automatic step_ftx();
+    if (ftx_beat_ready) ready_parity = cyc % 2;
     if (ftx_beat_ready) begin
       if (txs_beat_kind == 2'd0) begin
         fail("no beat offered while ready");
@@ -679,10 +710,10 @@ module tb_txs;
           end else begin
             fail("unknown type sent");
           end
-          if (byp_waiting) begin
+          if (lat_waiting) begin
             int lat;
-            lat = cyc - byp_seen_cycle;
-            byp_waiting = 0;
+            lat = cyc - lat_seen_cycle;
+            lat_waiting = 0;
             if (hdr[1:0] == 2'd1) begin
               lat_count++;
               if (lat < lat_best) lat_best = lat;
@@ -817,21 +848,15 @@ module tb_txs;
     if (worst_case == 0 || produce_stop) return;
     if (case_state == ST_ARMED) pick_case();
 
-    // case 2: one flit into an idle port, read from the RAM
+    // case 2: one flit into an idle port
     // The flit goes in away from the interval skip set, so the first skip set after it is one
     // sent for the read, and at every cycle offset into a NOP slot in turn.
     if (worst_case == 2 && case_state == ST_ARMED && cyc >= WARMUP && skip_gap > 0 &&
         units_since_skip >= 2 && units_since_skip <= skip_gap - 3 &&
         cyc == unit_seen + case_attempt % unit_cycles() && !replay_wait &&
-        tb_oldest == tb_next && byp_left == 0 && free_list.size() > 0 && stack_q[0].size() == 0 &&
+        tb_oldest == tb_next && free_list.size() > 0 && stack_q[0].size() == 0 &&
         cr_used[0] < cr_limit[0]) begin
-      int entry;
-      entry = free_list.pop_front();
-      flit_mem[entry] = make_flit(8'd0, 24'(next_id[0]));
-      next_id[0]++;
-      produced[0]++;
-      entry_state[entry] = ST_QUEUED;
-      stack_q[0].push_back(entry);
+      commit(0);
       case_state = ST_INJECTED;
     end
 
@@ -1358,7 +1383,8 @@ module tb_txs;
     void'($value$plusargs("drr_check=%d", drr_check));
     void'($value$plusargs("min_throughput=%d", min_throughput));
     void'($value$plusargs("nakreq_pct=%d", nakreq_pct));
-    void'($value$plusargs("byp_pct=%d", byp_pct));
+    void'($value$plusargs("copy_lag=%d", copy_lag));
+    void'($value$plusargs("rd_phase=%d", rd_phase));
     void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
     void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
     void'($value$plusargs("ack_in_replay=%d", ack_in_replay));
@@ -1369,6 +1395,9 @@ module tb_txs;
     cfg_drr_quantum = (NS * 8)'(quantum);
     for (int e = 0; e < SFB_DEPTH; e++) begin
       entry_state[e] = ST_FREE;
+      copy_due[e] = 0;
+      shown_at[e] = -1;
+      ram_mem[e] = '0;
       free_list.push_back(e);
     end
     for (int k = 0; k < 8; k++) rd_at[k] = -1;
@@ -1463,16 +1492,28 @@ module tb_txs;
       $display("ACKs that passed the replay position: %0d", ack_in_replay_seen);
       if (ack_in_replay_seen == 0) fail("no ACK passed the replay position");
     end
+    $display("reads: %0d from landing, %0d from RAM, %0d in the first cycle the queue showed the entry",
+             land_reads, ram_reads, fresh_reads);
     if (worst_case != 0) report_cases();
     if (flush_ack && flush_mixed == 0) begin
       fail("no link down with acknowledged flits still in the ring");
     end
     if (latency_mode) begin
-      $display("bypass latency over %0d flits: best %0d, worst %0d", lat_count, lat_best,
+      int best;
+      int worst;
+      // A flit shown in a read phase is read at once, its first beat comes two
+      // cycles later and is offered the cycle after. At 8 lanes mrt_ftx may
+      // take it one cycle later still. The worst case waits for a NOP slot that
+      // started just before and one interval skip set.
+      best = 3;
+      if (lanes == 8 && (rd_phase + 3) % 2 != ready_parity) best = 4;
+      worst = (lanes == 16) ? 5 : 11;
+      $display("queue to first beat over %0d flits: best %0d, worst %0d", lat_count, lat_best,
                lat_worst);
       if (lat_count < 20) fail("too few latency samples");
-      if (lat_best != 2) fail("best bypass latency is not 2 cycles");
-      if (lanes == 16 && lat_worst > 5) fail("bypass latency over 5 cycles at 16 lanes");
+      if (fresh_reads == 0) fail("no read in the first cycle the queue showed the entry");
+      if (lat_best != best) fail($sformatf("best latency is not %0d cycles", best));
+      if (lat_worst > worst) fail($sformatf("latency over %0d cycles", worst));
     end
     if (drr_check) begin
       int quantum_sum;
