@@ -296,31 +296,33 @@ mrt_txs
 ``mrt_txs`` has two flit buffers of four beats (4 kbit of flops). A flit is
 chosen as soon as one buffer is free: the replay head first, otherwise a new
 flit chosen by ``mrt_txs_drr`` among the stacks that have a queued flit and
-hold a downstream credit. A new flit is read from the sfb RAM or, if it is the
-bypass flit on offer, copied from ``sfb_byp_flit`` in one cycle. RAM reads are
-spaced four cycles apart and start only in the read phase of the sfb, so a
-choice that must be read can wait up to three cycles. No stack behind it in
-round robin order takes the free buffer meanwhile, not even with a bypass
-flit.
+hold a downstream credit. Every flit, new or replayed, fills its buffer
+through the sfb read port. The sfb serves an entry whose RAM copy is not
+written yet from its landing slot with the same timing, so a flit can be read
+in the first cycle its queue shows it. Reads are spaced four cycles apart and
+start only in the read phase of the sfb, so a choice can wait up to three
+cycles. The choice keeps the free buffer and the round robin turn meanwhile,
+and no stack behind it in turn is taken first.
 
-This matters behind a correction, where ``mrt_lrx`` decides the waiting flits
-one per cycle and they are all read from the RAM. If the freed buffer went to
-the next bypass flit while an older queue head waited for the read phase, the
-round robin would also move on past that head's stack, and the head would lose
-two slots. tb_fwd fix_latency measured up to 44 cycles for such heads when the
-design still worked that way, and measures at most 33 now. In a steady stream
-of reads the wait is at most one cycle, and beat 0 still arrives before the
-flit ahead has gone out.
+Beat 0 of a read comes two cycles after the read is accepted. When the head
+buffer waits for it at a flit boundary, it goes straight into the beat
+register as it arrives, so the flit is offered to ``mrt_ftx`` three cycles
+after its read. Behind a correction, where ``mrt_lrx`` decides the waiting
+flits one per cycle, the reads of a steady stream wait at most one cycle for
+the read phase, and beat 0 still arrives before the flit ahead has gone out.
 
 The beat register in front of ``mrt_ftx`` decides what starts at a flit
 boundary only when it loads the first beat: a skip set when one is due, else
 the head buffer if its first beat is there, else a NOP. A flit that lands late
-can therefore still claim a slot that would have carried a NOP. While a flit
-is chosen but not ready, or a replay is pending, no NOP is started and a skip
-set goes instead, so a NOP never announces a sequence number out of order.
-The header (seq, ack, NAK flag, credit field) is built as beat 0 is loaded,
-the CRC delta of the old and new header is computed while beat 0 waits, and it
-is XORed into the CRC field when beat 3 is loaded.
+can therefore still claim a slot that would have carried a NOP. From the
+cycle a flit is chosen, the cycles it waits for the read phase included, until
+its first beat is loaded, and while a replay is pending, no NOP is started and
+a skip set goes instead. A NOP holds the wire for a whole flit (4 cycles at 16
+lanes, 8 at 8 lanes) and a skip set for one beat, so the chosen flit keeps
+its slot, and a NOP never announces a sequence number out of order. The
+header (seq, ack, NAK flag, credit field) is built as beat 0 is loaded, the
+CRC delta of the old and new header is computed while beat 0 waits, and it is
+XORed into the CRC field when beat 3 is loaded.
 
 The credit field names the next stack whose count changed since it was last
 sent, or the next stack in turn. The skip counter counts flit beats taken and
@@ -669,31 +671,13 @@ sfb_rd_data         B      out the beat as received (old header and CRC)
 =================== ====== === ====================================================
 
 A committed flit is at the head of its queue from the cycle after its commit
-decision. A RAM read returns beats 0 to 3 on four consecutive cycles starting
-SFB_RD_LAT = 2 cycles after the accepting cycle. sfb_rd_ready is high only in
-the cycles that line up with the RAM's read phase, and a read of an entry
-whose RAM write has not finished is served from landing storage with the same
+decision, and it can be read from that cycle on. A read returns beats 0 to 3
+on four consecutive cycles starting SFB_RD_LAT = 2 cycles after the accepting
+cycle. sfb_rd_ready is high in every odd cycle (the RAM's read phase) except
+the one in which the second beat pair of an accepted read is fetched, so
+back-to-back reads are accepted every four cycles. A read of an entry whose
+RAM write has not finished is served from landing storage with the same
 timing.
-
-The bypass saves the RAM read for a flit that finds its stack queue empty.
-
-=================== ====== === ====================================================
-Signal              Width  Dir Meaning
-=================== ====== === ====================================================
-sfb_byp_valid       1      out pulse, the cycle after a commit that found its stack
-                               queue empty: the flit is the head of that queue
-sfb_byp_stack       2      out its stack
-sfb_byp_entry       EW     out its entry
-sfb_byp_flit        2048   out the flit from landing storage, held for at least
-                               four cycles after sfb_byp_valid
-=================== ====== === ====================================================
-
-Only one bypass flit is on offer at a time. A commit that finds its queue
-empty gets sfb_byp_valid only if the previous sfb_byp_valid was at least 5
-cycles earlier, and otherwise mrt_txs reads the flit like any other.
-sfb_rd_ready is high in every odd cycle except the one in which the second
-beat pair of an accepted read is fetched, so back-to-back reads are accepted
-every four cycles.
 
 sfb_clear (pulse, fresh link-up of the upstream hop) sets every credit count
 and outstanding credit to 0. Occupied entries stay. sfb_flush (pulse, link
@@ -707,10 +691,6 @@ return lets the upstream neighbor land new flits before the drain reaches the
 queues. sfb_empty is high when every entry is free. Landing slots
 awaiting a decision are not counted, because NOPs pass through them all the
 time.
-
-mrt_txs takes a bypass flit by popping it from its queue in the cycle of
-sfb_byp_valid or in one of the next three cycles, and then sends its beats from
-sfb_byp_flit. A later replay of the flit reads the RAM like any other.
 
 mrt_sfb credits to the mrt_txs of the port that fills it
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -903,19 +883,28 @@ Counted from the receive word in which a flit's first beat is complete on every
 lane, at 16 lanes with empty queues. This is the budget the stages were
 designed to, not a measurement.
 
-=========================================================== ======
+=========================================================== ========
 Segment                                                      Cycles
-=========================================================== ======
+=========================================================== ========
 receive input register, deskew, remap, descramble, tag       4
 elastic buffer at nominal fill, crossing included            5
 beats 1 to 3 of the flit                                     3
 syndrome and CRC final, verdict                              2
-commit and slot decision (bypass)                            1
+commit and slot decision                                     1
+landing read phase and read of beat 0                        1 to 3
 header rewrite, scramble and steer, output register          3
-best case                                                    18
-transmit slot alignment                                      up to 3
+best case                                                    19
+transmit slot alignment, overlapping the landing read        up to 3
 correction path, corrected flit and flits waiting behind it  up to 9
-=========================================================== ======
+=========================================================== ========
+
+The landing read adds one cycle to the best case, two when the flit shows in
+its queue just after a read phase, and three behind the read of a flit just
+ahead. The read and the transmit slot alignment run at the same time, because
+a NOP that started before the flit was chosen ends within three cycles while
+the read is under way, and no NOP starts after that. For example, a flit that
+shows in its queue one cycle after a NOP started is read at once or a cycle
+later, and its beat 0 comes as that NOP ends.
 
 Wrappers
 --------
