@@ -574,7 +574,6 @@ module tb_txs;
             load_pct
         ) && free_list.size() > 0) begin
       logic [1:0] stack;
-      int entry;
       stack = 2'(below(NS));
       if (stack_q[stack].size() < SFB_DEPTH / NS - 2 &&
           (!latency_mode || (stack_q[stack].size() == 0 && idle_for_latency()))) begin
