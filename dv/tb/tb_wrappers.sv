@@ -274,6 +274,7 @@ module tb_wrappers;
   // ---------------------------------------------------------------------
   // mrt_clkgate
   // ---------------------------------------------------------------------
+  logic gate_rst_n = 1'b0;
   logic gate_en = 1'b0;
   logic gate_test_en = 1'b0;
   logic gclk;
@@ -282,6 +283,7 @@ module tb_wrappers;
 
   mrt_clkgate u_clkgate (
       .clk    (sync_clk),
+      .rst_n  (gate_rst_n),
       .en     (gate_en),
       .test_en(gate_test_en),
       .gclk   (gclk)
@@ -292,6 +294,7 @@ module tb_wrappers;
   initial begin
     automatic int edges_before;
     @(negedge sync_clk);
+    gate_rst_n = 1'b1;
     repeat (4) @(negedge sync_clk);
     if (gclk_edges != 0) fail("clkgate: pulses while disabled");
 
