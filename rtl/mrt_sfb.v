@@ -1,10 +1,10 @@
 // Store-and-forward buffer of one direction. Received flits land in flop
 // slots, and the ones mrt_lrx keeps get an entry, are copied into the RAM and
-// queue up on their stack for mrt_txs. A corrected flit is patched in its
-// landing slot at its decision. The single-port RAM writes a beat pair
-// in even cycles and reads one in odd cycles, so one flit goes in and one
-// comes out every four cycles. A read of an entry whose copy is not written
-// yet is served from its landing slot with the same timing.
+// queue up on their stack for mrt_txs. A corrected flit keeps its received
+// data in its landing slot and is patched on every read of it. The single-port
+// RAM writes a beat pair in even cycles and reads one in odd cycles, so one
+// flit goes in and one comes out every four cycles. A read of an entry whose
+// copy is not written yet is served from its landing slot with the same timing.
 module mrt_sfb #(
     parameter NUM_STACKS = 4,
     parameter SFB_DEPTH  = 64
@@ -33,10 +33,6 @@ module mrt_sfb #(
     sfb_rd_valid,
     sfb_rd_idx,
     sfb_rd_data,
-    sfb_byp_valid,
-    sfb_byp_stack,
-    sfb_byp_entry,
-    sfb_byp_flit,
     sfb_cr_count,
     rply_free_valid,
     rply_free_entry,
@@ -61,10 +57,11 @@ module mrt_sfb #(
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH_VALUE[COUNT_W-1:0];
   localparam [IDX_W-1:0] IDX_ONE = 1;
 
-  // Back-to-back flits behind a correction hold a slot for at most 26 cycles
-  // (first beat, decision at most 11 cycles after the closing beat, copy
-  // written up to 8 cycles later behind the copies the wait held back,
-  // landing read protection 4 more), which is 7 slots. We keep one spare.
+  // Back-to-back flits behind a correction hold a slot for at most 23 cycles
+  // (beats 1 to 3, decision at most 11 cycles after the closing beat, copy
+  // written up to 8 cycles later behind the copies the wait held back, a
+  // landing read one more), which is 6 slots and 7 with the one filling. We
+  // keep one spare.
   localparam LAND_SLOTS = MRT_LAND_SLOTS;
   localparam SLOT_W = MRT_LAND_SLOT_W;
 
@@ -92,10 +89,6 @@ module mrt_sfb #(
   output reg sfb_rd_valid;
   output reg [IDX_W-1:0] sfb_rd_idx;
   output reg [MRT_BEAT_W-1:0] sfb_rd_data;
-  output wire sfb_byp_valid;
-  output wire [MRT_STACK_W-1:0] sfb_byp_stack;
-  output wire [ENTRY_W-1:0] sfb_byp_entry;
-  output wire [MRT_FLIT_W-1:0] sfb_byp_flit;
   output wire [NUM_STACKS*MRT_SEQ_W-1:0] sfb_cr_count;
   input wire rply_free_valid;
   input wire [ENTRY_W-1:0] rply_free_entry;
@@ -109,23 +102,13 @@ module mrt_sfb #(
   wire               sfb_free_any;
   wire               sfb_keep_s0;
   wire [ENTRY_W-1:0] sfb_alloc_entry_s0;
-  reg                sfb_byp_allow_s0;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire               sfb_flush_active;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A keep without a free entry means mrt_lrx committed without credit. We
   // drop it here so the entry accounting stays whole, and the checker flags it.
   assign sfb_keep_s0 = lrx_commit_valid & lrx_commit_keep & sfb_free_any;
-
-  integer stack;
-
-  always @* begin
-    sfb_byp_allow_s0 = 1'b0;
-    for (stack = 0; stack < NUM_STACKS; stack = stack + 1) begin
-      if (lrx_commit_stack == stack[MRT_STACK_W-1:0]) begin
-        sfb_byp_allow_s0 = ~sfb_q_valid[stack] & ~sfb_flush_active;
-      end
-    end
-  end
 
   // RAM phase: writes in even cycles, reads in odd cycles
   reg sfb_phase_odd;
@@ -146,9 +129,10 @@ module mrt_sfb #(
   wire [      ENTRY_W:0] sfb_ram_wr_addr;
   wire [     WORD_W-1:0] sfb_ram_wr_data;
   wire                   sfb_find_hit;
-  wire [     SLOT_W-1:0] sfb_find_slot;
+  wire                   sfb_rd_accept;
+  wire                   sfb_land_rd_next;
   wire                   sfb_land_rd_busy;
-  wire [ MRT_BEAT_W-1:0] sfb_land_rd_beat;
+  wire [     WORD_W-1:0] sfb_land_rd_word;
   wire                   sfb_land_kept;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                   sfb_land_overflow;
@@ -158,9 +142,10 @@ module mrt_sfb #(
   reg  [      IDX_W-1:0] sfb_rd_beat;
   reg  [    ENTRY_W-1:0] sfb_rd_entry_s1;
   reg                    sfb_rd_land_s1;
-  reg  [     SLOT_W-1:0] sfb_rd_slot_s1;
 
-  assign sfb_land_rd_busy = sfb_rd_busy & sfb_rd_land_s1;
+  // a landing read fetches pair 1 at beat 1 and is done with its slot then
+  assign sfb_land_rd_next = sfb_rd_busy & sfb_rd_land_s1 & (sfb_rd_beat == IDX_ONE);
+  assign sfb_land_rd_busy = sfb_rd_busy & sfb_rd_land_s1 & ~sfb_rd_beat[1];
 
   mrt_sfb_land #(
       .ENTRY_W   (ENTRY_W),
@@ -179,8 +164,6 @@ module mrt_sfb #(
       .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
       .sfb_keep_s0          (sfb_keep_s0),
       .sfb_alloc_entry_s0   (sfb_alloc_entry_s0),
-      .sfb_alloc_stack_s0   (lrx_commit_stack),
-      .sfb_byp_allow_s0     (sfb_byp_allow_s0),
       .sfb_phase_odd        (sfb_phase_odd),
       .sfb_ram_wr_en        (sfb_ram_wr_en),
       .sfb_ram_wr_addr      (sfb_ram_wr_addr),
@@ -188,17 +171,12 @@ module mrt_sfb #(
       .sfb_commit_done      (sfb_commit_done),
       .sfb_find_entry       (txs_rd_entry),
       .sfb_find_hit         (sfb_find_hit),
-      .sfb_find_slot        (sfb_find_slot),
       .sfb_free_valid       (sfb_rel_valid),
       .sfb_free_entry       (sfb_rel_entry),
+      .sfb_land_rd_start    (sfb_rd_accept),
+      .sfb_land_rd_next     (sfb_land_rd_next),
       .sfb_land_rd_busy     (sfb_land_rd_busy),
-      .sfb_land_rd_slot     (sfb_rd_slot_s1),
-      .sfb_land_rd_idx      (sfb_rd_beat),
-      .sfb_land_rd_beat     (sfb_land_rd_beat),
-      .sfb_byp_valid        (sfb_byp_valid),
-      .sfb_byp_stack        (sfb_byp_stack),
-      .sfb_byp_entry        (sfb_byp_entry),
-      .sfb_byp_flit         (sfb_byp_flit),
+      .sfb_land_rd_word     (sfb_land_rd_word),
       .sfb_land_kept        (sfb_land_kept),
       .sfb_land_overflow    (sfb_land_overflow)
   );
@@ -265,7 +243,6 @@ module mrt_sfb #(
   assign sfb_empty = (sfb_free_count == COUNT_FULL) & ~sfb_land_kept;
 
   // read requests: word 0 in the accepting cycle, word 1 two cycles later
-  wire sfb_rd_accept;
   wire sfb_rd_word0;
   wire sfb_rd_word1;
 
@@ -280,7 +257,6 @@ module mrt_sfb #(
       sfb_rd_beat <= {IDX_W{1'b0}};
       sfb_rd_entry_s1 <= {ENTRY_W{1'b0}};
       sfb_rd_land_s1 <= 1'b0;
-      sfb_rd_slot_s1 <= {SLOT_W{1'b0}};
     end else begin
       sfb_rd_ready <= ~sfb_phase_odd & ~(sfb_rd_busy & (sfb_rd_beat == {IDX_W{1'b0}}));
       if (sfb_rd_accept) begin
@@ -288,7 +264,6 @@ module mrt_sfb #(
         sfb_rd_beat <= {IDX_W{1'b0}};
         sfb_rd_entry_s1 <= txs_rd_entry;
         sfb_rd_land_s1 <= sfb_find_hit;
-        sfb_rd_slot_s1 <= sfb_find_slot;
       end else if (sfb_rd_busy) begin
         sfb_rd_busy <= sfb_rd_beat != {IDX_W{1'b1}};
         sfb_rd_beat <= sfb_rd_beat + IDX_ONE;
@@ -328,14 +303,13 @@ module mrt_sfb #(
     end
   end
 
+  wire [WORD_W-1:0] sfb_rd_word;
+
+  assign sfb_rd_word = sfb_rd_land_s1 ? sfb_land_rd_word : sfb_ram_rdata;
+
   always @(posedge clk) begin
     if (sfb_rd_busy) begin
-      if (sfb_rd_land_s1) begin
-        sfb_rd_data <= sfb_land_rd_beat;
-      end else begin
-        sfb_rd_data <= sfb_rd_beat[0] ? sfb_ram_rdata[WORD_W-1:MRT_BEAT_W] :
-            sfb_ram_rdata[MRT_BEAT_W-1:0];
-      end
+      sfb_rd_data <= sfb_rd_beat[0] ? sfb_rd_word[WORD_W-1:MRT_BEAT_W] : sfb_rd_word[MRT_BEAT_W-1:0];
     end
   end
 

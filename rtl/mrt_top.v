@@ -456,6 +456,16 @@ module mrt_top #(
   wire sfb_ab_empty;
   wire sfb_ba_empty;
 
+  // the sfb has no bypass, every flit is read through the read port
+  assign a_txbuf_byp_valid = 1'b0;
+  assign a_txbuf_byp_stack = {MRT_STACK_W{1'b0}};
+  assign a_txbuf_byp_entry = {ENTRY_W{1'b0}};
+  assign a_txbuf_byp_flit  = {MRT_FLIT_W{1'b0}};
+  assign b_txbuf_byp_valid = 1'b0;
+  assign b_txbuf_byp_stack = {MRT_STACK_W{1'b0}};
+  assign b_txbuf_byp_entry = {ENTRY_W{1'b0}};
+  assign b_txbuf_byp_flit  = {MRT_FLIT_W{1'b0}};
+
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
       .SFB_DEPTH (SFB_DEPTH)
@@ -484,10 +494,6 @@ module mrt_top #(
       .sfb_rd_valid         (b_txbuf_rd_valid),
       .sfb_rd_idx           (b_txbuf_rd_idx),
       .sfb_rd_data          (b_txbuf_rd_data),
-      .sfb_byp_valid        (b_txbuf_byp_valid),
-      .sfb_byp_stack        (b_txbuf_byp_stack),
-      .sfb_byp_entry        (b_txbuf_byp_entry),
-      .sfb_byp_flit         (b_txbuf_byp_flit),
       .sfb_cr_count         (a_rxbuf_cr_count),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -526,10 +532,6 @@ module mrt_top #(
       .sfb_rd_valid         (a_txbuf_rd_valid),
       .sfb_rd_idx           (a_txbuf_rd_idx),
       .sfb_rd_data          (a_txbuf_rd_data),
-      .sfb_byp_valid        (a_txbuf_byp_valid),
-      .sfb_byp_stack        (a_txbuf_byp_stack),
-      .sfb_byp_entry        (a_txbuf_byp_entry),
-      .sfb_byp_flit         (a_txbuf_byp_flit),
       .sfb_cr_count         (b_rxbuf_cr_count),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),

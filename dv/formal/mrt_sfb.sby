@@ -19,7 +19,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . --blackboxed-module mrt_ram_sp mrt_ram_sp.v mrt_sfb_land.v mrt_sfb_queue.v mrt_sfb_credit.v mrt_sfb.v mrt_sfb_fv.sv -G SFB_DEPTH=10 --top mrt_sfb_fv
+read_slang -DFORMAL -I . --blackboxed-module mrt_ram_sp mrt_ram_sp.v mrt_clkgate.v mrt_sfb_land.v mrt_sfb_queue.v mrt_sfb_credit.v mrt_sfb.v mrt_sfb_fv.sv -G SFB_DEPTH=10 --top mrt_sfb_fv
 prep -flatten -top mrt_sfb_fv
 # the RAM holds data only, so its read data is left free
 delete t:*mrt_ram_sp*
@@ -30,6 +30,7 @@ opt -fast
 
 [files]
 ../../rtl/mrt_ram_sp.v
+../../rtl/mrt_clkgate.v
 ../../rtl/mrt_sfb_land.v
 ../../rtl/mrt_sfb_queue.v
 ../../rtl/mrt_sfb_credit.v
