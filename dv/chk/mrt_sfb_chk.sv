@@ -4,14 +4,22 @@ module mrt_sfb_chk #(
     parameter int SFB_DEPTH = 64,
     parameter int ENTRY_W = $clog2(SFB_DEPTH),
     parameter int COUNT_W = $clog2(SFB_DEPTH + 1),
-    parameter int PTR_W = 4
+    parameter int PTR_W = 4,
+    parameter int SLOTS = 8
 ) (
     input logic                          clk,
     input logic                          rst_n,
     // receive side
+    input logic                          rxeb_rd_valid,
+    input logic [                   2:0] rxeb_rd_tag,
+    input logic [                 511:0] rxeb_rd_data,
     input logic                          lrx_commit_valid,
     input logic                          lrx_commit_keep,
     input logic [                   1:0] lrx_commit_stack,
+    input logic                          lrx_commit_fix,
+    input logic [                  31:0] lrx_commit_fix_bytes,
+    input logic [                  31:0] lrx_commit_fix_values,
+    input logic [                  31:0] lrx_commit_fix_hdr,
     input logic [        NUM_STACKS-1:0] sfb_credit_ok,
     input logic                          sfb_commit_done,
     input logic                          sfb_keep_s0,
@@ -19,9 +27,15 @@ module mrt_sfb_chk #(
     input logic                          sfb_land_overflow,
     input logic [             PTR_W-1:0] land_fill_ptr,
     input logic [             PTR_W-1:0] land_dec_ptr,
-    input logic [                   7:0] land_find_match,
+    input logic [             PTR_W-1:0] land_wrt_ptr,
+    input logic [             PTR_W-1:0] land_rel_ptr,
+    input logic                          land_release,
+    input logic [             SLOTS-1:0] land_find_match,
+    input logic [        SLOTS*2048-1:0] land_rows,
+    input logic [                1023:0] land_rd_word,
     input logic                          ram_wr_en,
     input logic [             ENTRY_W:0] ram_wr_addr,
+    input logic [                1023:0] ram_wr_data,
     // queues and free list
     input logic [        NUM_STACKS-1:0] sfb_q_valid,
     input logic [NUM_STACKS*ENTRY_W-1:0] sfb_q_head,
@@ -38,11 +52,6 @@ module mrt_sfb_chk #(
     input logic [           COUNT_W-1:0] sfb_free_count,
     input logic                          sfb_dropped,
     input logic                          sfb_empty,
-    // bypass
-    input logic                          sfb_byp_valid,
-    input logic [                   1:0] sfb_byp_stack,
-    input logic [           ENTRY_W-1:0] sfb_byp_entry,
-    input logic [                2047:0] sfb_byp_flit,
     // credits
     input logic [NUM_STACKS*COUNT_W-1:0] sfb_occupied,
     input logic [NUM_STACKS*COUNT_W-1:0] sfb_outstanding,
@@ -243,30 +252,215 @@ module mrt_sfb_chk #(
   a_copy_even :
   assert property (@(posedge clk) disable iff (!rst_n) ram_wr_en |-> !sfb_phase_odd);
 
-  // bypass
-  a_byp_is_head :
+  // Landing rows. Every row is written from the receive beat alone, in the
+  // cycle that beat lands in its slot, and holds otherwise.
+  localparam int FLIT_W = 2048;
+  localparam int BEAT_W = 512;
+  localparam int WORD_W = 1024;
+
+  logic             land_full;
+  logic             beat_write;
+  logic [PTR_W-2:0] fill_slot;
+  logic [PTR_W-2:0] dec_slot;
+  logic [PTR_W-2:0] wrt_slot;
+  logic [PTR_W-2:0] rel_slot;
+
+  assign land_full  = (land_fill_ptr ^ land_rel_ptr) == PTR_W'(SLOTS);
+  assign beat_write = rxeb_rd_valid && !rxeb_rd_tag[2] && !land_full;
+  assign fill_slot  = land_fill_ptr[PTR_W-2:0];
+  assign dec_slot   = land_dec_ptr[PTR_W-2:0];
+  assign wrt_slot   = land_wrt_ptr[PTR_W-2:0];
+  assign rel_slot   = land_rel_ptr[PTR_W-2:0];
+
+  // The rows and beat of the previous cycle are kept here instead of in
+  // $past, whose history Verilator leaves unsampled before the first check.
+  logic [SLOTS*FLIT_W-1:0] rows_last;
+  logic [    SLOTS*4-1:0] loads_last;
+  logic [    SLOTS*4-1:0] loads;
+  logic [     BEAT_W-1:0] beat_last;
+  logic                   rows_primed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_primed <= 1'b0;
+    end else begin
+      rows_primed <= 1'b1;
+      rows_last   <= land_rows;
+      loads_last  <= loads;
+      beat_last   <= rxeb_rd_data;
+    end
+  end
+
+  generate
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_land_slot
+      for (genvar row = 0; row < 4; row++) begin : g_row
+        localparam int ROW_LSB = slot * FLIT_W + row * BEAT_W;
+
+        assign loads[slot*4+row] = beat_write && int'(fill_slot) == slot &&
+            int'(rxeb_rd_tag[1:0]) == row;
+
+        always_ff @(posedge clk) begin
+          if (rst_n && rows_primed) begin
+            a_row_source :
+            assert (loads_last[slot*4+row] ||
+                    land_rows[ROW_LSB+:BEAT_W] == rows_last[ROW_LSB+:BEAT_W])
+            else $error("mrt_sfb: landing slot %0d row %0d written without its receive beat", slot, row);
+
+            a_row_value :
+            assert (!loads_last[slot*4+row] || land_rows[ROW_LSB+:BEAT_W] == beat_last)
+            else $error("mrt_sfb: landing slot %0d row %0d does not hold its receive beat", slot, row);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Patch records kept here from the decisions, and the word a read of a
+  // slot must give: the received pair with the error values at bytes 4 to
+  // 255 XORed in, and the corrected header in place of bytes 0 to 3.
+  logic        rec_fix   [SLOTS];
+  logic [31:0] rec_hdr   [SLOTS];
+  logic [31:0] rec_bytes [SLOTS];
+  logic [31:0] rec_values[SLOTS];
+  int unsigned slot_gen  [SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        rec_fix[slot]  <= 1'b0;
+        slot_gen[slot] <= 0;
+      end
+    end else begin
+      if (lrx_commit_valid) begin
+        rec_fix[dec_slot]    <= lrx_commit_fix;
+        rec_hdr[dec_slot]    <= lrx_commit_fix_hdr;
+        rec_bytes[dec_slot]  <= lrx_commit_fix_bytes;
+        rec_values[dec_slot] <= lrx_commit_fix_values;
+      end
+      if (land_release) slot_gen[rel_slot] <= slot_gen[rel_slot] + 1;
+    end
+  end
+
+  function automatic logic [WORD_W-1:0] patched_word(input int slot, input bit pair);
+    logic [WORD_W-1:0] word;
+    word = land_rows[slot*FLIT_W+int'(pair)*WORD_W+:WORD_W];
+    if (rec_fix[slot]) begin
+      for (int k = 0; k < 4; k++) begin
+        int position;
+        position = int'(rec_bytes[slot][8*k+:8]);
+        if (position >= 4 && position / 128 == int'(pair))
+          word[8*(position%128)+:8] ^= rec_values[slot][8*k+:8];
+      end
+      if (!pair) word[31:0] = rec_hdr[slot];
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] received_hdr(input int slot);
+    return land_rows[slot*FLIT_W+:32];
+  endfunction
+
+  // decided and not released
+  function automatic bit slot_live(input int slot);
+    return 3'(slot - int'(rel_slot)) < 4'(land_dec_ptr - land_rel_ptr);
+  endfunction
+
+  // decided and not yet copied
+  function automatic bit slot_waiting(input int slot);
+    return 3'(slot - int'(wrt_slot)) < 4'(land_dec_ptr - land_wrt_ptr);
+  endfunction
+
+  // landing reads: pair 0 in the accepting cycle, pair 1 two cycles later
+  logic              land_start;
+  int                find_slot;
+  logic              start_d1;
+  logic              land_next;
+  logic              read_open;
+  int                read_slot;
+  int unsigned       read_gen;
+  logic              fetch_check;
+  logic              fetch_pair;
+  logic [WORD_W-1:0] fetch_expect;
+  logic [      31:0] fetch_hdr;
+
+  assign land_start = txs_rd_valid && sfb_rd_ready && land_find_match != '0;
+  assign read_open  = start_d1 || land_next;
+
+  always_comb begin
+    find_slot = 0;
+    for (int slot = 0; slot < SLOTS; slot++) if (land_find_match[slot]) find_slot = slot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_d1    <= 1'b0;
+      land_next   <= 1'b0;
+      fetch_check <= 1'b0;
+    end else begin
+      start_d1    <= land_start;
+      land_next   <= start_d1;
+      fetch_check <= land_start || land_next;
+      if (land_start) begin
+        read_slot    <= find_slot;
+        read_gen     <= slot_gen[find_slot];
+        fetch_pair   <= 1'b0;
+        fetch_expect <= patched_word(find_slot, 1'b0);
+        fetch_hdr    <= rec_fix[find_slot] ? rec_hdr[find_slot] : received_hdr(find_slot);
+      end else if (land_next) begin
+        fetch_pair   <= 1'b1;
+        fetch_expect <= patched_word(read_slot, 1'b1);
+      end
+    end
+  end
+
+  a_find_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sfb_byp_valid |-> sfb_q_valid[sfb_byp_stack] && head[sfb_byp_stack] == sfb_byp_entry)
-  else $error("mrt_sfb: bypass flit is not the head of its queue");
+      land_find_match != '0 |-> slot_waiting(find_slot))
+  else $error("mrt_sfb: lookup found slot %0d, which is not waiting for its copy", find_slot);
 
-  a_byp_after_keep :
-  assert property (@(posedge clk) disable iff (!rst_n) sfb_byp_valid |-> $past(
-      sfb_keep_s0
-  ) && $past(
-      sfb_alloc_entry_s0
-  ) == sfb_byp_entry);
+  a_start_live :
+  assert property (@(posedge clk) disable iff (!rst_n) land_start |-> slot_live(find_slot))
+  else $error("mrt_sfb: landing read of slot %0d, which is not decided or released", find_slot);
 
-  a_byp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sfb_byp_valid |-> ##1 $stable(
-      sfb_byp_flit
-  ) ##1 $stable(
-      sfb_byp_flit
-  ) ##1 $stable(
-      sfb_byp_flit
-  ) ##1 $stable(
-      sfb_byp_flit
-  ))
-  else $error("mrt_sfb: bypass flit changed within four cycles");
+  a_next_same_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_next |-> slot_live(read_slot) && slot_gen[read_slot] == read_gen)
+  else $error("mrt_sfb: landing read fetched slot %0d after its release", read_slot);
+
+  a_land_word :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_check |-> land_rd_word == fetch_expect)
+  else $error("mrt_sfb: landing read word of pair %0d is not the corrected flit", fetch_pair);
+
+  a_land_hdr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_check && !fetch_pair |-> land_rd_word[31:0] == fetch_hdr)
+  else $error("mrt_sfb: landing read header %h, record says %h", land_rd_word[31:0], fetch_hdr);
+
+  a_copy_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en |-> slot_live(wrt_slot) && ram_wr_data == patched_word(wrt_slot, ram_wr_addr[0]))
+  else $error("mrt_sfb: RAM copy of slot %0d word %0d is not the corrected flit", wrt_slot, ram_wr_addr[0]);
+
+  a_copy_hdr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en && !ram_wr_addr[0] |->
+      ram_wr_data[31:0] == (rec_fix[wrt_slot] ? rec_hdr[wrt_slot] : received_hdr(wrt_slot)))
+  else $error("mrt_sfb: RAM copy header of slot %0d is not the record's", wrt_slot);
+
+  // A slot being decided is never read, so no read sees the record of the
+  // flit that used the slot before.
+  a_no_read_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_commit_valid |-> !(ram_wr_en && wrt_slot == dec_slot) &&
+          !(land_start && find_slot == int'(dec_slot)) && !(land_next && read_slot == int'(dec_slot)))
+  else $error("mrt_sfb: slot %0d read in its decision cycle", dec_slot);
+
+  // release: copy written and no landing read left to fetch from the slot
+  a_release_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_release |-> land_rel_ptr != land_wrt_ptr && !(read_open && read_slot == int'(rel_slot)) &&
+          !(land_start && find_slot == int'(rel_slot)))
+  else $error("mrt_sfb: slot %0d released before its copy or during a landing read", rel_slot);
 
   // credits
   logic cap_lowered;
@@ -436,11 +630,18 @@ bind mrt_sfb mrt_sfb_chk #(
     .NUM_STACKS(NUM_STACKS),
     .SFB_DEPTH (SFB_DEPTH)
 ) u_mrt_sfb_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .lrx_commit_valid  (lrx_commit_valid),
-    .lrx_commit_keep   (lrx_commit_keep),
-    .lrx_commit_stack  (lrx_commit_stack),
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .rxeb_rd_valid        (rxeb_rd_valid),
+    .rxeb_rd_tag          (rxeb_rd_tag),
+    .rxeb_rd_data         (rxeb_rd_data),
+    .lrx_commit_valid     (lrx_commit_valid),
+    .lrx_commit_keep      (lrx_commit_keep),
+    .lrx_commit_stack     (lrx_commit_stack),
+    .lrx_commit_fix       (lrx_commit_fix),
+    .lrx_commit_fix_bytes (lrx_commit_fix_bytes),
+    .lrx_commit_fix_values(lrx_commit_fix_values),
+    .lrx_commit_fix_hdr   (lrx_commit_fix_hdr),
     .sfb_credit_ok     (sfb_credit_ok),
     .sfb_commit_done   (sfb_commit_done),
     .sfb_keep_s0       (sfb_keep_s0),
@@ -448,9 +649,15 @@ bind mrt_sfb mrt_sfb_chk #(
     .sfb_land_overflow (sfb_land_overflow),
     .land_fill_ptr     (u_land.sfb_fill_ptr),
     .land_dec_ptr      (u_land.sfb_dec_ptr),
+    .land_wrt_ptr      (u_land.sfb_wrt_ptr),
+    .land_rel_ptr      (u_land.sfb_rel_ptr),
+    .land_release      (u_land.sfb_release),
     .land_find_match   (u_land.sfb_find_match),
+    .land_rows         (u_land.sfb_land_rows),
+    .land_rd_word      (u_land.sfb_land_rd_word),
     .ram_wr_en         (sfb_ram_wr_en),
     .ram_wr_addr       (sfb_ram_wr_addr),
+    .ram_wr_data       (sfb_ram_wr_data),
     .sfb_q_valid       (sfb_q_valid),
     .sfb_q_head        (sfb_q_head),
     .txs_q_pop         (txs_q_pop),
@@ -466,10 +673,6 @@ bind mrt_sfb mrt_sfb_chk #(
     .sfb_free_count    (sfb_free_count),
     .sfb_dropped       (sfb_dropped),
     .sfb_empty         (sfb_empty),
-    .sfb_byp_valid     (sfb_byp_valid),
-    .sfb_byp_stack     (sfb_byp_stack),
-    .sfb_byp_entry     (sfb_byp_entry),
-    .sfb_byp_flit      (sfb_byp_flit),
     .sfb_occupied      (sfb_occupied),
     .sfb_outstanding   (sfb_outstanding),
     .sfb_grant         (sfb_grant),

@@ -19,8 +19,9 @@ module tb_sfb;
   localparam int SHADOW = 11;
   localparam int RD_LAT = 2;
   localparam int DONE_LIMIT = 64;
-  localparam int BYP_WINDOW = 3;
-  localparam int BYP_SPACING = 5;
+  localparam int EARLY_WINDOW = 3;
+  localparam int REPLAY_GAP = 8;
+  localparam int REPLAY_SPREAD = 40;
 
   // ---------------------------------------------------------------------
   // options
@@ -34,8 +35,10 @@ module tb_sfb;
   int gap_pct = 10;
   int lanes8 = 0;
   int pop_pct = 40;
-  int byp_pct = 70;
+  int early_pct = 70;
   int reread_pct = 25;
+  int replay_pct = 10;
+  int ls1 = 0;
   int rd_pct = 80;
   int free_delay = 40;
   int cr_delay = 6;
@@ -78,8 +81,10 @@ module tb_sfb;
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("lanes8=%d", lanes8));
     void'($value$plusargs("pop=%d", pop_pct));
-    void'($value$plusargs("byp=%d", byp_pct));
+    void'($value$plusargs("early=%d", early_pct));
     void'($value$plusargs("reread=%d", reread_pct));
+    void'($value$plusargs("replay=%d", replay_pct));
+    void'($value$plusargs("ls1=%d", ls1));
     void'($value$plusargs("rd=%d", rd_pct));
     void'($value$plusargs("free_delay=%d", free_delay));
     void'($value$plusargs("cr_delay=%d", cr_delay));
@@ -160,10 +165,6 @@ module tb_sfb;
   logic                          sfb_rd_valid;
   logic [                   1:0] sfb_rd_idx;
   logic [            BEAT_W-1:0] sfb_rd_data;
-  logic                          sfb_byp_valid;
-  logic [                   1:0] sfb_byp_stack;
-  logic [           ENTRY_W-1:0] sfb_byp_entry;
-  logic [            FLIT_W-1:0] sfb_byp_flit;
   logic [      NUM_STACKS*8-1:0] sfb_cr_count;
   logic                          rply_free_valid = 1'b0;
   logic [           ENTRY_W-1:0] rply_free_entry = '0;
@@ -200,10 +201,6 @@ module tb_sfb;
       .sfb_rd_valid    (sfb_rd_valid),
       .sfb_rd_idx      (sfb_rd_idx),
       .sfb_rd_data     (sfb_rd_data),
-      .sfb_byp_valid   (sfb_byp_valid),
-      .sfb_byp_stack   (sfb_byp_stack),
-      .sfb_byp_entry   (sfb_byp_entry),
-      .sfb_byp_flit    (sfb_byp_flit),
       .sfb_cr_count    (sfb_cr_count),
       .rply_free_valid (rply_free_valid),
       .rply_free_entry (rply_free_entry),
@@ -260,34 +257,46 @@ module tb_sfb;
   int kept_total = 0;
   int kept_since[NUM_STACKS];
 
-  // txs: expected queue contents, bypass takes, reads
+  // txs: expected queue contents with the kept index of each flit, early
+  // takes, reads
   logic [FLIT_W-1:0] exp_q[NUM_STACKS][$];
-  bit byp_pending = 0;
-  int byp_stack_tb = 0;
-  int byp_entry_tb = 0;
-  longint byp_take_at = 0;
-  logic [FLIT_W-1:0] byp_data;
+  int exp_kept[NUM_STACKS][$];
+  bit early_pending = 0;
+  int early_stack = 0;
+  longint early_take_at = 0;
   bit pops_paused = 0;
   int rd_queue[$];
   int acc_entry[$];
   longint acc_cycle[$];
   int popped_total = 0;
-  int byp_offers = 0;
-  int byp_taken = 0;
+  int early_taken = 0;
   int land_reads = 0;
-
-  // bypass offers predicted from keep commits
   int q_len_start[NUM_STACKS];
-  bit byp_due = 0;
-  int byp_due_stack = 0;
-  longint byp_due_at = 0;
-  longint byp_last = -longint'(BYP_SPACING);
+
+  // Kept flits by kept index: decision cycle, written (commit_done seen),
+  // corrected at bytes 0 and 2, and the kinds of read each one had
+  int written_total = 0;
+  longint kept_decided[int];
+  bit kept_ls1[int];
+  bit kept_read_early[int];
+  bit kept_read_late[int];
+  bit kept_read_replay[int];
+  int first_cycle_reads = 0;
+  int decision_cycle_reads = 0;
+  int ls1_early_reads = 0;
+  int ls1_late_reads = 0;
+  int ls1_replay_reads = 0;
 
   // entries held by txs and rply
   bit held[SFB_DEPTH];
   int held_stack[SFB_DEPTH];
   logic [FLIT_W-1:0] entry_data[SFB_DEPTH];
+  int entry_kept[SFB_DEPTH];
   int rd_pending[SFB_DEPTH];
+  bit rd_replay[$];
+  bit replayed[SFB_DEPTH];
+  bit replay_sched[SFB_DEPTH];
+  longint replay_due[SFB_DEPTH];
   bit free_sched[SFB_DEPTH];
   longint free_due[SFB_DEPTH];
   int freed_total = 0;
@@ -324,6 +333,7 @@ module tb_sfb;
       held[e] = 0;
       rd_pending[e] = 0;
       free_sched[e] = 0;
+      replay_sched[e] = 0;
     end
     stall_on = (stall >= 0 && stall < NUM_STACKS);
     if (stall_on && NUM_STACKS == 1)
@@ -349,7 +359,8 @@ module tb_sfb;
 
   // idle when nothing but the stalled stack holds entries
   function automatic bit traffic_idle();
-    if (!decisions_idle() || replay_stack.size() != 0 || byp_pending || rd_queue.size() != 0 || acc_entry.size() != 0)
+    if (!decisions_idle() || replay_stack.size() != 0 || early_pending || rd_queue.size() != 0 ||
+        acc_entry.size() != 0)
       return 0;
     for (int s = 0; s < NUM_STACKS; s++) begin
       if (exp_q[s].size() != 0 && !(stall_on && s == stall)) return 0;
@@ -387,7 +398,11 @@ module tb_sfb;
   // ---------------------------------------------------------------------
   // every cycle: observe the outputs of this cycle, then drive its inputs
   // ---------------------------------------------------------------------
-  always @(negedge clk) begin
+  // Inputs change a quarter period after the rising edge, because the
+  // behavioural clock gates of the landing rows take their enables at the
+  // falling edge.
+  always @(posedge clk) begin
+    #0.5;
     if (!rst_n) begin
       rxeb_rd_valid = 1'b0;
       lrx_commit_valid = 1'b0;
@@ -428,7 +443,12 @@ module tb_sfb;
           void'(acc_entry.pop_front());
           void'(acc_cycle.pop_front());
           rd_pending[e]--;
-          if (rd_pending[e] == 0) begin
+          if (rd_pending[e] == 0 && !replayed[e] && !rush_frees && chance(replay_pct)) begin
+            // read once more later, as a replay after a NAK would
+            replayed[e] = 1;
+            replay_sched[e] = 1;
+            replay_due[e] = cycle + longint'(rand_range(REPLAY_GAP + REPLAY_SPREAD, REPLAY_GAP));
+          end else if (rd_pending[e] == 0) begin
             free_sched[e] = 1;
             free_due[e]   = rush_frees ? cycle : cycle + longint'(rand_range(free_delay));
           end
@@ -442,6 +462,7 @@ module tb_sfb;
       else begin
         if (cycle - done_times[0] > longint'(DONE_LIMIT)) fail("commit_done late");
         void'(done_times.pop_front());
+        written_total++;
       end
     end
 
@@ -452,32 +473,6 @@ module tb_sfb;
           fail($sformatf(
                "queue %0d valid %0d, expected %0d flits", s, sfb_q_valid[s], exp_q[s].size()));
         end
-      end
-    end
-
-    // bypass offers against the commits of the previous cycle
-    if (byp_due && cycle == byp_due_at) begin
-      if (!sfb_byp_valid)
-        fail($sformatf("keep commit to empty queue %0d got no bypass", byp_due_stack));
-      else if (int'(sfb_byp_stack) != byp_due_stack)
-        fail($sformatf("bypass for stack %0d, expected %0d", sfb_byp_stack, byp_due_stack));
-      byp_due = 0;
-    end else if (sfb_byp_valid) begin
-      fail("bypass without a keep commit to an empty queue");
-    end
-    if (sfb_byp_valid) begin
-      int s;
-      s = int'(sfb_byp_stack);
-      byp_offers++;
-      if (s >= NUM_STACKS || exp_q[s].size() != 1) fail("bypass for a queue that was not empty");
-      else if (sfb_byp_flit !== exp_q[s][0]) fail("bypass flit differs from the committed flit");
-      else if (head_of(s) != int'(sfb_byp_entry)) fail("bypass entry is not the queue head");
-      else if (!byp_pending && !pops_paused && !(stall_on && s == stall) && chance(byp_pct)) begin
-        byp_pending = 1;
-        byp_stack_tb = s;
-        byp_entry_tb = int'(sfb_byp_entry);
-        byp_take_at = cycle + longint'(rand_range(BYP_WINDOW));
-        byp_data = exp_q[s][0];
       end
     end
 
@@ -535,6 +530,8 @@ module tb_sfb;
   task automatic drive();
     int s;
     bit popped;
+    bit accepted;
+    bit early = 0;
 
     txs_q_pop = 1'b0;
     rply_free_valid = 1'b0;
@@ -551,16 +548,17 @@ module tb_sfb;
     if (flushing) flush_end();
     for (int q = 0; q < NUM_STACKS; q++) q_len_start[q] = exp_q[q].size();
 
-    // txs pops: a bypass take first, otherwise a random stack
+    // txs pops: an early take first, otherwise a random stack
     popped = 0;
-    if (byp_pending && cycle == byp_take_at) begin
-      s = byp_stack_tb;
-      if (head_of(s) != byp_entry_tb || !sfb_q_valid[s]) fail("bypass entry left its queue head");
-      if (sfb_byp_flit !== byp_data) fail("bypass flit not held");
-      pop_stack(s);
-      byp_pending = 0;
-      byp_taken++;
-      popped = 1;
+    if (early_pending && cycle == early_take_at) begin
+      s = early_stack;
+      if (!sfb_q_valid[s] || exp_q[s].size() == 0) fail("early take finds its queue empty");
+      else begin
+        pop_stack(s, 1);
+        early_taken++;
+        popped = 1;
+      end
+      early_pending = 0;
     end
     if (!popped && !pops_paused && chance(pop_pct)) begin
       int pick;
@@ -568,22 +566,35 @@ module tb_sfb;
       for (int k = 0; k < NUM_STACKS && !popped; k++) begin
         s = (pick + k) % NUM_STACKS;
         if (sfb_q_valid[s] && exp_q[s].size() != 0 && !(stall_on && s == stall) &&
-            !(byp_pending && s == byp_stack_tb)) begin
-          pop_stack(s);
+            !(early_pending && s == early_stack)) begin
+          pop_stack(s, 0);
           popped = 1;
         end
       end
     end
 
+    // replays due
+    for (int e = 0; e < SFB_DEPTH; e++) begin
+      if (replay_sched[e] && replay_due[e] <= cycle) begin
+        replay_sched[e] = 0;
+        rd_pending[e]++;
+        rd_queue.push_back(e);
+        rd_replay.push_back(1);
+      end
+    end
+
     // reads, one request at a time
+    accepted = 0;
     if (rd_queue.size() != 0 && chance(rd_pct)) begin
       txs_rd_valid = 1'b1;
       txs_rd_entry = rd_queue[0][ENTRY_W-1:0];
       if (sfb_rd_ready) begin
+        accepted = 1;
         acc_entry.push_back(rd_queue[0]);
         acc_cycle.push_back(cycle);
-        if (u_sfb.sfb_find_hit) land_reads++;
+        count_read(rd_queue[0], rd_replay[0], early);
         void'(rd_queue.pop_front());
+        void'(rd_replay.pop_front());
       end
     end
 
@@ -614,14 +625,19 @@ module tb_sfb;
       if (dec_keep[0]) begin
         s = dec_stack[0];
         if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
-        // a pop in this cycle still leaves the queue non-empty for the commit
-        if (q_len_start[s] == 0 && !flushing && cycle + 1 - byp_last >= longint'(BYP_SPACING)) begin
-          byp_due = 1;
-          byp_due_stack = s;
-          byp_due_at = cycle + 1;
-          byp_last = cycle + 1;
+        // A flit that finds its queue empty is taken at once or within a few
+        // cycles, so it is read from its landing slot.
+        if (q_len_start[s] == 0 && !flushing && !early_pending && !pops_paused &&
+            !(stall_on && s == stall) && chance(early_pct)) begin
+          early_pending = 1;
+          early_stack = s;
+          early_take_at = cycle + 1 + longint'(rand_range(EARLY_WINDOW));
         end
+        kept_decided[kept_total] = cycle;
+        kept_ls1[kept_total] = dec_fix[0] && has_byte(dec_fix_bytes[0], 0) &&
+            has_byte(dec_fix_bytes[0], 2);
         exp_q[s].push_back(dec_data[0]);
+        exp_kept[s].push_back(kept_total);
         if (flushing && u_sfb.sfb_flush_active) late_kept++;
         kept_since[s]++;
         kept_total++;
@@ -637,6 +653,9 @@ module tb_sfb;
       void'(dec_fix_values.pop_front());
     end
 
+    // a landing read accepted while another slot is being decided
+    if (accepted && early && lrx_commit_valid) decision_cycle_reads++;
+
     // link events
     phases();
 
@@ -644,7 +663,8 @@ module tb_sfb;
     send_beat();
   endtask
 
-  task automatic pop_stack(input int s);
+  // An early take reads first, ahead of the reads already waiting.
+  task automatic pop_stack(input int s, input bit first);
     int e;
     e = head_of(s);
     txs_q_pop = 1'b1;
@@ -653,14 +673,52 @@ module tb_sfb;
     held[e] = 1;
     held_stack[e] = s;
     entry_data[e] = exp_q[s].pop_front();
+    entry_kept[e] = exp_kept[s].pop_front();
     free_sched[e] = 0;
+    replayed[e] = 0;
+    replay_sched[e] = 0;
     rd_pending[e] = 1;
-    rd_queue.push_back(e);
+    if (first) begin
+      rd_queue.push_front(e);
+      rd_replay.push_front(0);
+    end else begin
+      rd_queue.push_back(e);
+      rd_replay.push_back(0);
+    end
     if (chance(reread_pct)) begin
       rd_pending[e]++;
-      rd_queue.push_back(e);
+      if (first) begin
+        rd_queue.insert(1, e);
+        rd_replay.insert(1, 0);
+      end else begin
+        rd_queue.push_back(e);
+        rd_replay.push_back(0);
+      end
     end
     popped_total++;
+  endtask
+
+  function automatic bit has_byte(input logic [31:0] positions, input int position);
+    for (int slot = 0; slot < 4; slot++) if (int'(positions[8*slot+:8]) == position) return 1;
+    return 0;
+  endfunction
+
+  // A read accepted before commit_done of its flit is early: the RAM copy
+  // is not written yet, so the flit comes from its landing slot.
+  task automatic count_read(input int e, input bit replay, output bit early);
+    int k;
+    k = entry_kept[e];
+    early = k >= written_total;
+    if (early) land_reads++;
+    if (cycle == kept_decided[k] + 1) first_cycle_reads++;
+    if (replay) kept_read_replay[k] = 1;
+    else if (early) kept_read_early[k] = 1;
+    else kept_read_late[k] = 1;
+    if (kept_ls1[k]) begin
+      if (replay) ls1_replay_reads++;
+      else if (early) ls1_early_reads++;
+      else ls1_late_reads++;
+    end
   endtask
 
   task automatic send_beat();
@@ -744,7 +802,9 @@ module tb_sfb;
 
   // A late flit arrives with up to four bytes in error anywhere in the flit
   // and is decided after the correction delay with their error values. The
-  // flit committed and read back must be the one sent.
+  // flit committed and read back must be the one sent. With +ls1=1 every
+  // corrected flit has errors at byte 2 (in the ACK field) and byte 0, which
+  // the corrected header covers, and up to two more anywhere.
   task automatic make_errors();
     int count;
     tx_wire = tx_data;
@@ -753,12 +813,14 @@ module tb_sfb;
     tx_fix_bytes = '0;
     tx_fix_values = '0;
     if (!tx_fix) return;
-    count = 1 + rand_range(3);
+    count = (ls1 != 0) ? 2 + rand_range(2) : 1 + rand_range(3);
     for (int slot = 0; slot < count; slot++) begin
       logic [7:0] position;
       bit clash;
       do begin
         position = 8'(rand32());
+        if (ls1 != 0 && slot == 0) position = 8'd2;
+        if (ls1 != 0 && slot == 1) position = 8'd0;
         clash = 0;
         for (int other = 0; other < slot; other++)
           if (tx_fix_bytes[8*other+:8] == position) clash = 1;
@@ -777,8 +839,8 @@ module tb_sfb;
     bit start;
     if (flush_at > 0 && !flush_done && kept_total >= flush_at) begin
       if (flush_live == 0) pause = 1;
-      if (flush_live != 0) start = !lrx_commit_valid && !txs_q_pop && !byp_pending;
-      else start = decisions_idle() && !byp_pending;
+      if (flush_live != 0) start = !lrx_commit_valid && !txs_q_pop && !early_pending;
+      else start = decisions_idle() && !early_pending;
       if (!flushing && start) begin
         flushing = 1;
         pops_paused = 1;
@@ -842,7 +904,10 @@ module tb_sfb;
     if (dropped_count != drop_expect || u_sfb.sfb_flush_active) return;
     for (int s = 0; s < NUM_STACKS; s++) begin
       occ_tb[s] -= doomed[s];
-      repeat (doomed[s]) void'(exp_q[s].pop_front());
+      repeat (doomed[s]) begin
+        void'(exp_q[s].pop_front());
+        void'(exp_kept[s].pop_front());
+      end
     end
     flushing = 0;
     flush_done = 1;
@@ -870,11 +935,31 @@ module tb_sfb;
     if (flush_at > 0 && !flush_done) fail("flush never ran");
     if (clear_at > 0 && !clear_done) fail("clear never ran");
     if (late_pct > 0 && fixes_sent == 0) fail("no corrected flit was committed");
+    if (early_pct > 0 && land_reads == 0) fail("no read found its flit before the RAM copy");
+    begin
+      int ls1_whole;
+      ls1_whole = 0;
+      foreach (kept_ls1[k]) begin
+        if (kept_ls1[k] && kept_read_early.exists(k) && kept_read_late.exists(k) &&
+            kept_read_replay.exists(k))
+          ls1_whole++;
+      end
+      if (ls1 != 0) begin
+        if (ls1_whole == 0)
+          fail("no flit corrected at bytes 0 and 2 was read early, after its copy and in a replay");
+        if (first_cycle_reads == 0) fail("no read in the first cycle its flit was queued");
+        if (decision_cycle_reads == 0) fail("no early read in the cycle of another decision");
+      end
+      $display(
+          "reads: %0d early, %0d in the first cycle, %0d in a decision cycle; corrected at bytes 0 and 2: %0d early, %0d after the copy, %0d replays, %0d flits read all three ways",
+          land_reads, first_cycle_reads, decision_cycle_reads, ls1_early_reads, ls1_late_reads,
+          ls1_replay_reads, ls1_whole);
+    end
     if (errors == 0) begin
       $display(
-          "PASS tb_sfb: %0d flits sent, %0d kept, %0d corrected, %0d popped, %0d bypass offers, %0d taken, %0d landing reads, landing peak %0d slots, NUM_STACKS %0d, SFB_DEPTH %0d, seed %0d",
-          payload_sent, kept_total, fixes_sent, popped_total, byp_offers, byp_taken, land_reads,
-          land_peak, NUM_STACKS, SFB_DEPTH, seed);
+          "PASS tb_sfb: %0d flits sent, %0d kept, %0d corrected, %0d popped, %0d early takes, %0d early reads, landing peak %0d slots, NUM_STACKS %0d, SFB_DEPTH %0d, seed %0d",
+          payload_sent, kept_total, fixes_sent, popped_total, early_taken, land_reads, land_peak,
+          NUM_STACKS, SFB_DEPTH, seed);
       $finish;
     end else begin
       $fatal(1, "FAIL tb_sfb: %0d errors", errors);
