@@ -222,35 +222,69 @@ decision.
 mrt_sfb
 ~~~~~~~
 
-Every received beat lands in the next slot of a ring of 8 flop slots (2,048
-bits each, 16 kbit per direction, one register per slot so that synthesis
-keeps them as flops), kept or not, so the landing storage needs no flit
-identifier from ``mrt_lrx``. At the decision of a corrected flit,
-``lrx_commit_fix`` XORs its error values into bytes 4 to 255 of its slot and
-writes ``lrx_commit_fix_hdr`` over bytes 0 to 3, so the RAM copy, the bypass
-and any landing read all see the corrected flit, CRC bytes included.
+Every received beat lands in the next slot of a ring of 8 flop slots, kept
+or not, so the landing storage needs no flit identifier from ``mrt_lrx``. A
+slot is four rows of 512 bits, one per beat. A row is loaded only from
+``rxeb_rd_data``, through its own clock gate (32 per direction), so the
+16,384 storage flops need no load mux. They hold data only and are not reset.
 Kept flits get an entry from the free list, are copied into the RAM as two
 beat pairs in even cycles, in decision order, and are appended to their stack
-queue. Slots are released in ring order once the copy is written and neither
-a landing read nor the bypass still uses them.
+queue.
+
+A correction is never written into the slot. At the decision the slot gets a
+patch record instead: ``lrx_commit_fix_hdr`` and the four byte positions and
+values of ``lrx_commit_fix_bytes`` and ``lrx_commit_fix_values``, or an empty
+record for a clean flit. One select reads a beat pair (1,024 bits) of a slot
+and applies its record on the way out. In pair 0 the corrected header
+replaces bytes 0 to 3, and every value whose position is 4 to 255 is XORed
+into its byte when the byte falls in the pair. Values at bytes 0 to 3 are
+dropped when the record is written, because the corrected header already
+contains them. XORing them as well would bring back the received header, the
+outgoing CRC update would then be wrong and every replay of the flit would
+fail the same way. For example, a flit with symbol errors at bytes 0, 2 and
+100 reads back with the corrected header in bytes 0 to 3 and byte 100 XORed
+with its value, and its RAM copy holds the same.
+
+The RAM copy takes the select in even cycles and the reads of ``mrt_txs`` in
+odd cycles, in step with the write and read phases of the RAM. A read of an
+entry whose copy is not written yet is served from its landing slot: the
+select fetches pair 0 in the accepting cycle and pair 1 two cycles later into
+a 1,024-bit read word, which stands in for the RAM's read data. The RAM thus
+holds the corrected flit, and ``mrt_txs`` sees a landing read exactly as a
+RAM read. There is no bypass port. A flit that finds its stack queue empty is
+read like any other, from its landing slot, as soon as its queue shows it.
+The lookup finds only slots that are decided and not yet copied, so no read
+takes a slot in its decision cycle, when the record of the slot's previous
+flit is still in place.
+
+Slots are released in ring order once the copy is written and no landing read
+still has its second pair to fetch from them. A read that starts from the
+landing finishes from the landing, even if the copy is written meanwhile.
 
 A correction delays the copies of the flits behind it, and with back-to-back
 payload flits the copies stay that much behind until a NOP or a gap lets them
-catch up. Eight slots cover this with one spare. tb_sfb decides a corrected
+catch up. Eight slots cover this with a spare. tb_sfb decides a corrected
 flit 14 cycles after its closing beat, three more than the RTL, and sees at
 most 7 slots in use, the one filling included.
 
-The landing storage is the largest block of the design. In make synth it
-comes to about 184,000 cells per direction, over a fifth of all cells and
-more area than the eight RAM macros it feeds. That is the price of keeping it
-in flops. Each of the 16,384 storage flops has a load mux for the beat write
-and the correction patch, and three slot selects of 2,048 bits from 8 slots
-read the ring: the RAM copy, the landing read of the transmit side and the
-bypass. We keep flops because landing slots in RAM entries would need a third
-row of macros or fewer credits and would put a RAM read into the bypass
-(design review DR-11). A smaller form would apply the correction on the copy
-and read paths instead of in the slot, and share one slot select between the
-RAM copy and the landing read. Neither has been built.
+The landing storage was the largest block of the design. In make synth the
+earlier form, with a load mux on every storage flop for the beat write and
+the correction patch and three slot selects of the ring (the RAM copy, the
+landing read and a whole-flit bypass of 2,048 bits), came to about 184,000
+cells per direction, more area than the eight RAM macros it feeds. A
+synthesis of ``mrt_sfb_land`` alone with Yosys and ABC against the ASAP7 RVT
+typical libraries, without the cells the flow does not use, now gives about
+38,600 cells (9,200 um2), of which 17,408 are the storage flops and the read
+word and 33 are clock gates. The longest path runs from the slot pointers or
+the lookup through the select, the record fields and the patch into the RAM
+write data or the read word. It has about 11 gate levels besides the buffers
+that spread the select over 1,024 bits. Placed alone and buffered by
+OpenROAD at the slow corner, it arrives after 2.15 ns, which leaves about
+20 ps of the period once the 50 ps write setup of the RAM is counted. Most of
+that time is wire buffering, so the path needs watching in the mrt_sfb
+layout. We keep flops because landing slots in RAM entries would need a third
+row of macros or fewer credits and would put a RAM read in front of every
+early read (design review DR-11).
 
 The RAM is ``mrt_ram_sp`` of 2 x SFB_DEPTH words of 1,024 bits, two words per
 flit (128 x 1,024 at the default). With ``MRT_ASAP7_MACROS`` it is a grid of
@@ -559,7 +593,8 @@ fdec_fix_valid      1     pulse, exactly 8 cycles after the verdict of every fli
                           with fdec_fixable, in verdict order
 fdec_fix_bytes      32    corrected byte positions, 8 bits each, codeword 0 first,
                           unused slots 0
-fdec_fix_values     32    their error values, XORed into the landing copy
+fdec_fix_values     32    their error values, XORed into the flit as it leaves
+                          landing storage
 fdec_fix_count      3     number of corrected bytes (1 to 4). 0 means the flit is
                           uncorrectable
 =================== ===== =========================================================
@@ -576,8 +611,8 @@ Signal                Width Dir Meaning
 lrx_commit_valid      1     out pulse: decision on the oldest landed flit, in order
 lrx_commit_keep       1     out 1 commit as payload of lrx_commit_stack, 0 discard
 lrx_commit_stack      2     out stack of a committed flit
-lrx_commit_fix        1     out the decided flit is corrected: XOR the values into
-                                its landing slot
+lrx_commit_fix        1     out the decided flit is corrected: its landing slot
+                                keeps the values and the header as a patch record
 lrx_commit_fix_bytes  32    out byte positions, as fdec_fix_bytes
 lrx_commit_fix_values 32    out error values, 0 in unused slots
 lrx_commit_fix_hdr    32    out corrected header of the decided flit, valid with
@@ -665,33 +700,16 @@ txs_rd_entry        EW     in
 sfb_rd_ready        1      out the request is accepted in this cycle
 sfb_rd_valid        1      out a beat of the read flit
 sfb_rd_idx          2      out its index
-sfb_rd_data         B      out the beat as received (old header and CRC)
+sfb_rd_data         B      out the beat of the corrected flit (old header and CRC)
 =================== ====== === ====================================================
 
 A committed flit is at the head of its queue from the cycle after its commit
-decision. A RAM read returns beats 0 to 3 on four consecutive cycles starting
-SFB_RD_LAT = 2 cycles after the accepting cycle. sfb_rd_ready is high only in
-the cycles that line up with the RAM's read phase, and a read of an entry
-whose RAM write has not finished is served from landing storage with the same
-timing.
-
-The bypass saves the RAM read for a flit that finds its stack queue empty.
-
-=================== ====== === ====================================================
-Signal              Width  Dir Meaning
-=================== ====== === ====================================================
-sfb_byp_valid       1      out pulse, the cycle after a commit that found its stack
-                               queue empty: the flit is the head of that queue
-sfb_byp_stack       2      out its stack
-sfb_byp_entry       EW     out its entry
-sfb_byp_flit        2048   out the flit from landing storage, held for at least
-                               four cycles after sfb_byp_valid
-=================== ====== === ====================================================
-
-Only one bypass flit is on offer at a time. A commit that finds its queue
-empty gets sfb_byp_valid only if the previous sfb_byp_valid was at least 5
-cycles earlier, and otherwise mrt_txs reads the flit like any other.
-sfb_rd_ready is high in every odd cycle except the one in which the second
+decision and can be read from that cycle on, whether or not its RAM copy is
+written. A read returns beats 0 to 3 on four consecutive cycles starting
+SFB_RD_LAT = 2 cycles after the accepting cycle, and every read gives the
+corrected flit. A read of an entry whose RAM write has not finished is served
+from landing storage with the same timing. sfb_rd_ready is high in every odd
+cycle, in line with the RAM's read phase, except the one in which the second
 beat pair of an accepted read is fetched, so back-to-back reads are accepted
 every four cycles.
 
@@ -707,10 +725,6 @@ return lets the upstream neighbor land new flits before the drain reaches the
 queues. sfb_empty is high when every entry is free. Landing slots
 awaiting a decision are not counted, because NOPs pass through them all the
 time.
-
-mrt_txs takes a bypass flit by popping it from its queue in the cycle of
-sfb_byp_valid or in one of the next three cycles, and then sends its beats from
-sfb_byp_flit. A later replay of the flit reads the RAM like any other.
 
 mrt_sfb credits to the mrt_txs of the port that fills it
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -910,10 +924,11 @@ receive input register, deskew, remap, descramble, tag       4
 elastic buffer at nominal fill, crossing included            5
 beats 1 to 3 of the flit                                     3
 syndrome and CRC final, verdict                              2
-commit and slot decision (bypass)                            1
+commit and slot decision                                     1
 header rewrite, scramble and steer, output register          3
 best case                                                    18
 transmit slot alignment                                      up to 3
+landing read phase and read, overlapping the slot alignment  up to 3
 correction path, corrected flit and flits waiting behind it  up to 9
 =========================================================== ======
 
@@ -927,5 +942,11 @@ dst_data holds between pulses. Both resets must be asserted together.
 ``mrt_sync`` synchronizes each bit on its own, so a multi-bit value through it
 must be gray coded or held stable. ``mrt_rst_sync`` asserts asynchronously and
 releases on the second rising edge. ``mrt_ram_sp`` is described under mrt_sfb,
-and ``mrt_clkgate`` is a latch-based clock gate that stands in for the library
-cell in simulation.
+and ``mrt_clkgate`` is the clock gate of the landing rows. With
+``MRT_ASAP7_MACROS`` it is the library cell ICGx1_ASAP7_75t_R, whose latch
+holds the enable while the clock is high. Otherwise a flop on the falling edge
+takes the enable and is ANDed with the clock, so there is no latch in the RTL.
+That model needs the enable to settle before the falling edge, which holds for
+an enable decoded from rising-edge flops, and tb_sfb changes its inputs a
+quarter period after the rising edge for that reason. OpenSTA times the gated
+clocks through the cell, so syn/constraints.sdc needs nothing for them.

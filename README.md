@@ -26,8 +26,9 @@ credits, so each neighbor sees an ordinary link partner.
   corrected flit checked by a linear update. CRC-32 per beat, sequence check
   with one NAK per error event, cumulative ACK on every flit, replay timer.
 - Store-and-forward buffer of 64 flits per direction in SRAM, with flop
-  landing storage, per-stack queues, four reserved entries per stack, a shared
-  pool with per-stack caps, cumulative credits and a bypass for an empty queue.
+  landing storage that serves reads until the RAM copy is written, per-stack
+  queues, four reserved entries per stack, a shared pool with per-stack caps
+  and cumulative credits.
 - Replay ring of 64 descriptors per port with its own pointers, go-back-N,
   NAK take-back of slots not yet on the wire.
 - Transmit scheduler with deficit round robin over stacks, NOPs, skip sets,
