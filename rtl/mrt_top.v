@@ -440,9 +440,6 @@ module mrt_top #(
   wire sfb_ab_empty;
   wire sfb_ba_empty;
 
-  // The bypass outputs stay open, because mrt_txs reads every flit through the
-  // read port.
-  /* verilator lint_off PINCONNECTEMPTY */
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
       .SFB_DEPTH (SFB_DEPTH)
@@ -471,10 +468,6 @@ module mrt_top #(
       .sfb_rd_valid         (b_txbuf_rd_valid),
       .sfb_rd_idx           (b_txbuf_rd_idx),
       .sfb_rd_data          (b_txbuf_rd_data),
-      .sfb_byp_valid        (),
-      .sfb_byp_stack        (),
-      .sfb_byp_entry        (),
-      .sfb_byp_flit         (),
       .sfb_cr_count         (a_rxbuf_cr_count),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -513,10 +506,6 @@ module mrt_top #(
       .sfb_rd_valid         (a_txbuf_rd_valid),
       .sfb_rd_idx           (a_txbuf_rd_idx),
       .sfb_rd_data          (a_txbuf_rd_data),
-      .sfb_byp_valid        (),
-      .sfb_byp_stack        (),
-      .sfb_byp_entry        (),
-      .sfb_byp_flit         (),
       .sfb_cr_count         (b_rxbuf_cr_count),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -526,7 +515,6 @@ module mrt_top #(
       .sfb_dropped          (a_txbuf_dropped),
       .sfb_empty            (sfb_ba_empty)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // low-power coordination
   mrt_lpc u_lpc (
