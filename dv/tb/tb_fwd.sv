@@ -374,7 +374,9 @@ module tb_fwd #(
   end
   /* verilator lint_on BLKSEQ */
 
-  // the transmit slot grid repeats every four cycles, so latency mod 4 is the slot phase
+  // The slot phase of a clean flit is taken from the transmit slot grid of its port (see
+  // slot_phase), over both ports together. A neighbor slower than clk meets only some phases of
+  // its own port, because the transmitter moves its slots onto the flits with skip sets.
   function automatic void report_latency();
     string line;
     string names[2];
@@ -387,9 +389,9 @@ module tb_fwd #(
       for (int c = 0; c < 64; c++) begin
         if (lat_hist[k][c] > 0) begin
           line = {line, $sformatf(" %0d:%0d", c, lat_hist[k][c])};
-          phases[c%4] = 1'b1;
         end
       end
+      if (k == 0) phases = land_phases_met();
       $display("latency %s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
                names[k], lat_count[k], lat_worst[k], popcount18({14'd0, phases}), line);
       if (check_latency && k == 0)

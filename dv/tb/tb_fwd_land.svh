@@ -235,9 +235,16 @@
       land_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
       land_deskew[1].route[lane] = u_ch_b_rx.route[lane];
     end
-    if (test.substr(0, 4) == "land_") land_watch = 1'b1;
+    if (test.substr(0, 4) == "land_" || test == "latency") land_watch = 1'b1;
     if (test == "land_header") fix_watch = 1'b1;
   end
+
+  function automatic bit [3:0] land_phases_met();
+    bit [3:0] met = '0;
+    for (int p = 0; p < 2; p++)
+    for (int k = 0; k < LAND_PHASES; k++) if (land_count[p][k] > 0) met[k] = 1'b1;
+    return met;
+  endfunction
 
   function automatic void report_land_latency();
     for (int p = 0; p < 2; p++) begin
