@@ -17,6 +17,12 @@ class tb_nbr_link extends tb_nbr_link_base;
 
   localparam int RECORD_LIMIT = 200000;
 
+  // header faults, one field of one flit set wrong before its CRC
+  localparam int FAULT_ACK = 1;  // ACK of the previous flit plus an offset
+  localparam int FAULT_NAK = 2;  // the same, with the NAK bit set
+  localparam int FAULT_CREDIT = 3;  // credit_stack field, count of a base stack plus an offset
+  localparam int FAULT_NOP_BEHIND = 4;  // NOP naming our oldest unacknowledged seq minus one
+
   // knobs
   int port;  // 0 neighbor A, 1 neighbor B, carried in the payload tag
   int window;  // largest number of unacknowledged payload flits, 1 to 127
@@ -78,6 +84,14 @@ class tb_nbr_link extends tb_nbr_link_base;
   bit [8:0] lag_field[$];
   longint drop_seq[$];
   int drop_arrival[$];
+
+  // header faults waiting for a flit, and the headers sent with them
+  int fault_kind[$];
+  bit [1:0] fault_field[$];
+  int fault_base[$];
+  bit [7:0] fault_offset[$];
+  bit [31:0] fault_header[$];
+  longint fault_slot[$];
 
   // time and statistics
   longint slot;
@@ -248,6 +262,15 @@ class tb_nbr_link extends tb_nbr_link_base;
     drop_arrival.push_back(arrival);
   endfunction
 
+  // A fault waits for the next flit without a NAK, and a NOP fault for the next NOP. The credit
+  // count of a fault is taken from the base stack when the flit is built.
+  function void add_fault(int kind, int field = 0, int base = 0, int offset = 0);
+    fault_kind.push_back(kind);
+    fault_field.push_back(2'(field));
+    fault_base.push_back(base);
+    fault_offset.push_back(8'(offset));
+  endfunction
+
   function longint unacked();
     return next_seq - oldest;
   endfunction
@@ -356,6 +379,13 @@ class tb_nbr_link extends tb_nbr_link_base;
     int chosen;
     int position;
     bit [8:0] field;
+    int fault;
+    bit [1:0] fault_cr_stack;
+    int fault_cr_base;
+    bit [7:0] offset;
+    longint ack_before;
+    bit [7:0] ack_field;
+    bit [7:0] count_field;
 
     slot++;
     tx_count++;
@@ -435,6 +465,7 @@ class tb_nbr_link extends tb_nbr_link_base;
         corrupt = 1'b1;
       end
     end
+    ack_before = ack_wire;
     while (ack_wire < ack) begin
       ack_wire++;
       if (commit_stack.size() > 0) begin
@@ -442,12 +473,37 @@ class tb_nbr_link extends tb_nbr_link_base;
         void'(commit_stack.pop_front());
       end
     end
-    cr_stack = pick_credit_stack();
-    credit_stack = cr_stack;
-    credit_wire[cr_stack] = shown.grant[cr_stack];
 
-    flit[31:0] =
-        tb_pkg::make_hdr(kind, stack, seq, 8'(ack_wire), nak, cr_stack, 8'(credit_wire[cr_stack]));
+    // header fault
+    fault = 0;
+    if (fault_kind.size() > 0 && !nak && (fault_kind[0] != FAULT_NOP_BEHIND ||
+                                          kind == tb_pkg::TYPE_NOP)) begin
+      fault = fault_kind.pop_front();
+      fault_cr_stack = fault_field.pop_front();
+      fault_cr_base = fault_base.pop_front();
+      offset = fault_offset.pop_front();
+    end
+    ack_field = 8'(ack_wire);
+    if (fault == FAULT_ACK || fault == FAULT_NAK) ack_field = 8'(ack_before) + offset;
+    if (fault == FAULT_NAK) nak = 1'b1;
+    if (fault == FAULT_NOP_BEHIND) seq = 8'(oldest - 1);
+
+    // the count carried by a credit fault is not ours, so credit_wire keeps the last true one
+    if (fault == FAULT_CREDIT) begin
+      cr_stack = fault_cr_stack;
+      count_field = 8'(credit_wire[fault_cr_base]) + offset;
+    end else begin
+      cr_stack = pick_credit_stack();
+      credit_stack = cr_stack;
+      credit_wire[cr_stack] = shown.grant[cr_stack];
+      count_field = 8'(credit_wire[cr_stack]);
+    end
+
+    flit[31:0] = tb_pkg::make_hdr(kind, stack, seq, ack_field, nak, cr_stack, count_field);
+    if (fault != 0) begin
+      fault_header.push_back(flit[31:0]);
+      fault_slot.push_back(slot);
+    end
     flit = tb_pkg::flit_set_crc(flit);
     if (corrupt) begin
       flit[8*tb_pkg::CRC_BYTE] = ~flit[8*tb_pkg::CRC_BYTE];
