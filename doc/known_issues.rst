@@ -171,15 +171,16 @@ failing.
        gives 100 % of lines and branches in most units and at least 96.6 %
        of lines and 92.9 % of branches in every unit but one. mrt_port, the
        only file of the top unit with points (mrt_top has none), reaches
-       52 of 60 lines (86.7 %) and 10 of 10 branches. The lines missed are
+       52 of 60 lines (86.7 %) and 10 of 10 branches. The lines missed were
        the error log entries for an ACK or NAK outside the window, a credit
-       count outside the window and a NOP sequence number behind E, because
-       no top-level test makes a neighbor send them (tb_lrx and tb_txs do,
-       at the unit). All 58 cover points of doc/test_plan.rst are hit. Until
-       tests of those three errors at the ports exist, make coverage fails,
-       so .ci/run runs make lint test elab formal mutants without it. The
-       run of tb_fwd link_down_busy (next row) wrote no coverage data and
-       make coverage reports that as a failure too.
+       count outside the window and a NOP sequence number behind E, which
+       no top-level test sent at the time (tb_lrx and tb_txs do, at the
+       unit). tb_fwd proto_errors and proto_errors_stacks2 now have the
+       neighbors send all three at both ports, and in those two runs
+       mrt_port hits 14 lines that tb_fwd flow does not. make coverage has
+       not been run on a full make test since, so .ci/run still runs make
+       lint test elab formal mutants without it. All 58 cover points of
+       doc/test_plan.rst are hit.
    * - tb_fwd link_down_busy with its own seed
      - With the seed of its name (288877342) and random initial state the
        run fails its error log check. After the link down the log holds a
