@@ -181,15 +181,15 @@ failing.
        not been run on a full make test since, so .ci/run still runs make
        lint test elab formal mutants without it. All 58 cover points of
        doc/test_plan.rst are hit.
-   * - tb_fwd link_down_busy with its own seed
-     - With the seed of its name (288877342) and random initial state the
-       run fails its error log check. After the link down the log holds a
-       sequence gap (0x03) logged earlier in the run instead of the
-       no-progress record the test expects, whose detail names entry 48 and
-       sequence number 28. The run passed with the default seed before every
-       run had its own seed. Whether the gap is a legal event of this run
-       (the test then needs to clear the log before the link down) or a
-       fault in the retimer has not been analysed.
+   * - Sequence gap after a retrain in tb_fwd link_down_busy
+     - The sequence gap (0x03) that took the place of the no-progress record
+       is logged by port B right after the first retrain of hop B, when
+       neighbor B, having lost its flits in flight to the retrain, sends
+       NOPs naming its next new flit (34 past E) from its SDS until its own
+       receiver is active and it starts the replay. The specification makes
+       such a NOP a gap, so the test now clears the log once the last
+       retrain before the link down has settled, and the run passes with
+       the seed of its name.
    * - CI run time
      - .ci/run was not timed whole. On a clean clone with an empty HOME,
        make lint and make test together took 15 min 38 s and 7,068 CPU-s on
@@ -197,8 +197,8 @@ failing.
        with coverage points). The optimized builds now use -O1 in place of
        Verilator's -Os, because with coverage points gcc took over ten
        minutes on single 1.2 MB files of tb_fwd and tb_top at -Os and 9 s at
-       -O1. That run stopped at make test on tb_fwd link_down_busy (row
-       above), which is now listed as known failing. make elab, make mutants
+       -O1. That run stopped at make test on tb_fwd link_down_busy, whose
+       test has since been corrected (row above). make elab, make mutants
        (29 killed, M006 waived) and make formal were then run on the same
        clone side by side and passed. Their CPU time was not measured
        there. A whole make formal took 1,628 CPU-s earlier on a shared

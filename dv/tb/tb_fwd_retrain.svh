@@ -643,6 +643,7 @@ endtask
 // arrivals kind the buffer toward B is full of queued flits at the link down, and neighbor A
 // lands new flits while the queues are discarded.
 localparam int DOWN_WAIT_MAX = 200000;
+localparam int DOWN_LOG_SETTLE = 200;
 
 // the retimer's link down of hop B, seen on irq with only that status bit enabled
 bit down_watch = 1'b0;
@@ -671,6 +672,7 @@ task automatic run_link_down(input string kind);
   longint sends;
   longint lost_total;
   longint planted_at;
+  int retrains_before;
   longint first_after;
   int index;
   int word_at;
@@ -730,6 +732,7 @@ task automatic run_link_down(input string kind);
   down_at = -1;
   down_watch = 1'b1;
   planted_at = cycles;
+  retrains_before = u_nbr_b.retrains;
   lb.stall[0] = 1'b0;
   retrain_kind = "link_down";
 
@@ -737,6 +740,19 @@ task automatic run_link_down(input string kind);
   while (u_nbr_b.rx_crc_bad == crc_bad && cycles < watchdog - 50000) @(posedge clk);
   seq = 8'(lb.expect_seq);
   $display("%0t neighbor B failed seq %0d", $realtime, seq);
+
+  // A retrain loses the flits of neighbor B in flight, and B then sends NOPs naming its next new
+  // flit from its SDS until its own receiver is active and it starts the replay. Such a NOP is a
+  // sequence gap that the retimer logs when the log is empty, so the log is cleared again once
+  // the last retrain before the link down has settled.
+  while (!(u_nbr_b.retrains - retrains_before >= RT_RETRAIN_LIMIT && u_nbr_b.state == ST_ACTIVE) &&
+         lb.clears < 2 && cycles - planted_at < DOWN_WAIT_MAX && cycles < watchdog - 50000)
+    @(posedge clk);
+  repeat (DOWN_LOG_SETTLE) @(posedge clk);
+  check(down_at < 0 && lb.clears < 2, "hop B went down before its last retrain settled");
+  apb_write(RT_ERRLOG_CODE, 32'h8000_0000);
+  $display("%0t error log cleared after retrain %0d of hop B", $realtime,
+           u_nbr_b.retrains - retrains_before);
 
   // retrains to the limit, then link down and a fresh link-up
   while (lb.clears < 2 && cycles - planted_at < DOWN_WAIT_MAX && cycles < watchdog - 50000)
