@@ -164,24 +164,25 @@ failing.
        gives 100 % of lines and branches in most units and at least 96.6 %
        of lines and 92.9 % of branches in every unit but one. mrt_port, the
        only file of the top unit with points (mrt_top has none), reaches
-       52 of 60 lines (86.7 %) and 10 of 10 branches. The lines missed are
+       52 of 60 lines (86.7 %) and 10 of 10 branches. The lines missed were
        the error log entries for an ACK or NAK outside the window, a credit
-       count outside the window and a NOP sequence number behind E, because
-       no top-level test makes a neighbor send them (tb_lrx and tb_txs do,
-       at the unit). All 58 cover points of doc/test_plan.rst are hit. Until
-       tests of those three errors at the ports exist, make coverage fails,
-       so .ci/run runs make lint test elab formal mutants without it. The
-       run of tb_fwd link_down_busy (next row) wrote no coverage data and
-       make coverage reports that as a failure too.
-   * - tb_fwd link_down_busy with its own seed
-     - With the seed of its name (288877342) and random initial state the
-       run fails its error log check. After the link down the log holds a
-       sequence gap (0x03) logged earlier in the run instead of the
-       no-progress record the test expects, whose detail names entry 48 and
-       sequence number 28. The run passed with the default seed before every
-       run had its own seed. Whether the gap is a legal event of this run
-       (the test then needs to clear the log before the link down) or a
-       fault in the retimer has not been analysed.
+       count outside the window and a NOP sequence number behind E, which
+       no top-level test sent at the time (tb_lrx and tb_txs do, at the
+       unit). tb_fwd proto_errors and proto_errors_stacks2 now have the
+       neighbors send all three at both ports, and in those two runs
+       mrt_port hits 14 lines that tb_fwd flow does not. make coverage has
+       not been run on a full make test since, so .ci/run still runs make
+       lint test elab formal mutants without it. All 58 cover points of
+       doc/test_plan.rst are hit.
+   * - Sequence gap after a retrain in tb_fwd link_down_busy
+     - The sequence gap (0x03) that took the place of the no-progress record
+       is logged by port B right after the first retrain of hop B, when
+       neighbor B, having lost its flits in flight to the retrain, sends
+       NOPs naming its next new flit (34 past E) from its SDS until its own
+       receiver is active and it starts the replay. The specification makes
+       such a NOP a gap, so the test now clears the log once the last
+       retrain before the link down has settled, and the run passes with
+       the seed of its name.
    * - CI run time
      - .ci/run was not timed whole. On a clean clone with an empty HOME,
        make lint and make test together took 15 min 38 s and 7,068 CPU-s on
@@ -189,8 +190,8 @@ failing.
        with coverage points). The optimized builds now use -O1 in place of
        Verilator's -Os, because with coverage points gcc took over ten
        minutes on single 1.2 MB files of tb_fwd and tb_top at -Os and 9 s at
-       -O1. That run stopped at make test on tb_fwd link_down_busy (row
-       above), which is now listed as known failing. make elab, make mutants
+       -O1. That run stopped at make test on tb_fwd link_down_busy, whose
+       test has since been corrected (row above). make elab, make mutants
        (29 killed, M006 waived) and make formal were then run on the same
        clone side by side and passed. Their CPU time was not measured
        there. A whole make formal took 1,628 CPU-s earlier on a shared

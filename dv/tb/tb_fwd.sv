@@ -714,6 +714,7 @@ module tb_fwd #(
   `include "tb_fwd_retrain.svh"
   `include "tb_fwd_lp.svh"
   `include "tb_fwd_land.svh"
+  `include "tb_fwd_proto.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -721,7 +722,7 @@ module tb_fwd #(
   // Each group of tests runs from its own initial block, started once setup is done, so
   // that Verilator makes one coroutine per group. A single coroutine holding every test
   // is too large for gcc to optimize.
-  localparam int TEST_GROUPS = 5;
+  localparam int TEST_GROUPS = 6;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -778,6 +779,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     run_land_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_proto_group(test, found);
     end_test_group(found);
   end
 
