@@ -171,11 +171,18 @@ tb_channel #(
 
 
 // core clock, and each neighbor's reference with the copy forwarded to the retimer
-function automatic realtime half_period(input string plusarg);
-  int ppm;
-  if (!$value$plusargs({plusarg, "=%d"}, ppm)) ppm = 0;
-  return PERIOD * (1.0 - real'(ppm) * 1.0e-6) / 2.0;
+real ppm_offset[2];  // neighbor A and B, from plusargs, and tests may move them in mid-run
+
+function automatic realtime half_period(input int port);
+  return PERIOD * (1.0 - ppm_offset[port] * 1.0e-6) / 2.0;
 endfunction
+
+initial begin
+  int ppm;
+  ppm_offset = '{0.0, 0.0};
+  if ($value$plusargs("ppm_a=%d", ppm)) ppm_offset[0] = real'(ppm);
+  if ($value$plusargs("ppm_b=%d", ppm)) ppm_offset[1] = real'(ppm);
+end
 
 initial begin
   #(0.3ns);
@@ -190,9 +197,9 @@ end
 /* verilator lint_off ZERODLY */  // half periods come from plusargs
 initial begin
   realtime half;
-  half = half_period("ppm_a");
   #(0.9ns);
   forever begin
+    half = half_period(0);
     nclk_a = 1'b1;
     #(FORWARD_PHASE);
     a_rx_clk = 1'b1;
@@ -206,9 +213,9 @@ end
 
 initial begin
   realtime half;
-  half = half_period("ppm_b");
   #(1.6ns);
   forever begin
+    half = half_period(1);
     nclk_b = 1'b1;
     #(FORWARD_PHASE);
     b_rx_clk = 1'b1;
