@@ -72,6 +72,7 @@ module tb_nbr_phy #(
   int sb_error_next;
   int lp_answer_delay;  // cycles from LP_GRANT to our answer
   bit lp_confirm_forced;  // answer LP_CONFIRM even with payload sent or unacknowledged
+  int sds_skips;  // skip sets sent between the SDS and the first flit
 
   // ------------------------------------------------------------------
   // status for tests
@@ -175,6 +176,7 @@ module tb_nbr_phy #(
   bit tx_half;
   int tx_beat;
   int skip_count;
+  int lead_skips;
   bit [2047:0] tx_flit;
   bit [511:0] tx_beat_data;
   bit [22:0] tx_lfsr[LOGICAL_LANES];
@@ -446,6 +448,7 @@ module tb_nbr_phy #(
     sb_error_next = 0;
     lp_answer_delay = 0;
     lp_confirm_forced = 1'b0;
+    sds_skips = 0;
     retrain_request = 1'b0;
     sb_restart_request = 1'b0;
     lp_request_asked = 1'b0;
@@ -1079,9 +1082,10 @@ module tb_nbr_phy #(
     bit [511:0] beat;
     bit [ 22:0] lfsr;
     bit [ 31:0] keys;
-    if (tx_beat == 0 && skip_count >= skip_interval) begin
+    if (tx_beat == 0 && (skip_count >= skip_interval || lead_skips > 0)) begin
       for (int l = 0; l < LOGICAL_LANES; l++) beat[32*l+:32] = SKIP_WORD;
       skip_count = 0;
+      if (lead_skips > 0) lead_skips--;
       tx_skips++;
       return beat;
     end
@@ -1136,6 +1140,7 @@ module tb_nbr_phy #(
           tx_half = 1'b0;
           tx_beat = 0;
           skip_count = 0;
+          lead_skips = sds_skips;
           for (int l = 0; l < LOGICAL_LANES; l++) tx_lfsr[l] = scr_seed(l);
         end
       end
@@ -1203,6 +1208,7 @@ module tb_nbr_phy #(
       tx_half = 1'b0;
       tx_beat = 0;
       skip_count = 0;
+      lead_skips = 0;
       tx_flit = '0;
       tx_beat_data = '0;
       sb_reset_transport();
