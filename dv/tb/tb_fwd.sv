@@ -715,6 +715,7 @@ module tb_fwd #(
   `include "tb_fwd_lp.svh"
   `include "tb_fwd_land.svh"
   `include "tb_fwd_proto.svh"
+  `include "tb_fwd_frame.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -722,7 +723,7 @@ module tb_fwd #(
   // Each group of tests runs from its own initial block, started once setup is done, so
   // that Verilator makes one coroutine per group. A single coroutine holding every test
   // is too large for gcc to optimize.
-  localparam int TEST_GROUPS = 6;
+  localparam int TEST_GROUPS = 7;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -786,6 +787,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     run_proto_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_frame_group(test, found);
     end_test_group(found);
   end
 
