@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added the
-cases R-1 to R-5, and a review of the elastic buffer redesign the cases EB-1
-to EB-5. Each row gives the failing case, its severity, the fix now
+cases R-1 to R-5, a review of the elastic buffer redesign the cases EB-1
+to EB-5, and a review of the smaller landing storage the cases LS-1 to LS-3.
+Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
 known-issues list carries the feature it waits for.
@@ -214,3 +215,47 @@ known-issues list carries the feature it waits for.
      - The read side starts at the set distance behind the first pointer it
        sees when the fill is already past it.
      - tb_rxeb rxreset and corereset runs; tb_fwd retrain_rx_reset_eb4
+
+   * - LS-1
+     - A symbol error at byte 2 (the ACK field) is corrected. The patch
+       record replaces the header and then XORs the error value at byte 2
+       again, which writes the received header back. The RAM and the
+       landing read carry a wrong header, the outgoing CRC update is off and
+       every replay fails the same way.
+     - high
+     - The header is replaced from the corrected header alone, and values
+       are XORed only at byte positions 4 to 255 (values at 0 to 3 are
+       dropped when the record is written). A slot is never read in its
+       decision cycle, so no read sees the previous occupant's record.
+     - mrt_sfb_chk (pair-0 header and whole read words against the record,
+       no read in the decision cycle); tb_sfb d64s4_ls1_s28 and
+       d16s1_ls1_s29 (errors at bytes 2 and 0, read from the landing, from
+       the RAM and again as a replay); tb_fwd land_header (corrected header
+       symbols forwarded from the landing, from the RAM behind a backlog and
+       as replays, every copy checked at neighbor B)
+
+   * - LS-2
+     - The landing read costs a clean flit up to three cycles. If a chosen
+       flit that is not ready yet could lose its slot to a NOP, the worst
+       slot phase reaches 24 or 25 cycles.
+     - low
+     - No NOP starts while a flit is chosen, waits for the read phase or is
+       being read, or while a replay is pending, so the wire waits on skip
+       sets and the read overlaps the slot alignment. The budget has a row
+       for the landing read.
+     - mrt_txs_chk a_nop_keeps_slot; tb_fwd land_phase_skew0 and
+       land_phase_skew_max (clean latency per transmit slot phase at 16
+       lanes), latency_skew0, latency_skew_max and fix_latency. The same
+       runs at 8 lanes miss the limits (known issues).
+
+   * - LS-3
+     - After an elastic buffer restart, beats 2 and 3 of a flit arrive
+       without 0 and 1. Its closing beat is suppressed by the four-beat rule,
+       so the flit vanishes with no count and the NAK comes a flit later.
+     - low
+     - A closing beat less than four flit beats after the last one that
+       ended a flit is too early. mrt_port marks it with its own tag, which
+       fdec, lrx and the landing storage take for a skip beat, and mrt_lrx
+       raises a framing event with a NAK, PROTO_ERR and log code 0x0F.
+     - mrt_lrx_chk a_close_spacing; tb_lrx early_truncated, early_garbage,
+       early_burst, early_random, early_back_to_back and early_outages
