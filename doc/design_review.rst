@@ -258,4 +258,9 @@ known-issues list carries the feature it waits for.
        fdec, lrx and the landing storage take for a skip beat, and mrt_lrx
        raises a framing event with a NAK, PROTO_ERR and log code 0x0F.
      - mrt_lrx_chk a_close_spacing; tb_lrx early_truncated, early_garbage,
-       early_burst, early_random, early_back_to_back and early_outages
+       early_burst, early_random, early_back_to_back and early_outages;
+       tb_fwd frame_eb_near_skip_a (elastic buffer restarts beside skip sets
+       give too-early closing beats, counted and logged at the ports),
+       frame_eb_over_a, frame_eb_under_b, frame_eb_over_width8,
+       frame_garbage_a, frame_garbage_width8_b and frame_word_drop (no good
+       flit lost or duplicated, counters and log)

@@ -200,18 +200,17 @@ failing.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
-       from make test. The table holds 28 rows. M011 and M018 left it when
+       from make test. The table holds 30 rows. M011 and M018 left it when
        their lines went away, and M002 and M006 (M006 was waived as
        equivalent) with the bypass of mrt_sfb. M031 (control,
        mrt_sfb_land.v) and M032 (datapath, mrt_lrx_fix.v) were drawn from
-       the correction-path files with the --files option of
-       scripts/mutants.py. Both were first run
-       against their whole unit run lists (scripts/mutants.py run M031 M032).
-       M031 failed all 25 tb_sfb runs on the landing overflow assertion and
-       M032 failed the four corrected runs of tb_lrx, so no new test was
-       needed, and their test column now names one of those runs. In make
-       mutants after a full make test, 29 rows were killed by their named run
-       and M006 was waived as equivalent, before M002 and M006 left.
+       the correction-path files, and M033 (control) and M034 (datapath)
+       from the rebuilt landing storage, with the --files option of
+       scripts/mutants.py. Each was first run against its whole unit run
+       list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
+       landing overflow assertion, M032 the four corrected runs of tb_lrx,
+       and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
+       their test column names one of those runs. No row is waived.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
