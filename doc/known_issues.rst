@@ -12,6 +12,20 @@ failing.
 
    * - Item
      - Reason
+   * - Forwarding latency at 8 lanes
+     - The specification states its latency limits for 16 lanes, and the
+       design review (LS-2) asks for the same limits at 8 lanes. The design
+       misses them there, so tb_fwd land_phase_width8_skew0, land_phase_width8_skew_max and
+       fix_latency_width8 fail and are listed as known failing, with the RTL
+       at fault. Before the landing storage was rebuilt, clean flits took 24
+       to 32 cycles against 24, flits meeting a skip set 25 to 33 against 28,
+       and corrected flits and those behind them up to 40 against 36. At 8
+       lanes each beat takes two words, so beats 1 to 3 of the received flit
+       take six cycles instead of three, the first transmitted beat is
+       complete a cycle later, and a transmit slot is 8 cycles, so the slot
+       alignment can wait up to 7 cycles instead of 3. Meeting 24 would take
+       about 8 cycles out of the receive and transmit pipelines at 8 lanes.
+       No such change was attempted.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and
