@@ -73,6 +73,7 @@ module tb_nbr_phy #(
   int lp_answer_delay;  // cycles from LP_GRANT to our answer
   bit lp_confirm_forced;  // answer LP_CONFIRM even with payload sent or unacknowledged
   int sds_skips;  // skip sets sent between the SDS and the first flit
+  int gap_skips;  // most skip sets sent after a payload flit, drawn at random for each
 
   // ------------------------------------------------------------------
   // status for tests
@@ -178,6 +179,7 @@ module tb_nbr_phy #(
   int skip_count;
   int lead_skips;
   bit [2047:0] tx_flit;
+  bit tx_payload;
   bit [511:0] tx_beat_data;
   bit [22:0] tx_lfsr[LOGICAL_LANES];
 
@@ -208,6 +210,7 @@ module tb_nbr_phy #(
   int sb_sync_timer;
   bit sb_sync_reply_pending;
   bit [63:0] rng;
+  bit [63:0] skip_rng;
 
   // register access over the sideband
   bit [3:0] reg_tag;
@@ -449,6 +452,7 @@ module tb_nbr_phy #(
     lp_answer_delay = 0;
     lp_confirm_forced = 1'b0;
     sds_skips = 0;
+    gap_skips = 0;
     retrain_request = 1'b0;
     sb_restart_request = 1'b0;
     lp_request_asked = 1'b0;
@@ -461,6 +465,7 @@ module tb_nbr_phy #(
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = prng_seed(seed, NAME);
+    skip_rng = prng_seed(seed, {NAME, "_skips"});
     if ($value$plusargs({NAME, "_skip=%d"}, value)) skip_interval = value;
     if ($value$plusargs({NAME, "_idle=%d"}, value)) idle_limit = value;
     if ($value$plusargs({NAME, "_kill_tx=%h"}, mask)) kill_tx = mask;
@@ -468,6 +473,7 @@ module tb_nbr_phy #(
     if ($test$plusargs({NAME, "_width8"})) width8_forced = 1'b1;
     if ($value$plusargs({NAME, "_kept=%d"}, value)) kept_forced = value;
     if ($value$plusargs({NAME, "_sb_err=%d"}, value)) sb_error_percent = value;
+    if ($value$plusargs({NAME, "_gap_skips=%d"}, value)) gap_skips = value;
   end
 
   // ------------------------------------------------------------------
@@ -1090,7 +1096,9 @@ module tb_nbr_phy #(
       return beat;
     end
     if (tx_beat == 0) begin
-      tx_flit = seal_and_inject(link.next_tx_flit());
+      tx_flit = link.next_tx_flit();
+      tx_payload = tx_flit[1:0] == TYPE_PAYLOAD;
+      tx_flit = seal_and_inject(tx_flit);
       tx_flits++;
     end
     beat = tx_flit[512*tx_beat+:512];
@@ -1103,6 +1111,8 @@ module tb_nbr_phy #(
     end
     tx_beat = (tx_beat + 1) % 4;
     skip_count++;
+    if (tx_beat == 0 && tx_payload && gap_skips > 0)
+      lead_skips += prng_below(skip_rng, gap_skips + 1);
     return beat;
   endfunction
 
@@ -1210,6 +1220,7 @@ module tb_nbr_phy #(
       skip_count = 0;
       lead_skips = 0;
       tx_flit = '0;
+      tx_payload = 1'b0;
       tx_beat_data = '0;
       sb_reset_transport();
       sb_busy = 1'b0;
