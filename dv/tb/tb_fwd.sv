@@ -148,12 +148,20 @@ module tb_fwd #(
   // ------------------------------------------------------------------------------------------
   // port decoders: what the retimer sends, and what it receives once lane skew is undone
   // ------------------------------------------------------------------------------------------
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (mon_out[0] != null) begin
       mon_out[0].sample(a_tx_data, a_tx_idle, $realtime - PERIOD);
       mon_out[1].sample(b_tx_data, b_tx_idle, $realtime - PERIOD);
+      for (int p = 0; p < 2; p++) begin
+        if (mon_out[p].last_skip_time != harness_skip_seen[p]) begin
+          harness_skip_seen[p] = mon_out[p].last_skip_time;
+          tx_skip(4 + p, harness_skip_seen[p], mon_out[p].flit_count);
+        end
+      end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   always @(posedge a_rx_clk) begin
     if (mon_in[0] != null) begin
@@ -188,6 +196,8 @@ module tb_fwd #(
   int lat_count[2];
   int lat_worst[2];
   bit check_latency;
+  int tx_skip_interval = 1024;
+  real harness_skip_seen[2];
 
   // replay after NAK
   nak_check_t nak_pending[2][$];
@@ -313,7 +323,7 @@ module tb_fwd #(
     if (!arrive_time.exists(key)) return;
     latency = cycles_between(arrive_time[key], rec.time_first);
     kind = 0;
-    if (arrive_skip[key] || rec.last_skip >= arrive_time[key]) kind = 1;
+    if (arrive_skip[key] || interval_skip[4+port] >= arrive_time[key]) kind = 1;
     arrive_time.delete(key);
     arrive_skip.delete(key);
     lat_count[kind]++;
@@ -686,6 +696,8 @@ module tb_fwd #(
     // credits and acknowledgments settle naks_start the first flit, so every queue is empty
     repeat (1000) @(posedge clk);
     check_latency = 1'b1;
+    land_check_latency = 1'b1;
+    gap_skips_on(1'b1);
     la.min_gap = 9;
     lb.min_gap = 9;
     for (int s = 0; s < NUM_STACKS; s++) begin
@@ -694,6 +706,7 @@ module tb_fwd #(
     end
     wait_delivered(flits);
     drain();
+    report_land_latency();
     check(lat_count[0] > flits / 2, "too few clean flits measured");
   endtask
 
@@ -829,6 +842,7 @@ module tb_fwd #(
       links[p].replay_timeout = 256;
       mon_in[p] = new({"in_", port_name(p)});
       mon_out[p] = new({"out_", port_name(p)});
+      harness_skip_seen[p] = mon_out[p].last_skip_time;
       deskew[p] = new();
       down_time[p] = 0.0;
       out_high_valid[p] = 1'b0;
@@ -870,7 +884,10 @@ module tb_fwd #(
     nbr_rst_n = 1'b1;
     apb_read(REG_ID, word);
     check(word == ID_VALUE, $sformatf("ID 0x%08h", word));
-    if ($value$plusargs("skip=%d", skip)) apb_write(REG_SKIP_INTERVAL, skip);
+    if ($value$plusargs("skip=%d", skip)) begin
+      apb_write(REG_SKIP_INTERVAL, skip);
+      tx_skip_interval = (skip < 256) ? 256 : (skip > 4096) ? 4096 : skip;
+    end
     wait_active();
     $display("%0t both hops ACTIVE after %0d cycles, widths %0d and %0d", $realtime, cycles,
              u_nbr_a.width8 ? 8 : 16, u_nbr_b.width8 ? 8 : 16);

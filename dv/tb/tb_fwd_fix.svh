@@ -132,7 +132,9 @@
   bit fix_gone[longint];
   mark_t marks[2][$];
   int fix_hist[LAT_CLASSES][64];
-  bit [3:0] fix_phases[LAT_CLASSES];
+  int fix_phase_count[LAT_CLASSES][4];
+  int fix_phase_min[LAT_CLASSES][4];
+  int fix_phase_max[LAT_CLASSES][4];
   real fix_skip_seen[2];
   int fix_count[LAT_CLASSES];
   int fix_worst[LAT_CLASSES];
@@ -261,6 +263,7 @@
     int arrive_class;
     bit after_backlog;
     int gap;
+    int phase;
 
     // NAKs on the wire, each needs a bad arrival at this port not yet used
     if (rec.flit[20] && rec.flit[31:0] != 0) begin
@@ -283,7 +286,7 @@
     fix_gone[key] = 1'b1;
     latency = cycles_between(fix_arrive[from][key], rec.time_first);
     kind = fix_arrive_class[from][key];
-    if (kind == 0 && rec.last_skip >= fix_arrive[from][key]) kind = 1;
+    if (kind == 0 && interval_skip[2+port] >= fix_arrive[from][key]) kind = 1;
     if (kind != LAT_CORRECTED && waits_behind(from, fix_arrive[from][key])) kind = LAT_BEHIND;
     if (kind == LAT_CORRECTED) corrected_payload_out[from]++;
 
@@ -315,7 +318,11 @@
     end
     fix_arrive[from].delete(key);
     fix_arrive_class[from].delete(key);
-    fix_phases[kind][slot_phase(2 + port, arrive, fix_out[port].width)] = 1'b1;
+    phase = slot_phase(2 + port, arrive, fix_out[port].width);
+    if (fix_phase_count[kind][phase] == 0 || latency < fix_phase_min[kind][phase])
+      fix_phase_min[kind][phase] = latency;
+    if (latency > fix_phase_max[kind][phase]) fix_phase_max[kind][phase] = latency;
+    fix_phase_count[kind][phase]++;
     fix_count[kind]++;
     if (latency > fix_worst[kind]) fix_worst[kind] = latency;
     fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
@@ -327,7 +334,7 @@
             latency, LATENCY_CORRECTED,
             cycles_between(behind_since(from, arrive), arrive),
             (arrive_class == 1) ? ", skip set on receive" : "",
-            (rec.last_skip >= arrive) ? ", skip set on transmit" : ""));
+            (interval_skip[2+port] >= arrive) ? ", skip set on transmit" : ""));
     if (kind == 0 && latency > LATENCY_CLEAN)
       check(1'b0, $sformatf(
             "clean flit forwarded to port %s after %0d cycles (limit %0d)%0s", port_name(port),
@@ -368,7 +375,7 @@
       for (int p = 0; p < 2; p++) begin
         if (fix_out[p].last_skip_time != fix_skip_seen[p]) begin
           fix_skip_seen[p] = fix_out[p].last_skip_time;
-          slot_start(2 + p, fix_skip_seen[p]);
+          tx_skip(2 + p, fix_skip_seen[p], fix_out[p].flit_count);
         end
         while (fix_in[p].flits.size() > 0) begin
           rec = fix_in[p].flits.pop_front();
@@ -404,7 +411,11 @@
     for (int k = 0; k < LAT_CLASSES; k++) begin
       fix_count[k] = 0;
       fix_worst[k] = 0;
-      fix_phases[k] = '0;
+      for (int phase = 0; phase < 4; phase++) begin
+        fix_phase_count[k][phase] = 0;
+        fix_phase_min[k][phase] = 0;
+        fix_phase_max[k][phase] = 0;
+      end
       for (int c = 0; c < 64; c++) fix_hist[k][c] = 0;
     end
     #(1ns);
@@ -522,11 +533,17 @@
     for (int k = 0; k < LAT_CLASSES; k++) begin
       if (fix_count[k] == 0) continue;
       line   = "";
-      phases = fix_phases[k];
+      phases = '0;
       for (int c = 0; c < 64; c++)
       if (fix_hist[k][c] > 0) line = {line, $sformatf(" %0d:%0d", c, fix_hist[k][c])};
-      $display("correction path latency, %0s: %0d flits, worst %0d cycles, %0d of 4 slot phases, histogram%s",
-               names[k], fix_count[k], fix_worst[k], popcount18({14'd0, phases}), line);
+      $display("correction path latency, %0s: %0d flits, worst %0d cycles, histogram%s", names[k],
+               fix_count[k], fix_worst[k], line);
+      for (int phase = 0; phase < 4; phase++) begin
+        if (fix_phase_count[k][phase] > 0) phases[phase] = 1'b1;
+        $display("correction path latency, %0s, slot phase %0d: %0d flits, %0d to %0d cycles",
+                 names[k], phase, fix_phase_count[k][phase], fix_phase_min[k][phase],
+                 fix_phase_max[k][phase]);
+      end
       if (fix_check_latency && (k == 0 || k == LAT_CORRECTED))
         check(phases == 4'hF, $sformatf(
               "%s flits met only %0d of 4 slot phases", names[k], popcount18({14'd0, phases})));
@@ -662,7 +679,9 @@
   // Bursts of back-to-back flits on every stack, every second one led by a corrected flit,
   // with a NOP after each flit in every fourth burst. Single flits follow each burst, the
   // first at a random distance and the others further apart than the corrected limit, so
-  // the first of them to arrive once the backlog has left waits behind nothing.
+  // the first of them to arrive once the backlog has left waits behind nothing. The
+  // neighbors send skip sets after the last flit of a burst and after each single one, so
+  // the next flit arrives at any slot phase.
   task automatic run_fix_latency();
     int bursts;
     int slot;
@@ -685,6 +704,7 @@
       end
       repeat (8) @(posedge clk);
       while (!(nothing_pending(la) && nothing_pending(lb))) @(posedge clk);
+      gap_skips_on(1'b1);
       repeat ((2 + prng_below(rng, 12)) * slot) @(posedge clk);
       for (int t = 0; t < 3; t++) begin
         for (int p = 0; p < 2; p++) links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
@@ -692,6 +712,7 @@
       end
       while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
       repeat (300 + prng_below(rng, 200)) @(posedge clk);
+      gap_skips_on(1'b0);
     end
     drain();
     report_fix_latency();

@@ -27,8 +27,16 @@
   real land_skip_seen[2];
 
   // Slot starts of each transmit port, flits and skip sets, newest last. Grids 0 and 1 are
-  // those of the decoders here, 2 and 3 those of the correction tests.
-  real slot_bounds[4][$];
+  // those of the decoders here, 2 and 3 those of the correction tests, 4 and 5 the harness's.
+  localparam int LAND_GRIDS = 6;
+  real slot_bounds[LAND_GRIDS][$];
+
+  // The transmitter sends skip sets while a chosen flit is read, and those are part of the
+  // flit's own wait. Only a skip set that closes at least SKIP_INTERVAL flit beats since the
+  // last skip set, or since the last such one, counts as a skip set a flit meets.
+  real interval_skip[LAND_GRIDS];
+  longint skip_beats[LAND_GRIDS];
+  longint interval_beats[LAND_GRIDS];
 
   // arrivals of payload flits not yet forwarded, by tag
   real land_arrive[2][longint];
@@ -59,6 +67,18 @@
   function automatic void slot_start(int grid, real at);
     slot_bounds[grid].push_back(at);
     if (slot_bounds[grid].size() > LAND_BOUNDS) void'(slot_bounds[grid].pop_front());
+  endfunction
+
+  function automatic void tx_skip(int grid, real at, longint flits_sent);
+    longint beats;
+    beats = 4 * flits_sent;
+    if (beats - skip_beats[grid] >= longint'(tx_skip_interval) ||
+        beats - interval_beats[grid] >= longint'(tx_skip_interval)) begin
+      interval_skip[grid]  = at;
+      interval_beats[grid] = beats;
+    end
+    skip_beats[grid] = beats;
+    slot_start(grid, at);
   endfunction
 
   // Phase 3 arrives in the last beat time before a slot starts on the transmit port, phase 0 in
@@ -148,7 +168,7 @@
     land_arrive[from].delete(key);
     land_arrive_class[from].delete(key);
     if (kind == LAND_FIXED) return;
-    if (rec.last_skip >= arrive) kind = LAND_SKIP;
+    if (interval_skip[port] >= arrive) kind = LAND_SKIP;
     latency = cycles_between(arrive, rec.time_first);
     if (kind == LAND_SKIP) begin
       if (land_skip_count[port] == 0 || latency < land_skip_min[port]) land_skip_min[port] = latency;
@@ -197,7 +217,7 @@
       for (int p = 0; p < 2; p++) begin
         if (land_out[p].last_skip_time != land_skip_seen[p]) begin
           land_skip_seen[p] = land_out[p].last_skip_time;
-          slot_start(p, land_skip_seen[p]);
+          tx_skip(p, land_skip_seen[p], land_out[p].flit_count);
         end
         while (land_in[p].flits.size() > 0) land_take_in(p, land_in[p].flits.pop_front());
       end
@@ -209,6 +229,11 @@
 
   // decoders start before link-up, so they see the first SDS
   initial begin
+    for (int grid = 0; grid < LAND_GRIDS; grid++) begin
+      interval_skip[grid] = -1.0e9;
+      skip_beats[grid] = 0;
+      interval_beats[grid] = 0;
+    end
     for (int p = 0; p < 2; p++) begin
       land_in[p] = new({"land_in_", port_name(p)});
       land_out[p] = new({"land_out_", port_name(p)});
@@ -471,11 +496,20 @@
     drain();
   endtask
 
+  // After each payload flit the neighbors send 0 to 3 skip sets, which the next flit at least
+  // min_gap slots behind never meets. Without them every flit arrives at the slot phase that
+  // the latency of the flit before left, and some phases are never reached.
+  task automatic gap_skips_on(input bit on);
+    u_nbr_a.gap_skips = on ? LAND_PHASES - 1 : 0;
+    u_nbr_b.gap_skips = on ? LAND_PHASES - 1 : 0;
+  endtask
+
   // clean flits at low load, each slot phase, at the width the neighbors force
   task automatic run_land_phase();
     bit [31:0] value;
     repeat (1000) @(posedge clk);
     land_check_latency = 1'b1;
+    gap_skips_on(1'b1);
     la.min_gap = 9;
     lb.min_gap = 9;
     for (int s = 0; s < NUM_STACKS; s++) begin
