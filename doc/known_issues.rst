@@ -17,8 +17,8 @@ failing.
        design review (LS-2) asks for the same limits at 8 lanes. The design
        misses them there, so tb_fwd land_phase_width8_skew0, land_phase_width8_skew_max and
        fix_latency_width8 fail and are listed as known failing, with the RTL
-       at fault. Before the landing storage was rebuilt, clean flits took 24
-       to 32 cycles against 24, flits meeting a skip set 25 to 33 against 28,
+       at fault. Clean flits take 25 to 32 cycles against 24 (worst at slot
+       phase 1, 31 cycles on both ports), flits meeting a skip set 26 to 28,
        and corrected flits and those behind them up to 40 against 36. At 8
        lanes each beat takes two words, so beats 1 to 3 of the received flit
        take six cycles instead of three, the first transmitted beat is
