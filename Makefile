@@ -45,7 +45,10 @@ coverage:
 test-long:
 	@LONG=1 scripts/run_tests.sh
 
-ELAB_PASSES := proc; flatten; opt_clean; check -assert; select -assert-none t:$$dlatch* t:$$sr t:$$dlatchsr
+# The enable latch of the clock gate model is the only latch allowed, because it
+# stands in for the library cell. Every other latch fails.
+ELAB_PASSES := proc; flatten; opt_clean; check -assert; \
+  select -assert-none t:$$dlatch* t:$$sr t:$$dlatchsr %u %u a:src=*/mrt_clkgate.v:* %d
 
 elab:
 	@[ -n "$(LINT_BUILDS)" ] || { echo "FAIL no builds listed in rtl/builds.txt"; exit 1; }

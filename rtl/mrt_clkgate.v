@@ -1,18 +1,12 @@
-// Clock gate: the ASAP7 integrated cell in synthesis, a flop model otherwise.
+// Clock gate: the ASAP7 integrated cell in synthesis, a latch model otherwise.
 module mrt_clkgate (
     input  wire clk,
-    input  wire rst_n,
     input  wire en,
     input  wire test_en,
     output wire gclk
 );
 
 `ifdef MRT_ASAP7_MACROS
-
-  // the library cell has no reset, its latch follows en while clk is low
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire clkgate_unused_rst_n = rst_n;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ICGx1_ASAP7_75t_R u_icg (
       .CLK (clk),
@@ -23,20 +17,20 @@ module mrt_clkgate (
 
 `else
 
-  // The enable is taken at the falling edge instead of through a latch, so
-  // it must settle before that edge. That holds for enables driven from
-  // rising-edge flops.
-  reg clkgate_en_q;
+  // The latch is transparent while clk is low, as in the library cell, so
+  // an enable that falls in the low phase (an asynchronous reset of the flop
+  // that drives it) stops the next pulse. make elab accepts this latch only.
+  reg clkgate_en_latch;
 
-  always @(negedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clkgate_en_q <= 1'b0;
-    end else begin
-      clkgate_en_q <= en | test_en;
+  /* verilator lint_off LATCH */
+  always @(clk or en or test_en) begin
+    if (!clk) begin
+      clkgate_en_latch = en | test_en;
     end
   end
+  /* verilator lint_on LATCH */
 
-  assign gclk = clk & clkgate_en_q;
+  assign gclk = clk & clkgate_en_latch;
 
 `endif
 

@@ -146,7 +146,6 @@ module mrt_sfb_land #(
 
         mrt_clkgate u_row_gate (
             .clk    (clk),
-            .rst_n  (rst_n),
             .en     (sfb_row_load),
             .test_en(1'b0),
             .gclk   (sfb_row_clk)
@@ -303,7 +302,6 @@ module mrt_sfb_land #(
 
   mrt_clkgate u_rd_gate (
       .clk    (clk),
-      .rst_n  (rst_n),
       .en     (sfb_rd_fetch),
       .test_en(1'b0),
       .gclk   (sfb_rd_word_clk)

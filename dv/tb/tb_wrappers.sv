@@ -274,7 +274,6 @@ module tb_wrappers;
   // ---------------------------------------------------------------------
   // mrt_clkgate
   // ---------------------------------------------------------------------
-  logic gate_rst_n = 1'b0;
   logic gate_en = 1'b0;
   logic gate_test_en = 1'b0;
   logic gclk;
@@ -283,7 +282,6 @@ module tb_wrappers;
 
   mrt_clkgate u_clkgate (
       .clk    (sync_clk),
-      .rst_n  (gate_rst_n),
       .en     (gate_en),
       .test_en(gate_test_en),
       .gclk   (gclk)
@@ -293,8 +291,6 @@ module tb_wrappers;
 
   initial begin
     automatic int edges_before;
-    @(negedge sync_clk);
-    gate_rst_n = 1'b1;
     repeat (4) @(negedge sync_clk);
     if (gclk_edges != 0) fail("clkgate: pulses while disabled");
 
@@ -311,6 +307,13 @@ module tb_wrappers;
     edges_before = gclk_edges;
     repeat (4) @(negedge sync_clk);
     if (gclk_edges != edges_before) fail("clkgate: pulses after disable");
+
+    // en that rises and falls again while clk is low, as an asynchronous reset of its
+    // flop does, must not give a pulse at the next rising edge
+    gate_en = 1'b1;
+    #0.2ns gate_en = 1'b0;
+    @(negedge sync_clk);
+    if (gclk_edges != edges_before) fail("clkgate: pulse after en fell in the low phase");
 
     gate_test_en = 1'b1;
     repeat (3) @(negedge sync_clk);
