@@ -297,7 +297,9 @@ cells per direction, more area than the eight RAM macros it feeds. A
 synthesis of ``mrt_sfb_land`` alone with Yosys and ABC against the ASAP7 RVT
 typical libraries, without the cells the flow does not use, now gives about
 38,600 cells (9,200 um2), of which 17,408 are the storage flops and the read
-word and 33 are clock gates. The longest path runs from the slot pointers or
+word and 33 are clock gates. make synth, which maps the whole design, gives
+45,395 and 45,211 cells (9,750 and 9,700 um2) in the two directions. The
+longest path runs from the slot pointers or
 the lookup through the select, the record fields and the patch into the RAM
 write data or the read word. It has about 11 gate levels besides the buffers
 that spread the select over 1,024 bits. Placed alone and buffered by
@@ -1003,9 +1005,12 @@ must be gray coded or held stable. ``mrt_rst_sync`` asserts asynchronously and
 releases on the second rising edge. ``mrt_ram_sp`` is described under mrt_sfb,
 and ``mrt_clkgate`` is the clock gate of the landing rows. With
 ``MRT_ASAP7_MACROS`` it is the library cell ICGx1_ASAP7_75t_R, whose latch
-holds the enable while the clock is high. Otherwise a flop on the falling edge
-takes the enable and is ANDed with the clock, so there is no latch in the RTL.
-That model needs the enable to settle before the falling edge, which holds for
-an enable decoded from rising-edge flops, and tb_sfb changes its inputs a
-quarter period after the rising edge for that reason. OpenSTA times the gated
-clocks through the cell, so syn/constraints.sdc needs nothing for them.
+holds the enable while the clock is high. Otherwise it is a latch that is
+transparent while the clock is low, the same behaviour, and make elab allows
+that one latch and no other. An earlier model took the enable with a flop on
+the falling edge instead. It gave a pulse, and a landing row write, after an
+enable that fell in the low phase, which an asynchronous receive reset of the
+elastic buffer's read side does (tb_fwd retrain_rx_reset_a and
+retrain_rx_reset_b caught it, and tb_wrappers now checks that case). OpenSTA
+times the gated clocks through the cell, so syn/constraints.sdc needs nothing
+for them.
