@@ -59,11 +59,10 @@ doc/known_issues.rst lists missed targets, weaknesses and failing tests.
 CI runs `.ci/run`, which installs what it needs and then runs
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-`make coverage` is not part of it yet, because mrt_port misses the 90 %
-line figure (doc/known_issues.rst).
+and prints the wall and CPU time of each target.
 
 `scripts/run_tests.sh tb_fwd` runs one run list, and `RUNS="flow stall"` in the
 environment narrows it to the named runs. `BUILD_DIR` sets the build folder and
