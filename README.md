@@ -113,11 +113,15 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 
 | Target | Limit | Measured | Run |
 |---|---|---|---|
-| Forwarding latency, clean flit, zero skew, 4 of 4 slot phases | 24 | 18 to 21 | tb_fwd/latency_skew0 |
-| Forwarding latency, clean flit, largest skew and bit offsets | 24 | 18 to 21 | tb_fwd/latency_skew_max |
-| Forwarding latency, skip set met on receive or transmit | 28 | at most 21 | tb_fwd/latency_skew_max |
-| Forwarding latency, flit with a corrected codeword | 36 | 29 to 33 | tb_fwd/fix_latency |
-| Forwarding latency, flit waiting behind a corrected flit | 36 | 29 to 33 | tb_fwd/fix_latency |
+| Forwarding latency, clean flit, zero skew, each of the 4 transmit slot phases | 24 | 19 to 21 | tb_fwd/land_phase_skew0, latency_skew0 |
+| Forwarding latency, clean flit, largest skew and bit offsets, each slot phase | 24 | 19 to 21 | tb_fwd/land_phase_skew_max, latency_skew_max |
+| Forwarding latency, skip set met on receive or transmit | 28 | 19 to 21 | tb_fwd/land_phase_skew0, land_phase_skew_max |
+| Forwarding latency, flit with a corrected codeword | 36 | 28 to 30 | tb_fwd/fix_latency |
+| Forwarding latency, flit waiting behind a corrected flit | 36 | 19 to 30 | tb_fwd/fix_latency |
+| Forwarding latency, first clean flit after a correction backlog | 24 | 19 to 21 | tb_fwd/fix_latency |
+| Forwarding latency at 8 lanes, clean flit, each slot phase | 24 | 25 to 32 (missed) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max |
+| Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | up to 40 (missed) | tb_fwd/fix_latency_width8 |
+| Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header |
 | Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_plus_long |
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_minus_long |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
@@ -207,49 +211,68 @@ and prints the cells and area of every unit instance (helper modules count
 with the unit that holds them) and the worst slack per clock. It fails on a
 missing report or section and on any line it cannot parse.
 
-The cells and area below are from make synth on the RTL with the earlier
-corrected-CRC check (eight tables per error slot) and the earlier elastic
-buffer, before the smaller check and the free-running buffer. The
-instances are named from mrt_top, so u_port_a holds the units of port A and
+The table below is the output of make synth on the present RTL, run before
+the last change of the clock gate's simulation model, which synthesis does
+not read (it maps the gate to the library cell). The instances are named from mrt_top, so u_port_a holds the units of port A and
 u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
 port wrapper mrt_port fall below the flow's keep size and are flattened into
 mrt_top, so their cells count as its own logic.
 
 | Module | Instance | Cells | Area (um2) | Share of cells |
 |---|---|---|---|---|
-| mrt_sb | u_port_a.u_sb | 2,983 | 435 | 0.3 % |
-| mrt_sb | u_port_b.u_sb | 2,977 | 436 | 0.3 % |
-| mrt_trn | u_port_a.u_trn | 10,385 | 1,366 | 1.2 % |
-| mrt_trn | u_port_b.u_trn | 10,404 | 1,367 | 1.2 % |
-| mrt_fdec | u_port_a.u_fdec | 17,225 | 2,159 | 2.0 % |
-| mrt_fdec | u_port_b.u_fdec | 17,258 | 2,166 | 2.0 % |
-| mrt_txs | u_port_a.u_txs | 34,304 | 4,440 | 3.9 % |
-| mrt_txs | u_port_b.u_txs | 34,700 | 4,456 | 4.0 % |
-| mrt_ftx | u_port_a.u_ftx | 23,091 | 3,365 | 2.6 % |
-| mrt_ftx | u_port_b.u_ftx | 23,303 | 3,379 | 2.7 % |
-| mrt_rxeb | u_port_a.u_rxeb | 20,995 | 3,356 | 2.4 % |
-| mrt_rxeb | u_port_b.u_rxeb | 22,497 | 3,282 | 2.6 % |
-| mrt_rply | u_port_a.u_rply | 8,097 | 1,024 | 0.9 % |
-| mrt_rply | u_port_b.u_rply | 8,059 | 1,020 | 0.9 % |
-| mrt_rxln | u_port_a.u_rxln | 67,135 | 9,390 | 7.7 % |
-| mrt_rxln | u_port_b.u_rxln | 66,883 | 9,385 | 7.7 % |
-| mrt_csr | u_csr | 24,951 | 3,243 | 2.9 % |
-| mrt_lrx | u_port_a.u_lrx | 39,660 | 4,724 | 4.5 % |
-| mrt_lrx | u_port_b.u_lrx | 39,633 | 4,706 | 4.5 % |
-| mrt_sfb | u_sfb_ab | 197,855 | 35,639 | 22.7 % |
-| mrt_sfb | u_sfb_ba | 199,897 | 35,771 | 22.9 % |
-| mrt_top | mrt_top (own logic) | 1,152 | 132 | 0.1 % |
+| mrt_sb | u_port_a.u_sb | 3,015 | 438 | 0.5 % |
+| mrt_sb | u_port_b.u_sb | 3,006 | 437 | 0.5 % |
+| mrt_trn | u_port_a.u_trn | 10,310 | 1,358 | 1.9 % |
+| mrt_trn | u_port_b.u_trn | 10,297 | 1,357 | 1.9 % |
+| mrt_fdec | u_port_a.u_fdec | 17,202 | 2,159 | 3.1 % |
+| mrt_fdec | u_port_b.u_fdec | 17,242 | 2,157 | 3.1 % |
+| mrt_txs | u_port_a.u_txs | 25,226 | 3,628 | 4.6 % |
+| mrt_txs | u_port_b.u_txs | 25,383 | 3,629 | 4.6 % |
+| mrt_ftx | u_port_a.u_ftx | 23,129 | 3,373 | 4.2 % |
+| mrt_ftx | u_port_b.u_ftx | 23,268 | 3,380 | 4.2 % |
+| mrt_rxeb | u_port_a.u_rxeb | 25,924 | 3,687 | 4.7 % |
+| mrt_rxeb | u_port_b.u_rxeb | 25,174 | 3,617 | 4.6 % |
+| mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.5 % |
+| mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.5 % |
+| mrt_rxln | u_port_a.u_rxln | 67,117 | 9,411 | 12.2 % |
+| mrt_rxln | u_port_b.u_rxln | 67,202 | 9,414 | 12.2 % |
+| mrt_csr | u_csr | 24,979 | 3,254 | 4.5 % |
+| mrt_lrx | u_port_a.u_lrx | 23,572 | 3,149 | 4.3 % |
+| mrt_lrx | u_port_b.u_lrx | 23,621 | 3,152 | 4.3 % |
+| mrt_sfb | u_sfb_ab | 59,543 | 23,674 | 10.8 % |
+| mrt_sfb | u_sfb_ba | 59,299 | 23,620 | 10.7 % |
+| mrt_top | mrt_top (own logic) | 1,203 | 138 | 0.2 % |
 | mrt_lpc | flattened into its parent | - | - | - |
-| mrt_top | total | 873,444 | 135,239 | 100 % |
+| mrt_top | total | 551,967 | 107,088 | 100 % |
 
-The two mrt_sfb instances hold 45 % of the cells. Almost all of them are in
-mrt_sfb_land (184,274 and 186,371 cells, about 21,800 um2 each), which is
-larger than the eight RAM macros of its direction (12,100 um2). The slack per clock
-after floorplan has not been measured on this RTL yet, because its floorplan
-step had not finished.
+| Check | Corner | Clock | Slack (ps) |
+|---|---|---|---|
+| setup | WC | a_rx_clk | +1,053 |
+| hold | BC | a_rx_clk | +31 |
+| setup | WC | b_rx_clk | +992 |
+| hold | BC | b_rx_clk | +31 |
+| setup | WC | clk | +129 |
+| hold | BC | clk | +31 |
+| setup total | WC | all | 0 |
+| hold total | BC | all | 0 |
 
-Synthesis takes about an hour and the floorplan step about 20 minutes on
-this machine.
+The landing storage (mrt_sfb_land, inside mrt_sfb) now takes 45,395 and
+45,211 cells (9,750 and 9,700 um2) in the two directions. In the make synth
+run before it was rebuilt it took 184,274 and 186,371 cells (about 21,800
+um2 each), and mrt_sfb as a whole 197,855 and 199,897 cells (35,639 and
+35,771 um2), out of 873,444 cells and 135,239 um2 for the whole design.
+
+The worst setup slack on clk, +129 ps, is the bound of 900 ps on the path
+from the elastic buffer storage to its read registers (syn/constraints.sdc).
+The worst path timed against the clk period ends at the write data of a
+store-and-forward RAM with +520 ps. It starts at the active flag of mrt_trn
+and runs through the round robin of mrt_txs, the read entry, the landing
+lookup, the beat-pair select and its patch. That path carries no wire delay
+yet, and the landing select alone placed by OpenROAD left about 20 ps
+(doc/architecture.rst), so it is the first to watch in a layout.
+
+Synthesis took about an hour and the floorplan and timing step about 30
+minutes on this machine, beside other jobs.
 
 ### Place and route
 
@@ -269,11 +292,16 @@ of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports and fails like the synthesis table.
 
 The table below comes from scripts/pnr_table.py on the units run so far, each
-with the step it reached. The layouts are of the same RTL as the synthesis
-table. The runs were made one at a time on a machine shared with other jobs,
-so the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn,
-mrt_rply and mrt_fdec reached global route only, and their routing has not
-been run. The other units have not been laid out yet.
+with the step it reached. The rows of mrt_sb, mrt_trn, mrt_lpc, mrt_rply and
+mrt_fdec are of the RTL of the earlier synthesis table, whose units of these
+names have not changed since except for named fields. The mrt_ftx row is of
+the present RTL. The runs were made on a machine shared with other jobs, so
+the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn, mrt_rply
+and mrt_fdec reached global route only, and their routing has not been run.
+mrt_ftx was started for routing and reached global route, but its detailed
+route was stopped after 2 hours 20 minutes with 7,048 violations left in its
+first pass, so its row is what scripts/pnr_table.py reads from its reports
+at step grt. The other units have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -282,6 +310,7 @@ been run. The other units have not been laid out yet.
 | mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
 | mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
 | mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
+| mrt_ftx | global route | 27,408 | 3,710 | 44 % | +1,042 | 0 | +33 | not routed | 34 min |
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The run time includes synthesis. The worst setup path of each
