@@ -28,10 +28,23 @@ failing.
        No such change was attempted.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
-       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply and
-       mrt_fdec taken to global route. The other units have been synthesized on their own at
-       most. The whole design is timed only after floorplan (make synth),
-       with ideal clocks and no wire parasitics.
+       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply, mrt_fdec
+       and mrt_ftx taken to global route. The detailed route of mrt_ftx was
+       stopped after 2 hours 20 minutes on a loaded machine with 7,048
+       violations left in its first pass. mrt_txs, mrt_rxeb, mrt_csr,
+       mrt_lrx, mrt_rxln and mrt_sfb have no finished layout. The whole design
+       is timed only after floorplan (make synth), with ideal clocks and no
+       wire parasitics.
+   * - Timing of the landing read path
+     - In make synth the worst path timed against the clk period runs from
+       the mrt_trn active flag through the mrt_txs round robin, the read
+       entry, the landing lookup, the beat-pair select and its patch to the
+       write data of a store-and-forward RAM, with +520 ps at floorplan and
+       no wire delay. The landing select alone, placed and buffered by
+       OpenROAD at the slow corner, left about 20 ps. The select output goes
+       to the RAM write data only in even cycles and to the landing read
+       word only in odd ones, but no timing exception says so, and none
+       should be added without a layout that shows it is needed.
    * - Paths between units timed against budgets
      - A unit layout times its ports against input and output delays of
        30 % of the period, so a path from one unit to another is never timed
