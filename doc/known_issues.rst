@@ -49,8 +49,8 @@ failing.
      - A unit layout times its ports against input and output delays of
        30 % of the period, so a path from one unit to another is never timed
        as one path after placement. In the floorplan timing of the whole
-       design on earlier RTL, the worst path of all ran from the mrt_trn
-       active flag to an mrt_sfb queue head, so it crosses units.
+       design, the worst path against the clk period crosses mrt_trn,
+       mrt_txs and mrt_sfb (row on the timing of the landing read path).
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
@@ -61,8 +61,9 @@ failing.
        At EB_DEPTH 16 the pointer path takes 120 ps and the same storage path
        misses by 2 ps (879 ps against 876 ps after setup). Taking the skip
        decision from registered head and next tags a cycle early would take
-       the tag off this path. Neither make synth nor make pnr has run with
-       the new constraints. The false paths of the other crossings
+       the tag off this path. make synth at the default EB_DEPTH of 8 times
+       the storage path at 751 ps against the 900 ps bound after floorplan,
+       without wires, and make pnr has not laid out mrt_rxeb. The false paths of the other crossings
        match cells by name (sync_first, cdc_src_data_q) and asynchronous
        reset pins by RESET*, which suits the ASAP7 flops only.
    * - Lower bound of the elastic buffer pointer delay
