@@ -551,6 +551,11 @@ module mrt_lrx_fv #(
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));
 
+      // The harness sends no too-early closing beat (tag MRT_TAG_EARLY_CLOSE),
+      // so the framing event logic stays idle. Stating it keeps the
+      // induction out of states no input can reach.
+      assert (!u_dut.lrx_early_s1 && !u_dut.lrx_early_s2 && (u_dut.lrx_pend_early == '0));
+
       // Cover sets: 0 without corrections, a NAK after two writes, a
       // commit, a duplicate and a gap across the wrap of E. 1 with
       // corrections, a commit with two writes pending, three flits waiting
