@@ -156,7 +156,10 @@ failing.
        beat comes with a flag, as it does in the 240 ppm runs at 4,096.
        The runs at 265 ppm at 3,333 and 215 ppm at 4,096 must not flag.
    * - Scope of the mrt_lrx and mrt_rply proofs
-     - The mrt_lrx harness cuts the CRC of the flit and the correction check
+     - The mrt_lrx harness never sends a too-early closing beat, and states
+       that the framing event registers stay idle, so the framing event and
+       its NAK order are checked only in simulation (tb_lrx early runs,
+       mrt_lrx_chk a_close_spacing and a_nak_once). The harness also cuts the CRC of the flit and the correction check
        mrt_lrx_fix. Their results are free, except that the harness gives
        mrt_lrx_fix its port timing (result one cycle after fdec_fix_valid,
        header patched at the named byte positions), so the correction
@@ -187,21 +190,6 @@ failing.
        divided by two (about 14 minutes) on 2 cores. Under the load above
        cover_ack took 824 s of wall time against the FORMAL_LIMIT of 900 s,
        so a much heavier load can still cut it.
-   * - Coverage target not met on mrt_port, make coverage left out of CI
-     - make coverage on the data of a full make test (414 runs with data)
-       gives 100 % of lines and branches in most units and at least 96.6 %
-       of lines and 92.9 % of branches in every unit but one. mrt_port, the
-       only file of the top unit with points (mrt_top has none), reaches
-       52 of 60 lines (86.7 %) and 10 of 10 branches. The lines missed were
-       the error log entries for an ACK or NAK outside the window, a credit
-       count outside the window and a NOP sequence number behind E, which
-       no top-level test sent at the time (tb_lrx and tb_txs do, at the
-       unit). tb_fwd proto_errors and proto_errors_stacks2 now have the
-       neighbors send all three at both ports, and in those two runs
-       mrt_port hits 14 lines that tb_fwd flow does not. make coverage has
-       not been run on a full make test since, so .ci/run still runs make
-       lint test elab formal mutants without it. All 58 cover points of
-       doc/test_plan.rst are hit.
    * - Sequence gap after a retrain in tb_fwd link_down_busy
      - The sequence gap (0x03) that took the place of the no-progress record
        is logged by port B right after the first retrain of hop B, when
@@ -211,20 +199,23 @@ failing.
        such a NOP a gap, so the test now clears the log once the last
        retrain before the link down has settled, and the run passes with
        the seed of its name.
-   * - CI run time
-     - .ci/run was not timed whole. On a clean clone with an empty HOME,
-       make lint and make test together took 15 min 38 s and 7,068 CPU-s on
-       8 cores with nothing else running (415 runs in 37 builds, every build
-       with coverage points). The optimized builds now use -O1 in place of
-       Verilator's -Os, because with coverage points gcc took over ten
-       minutes on single 1.2 MB files of tb_fwd and tb_top at -Os and 9 s at
-       -O1. That run stopped at make test on tb_fwd link_down_busy, whose
-       test has since been corrected (row above). make elab, make mutants
-       (29 killed, M006 waived) and make formal were then run on the same
-       clone side by side and passed. Their CPU time was not measured
-       there. A whole make formal took 1,628 CPU-s earlier on a shared
-       machine. So the budget of about 10,000 CPU-s for the whole .ci/run is
-       likely but not measured.
+   * - CI run time over the CPU budget
+     - .ci/run on a clean clone with an empty HOME, on 8 cores with a layout
+       run of two threads beside it, printed per target: make lint 25 s
+       (120 CPU-s), make test 1,506 s (9,099 CPU-s, 444 runs in 40 builds),
+       make elab 32 s (149 CPU-s) and make coverage 7 s (7 CPU-s). make
+       formal stopped that run in 301 s, because four mrt_lrx tasks had lost
+       their induction to the framing event registers (fixed in the harness
+       since, next rows). After the fix, make formal and make mutants were
+       run again on the same clone, so the figures of the whole run add up
+       from two runs. The target is 10,000 CPU-s for the whole .ci/run, so a
+       2-core machine finishes within 120 minutes. make test alone takes
+       9,099 CPU-s: the five tb_fwd builds take about 600 CPU-s each, the
+       other 35 builds about 3,000 together, and the runs 2,854 (tb_fwd
+       1,618, tb_rxeb 378, tb_top 246). The half hour on 8 cores is met
+       without formal and mutants (31 minutes up to make formal) but not
+       with them. Sharing builds between tb_fwd parameter sets and cutting
+       the build time of the tb_fwd test code were not attempted.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
