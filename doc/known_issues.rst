@@ -31,8 +31,13 @@ failing.
        mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply, mrt_fdec
        and mrt_ftx taken to global route. The detailed route of mrt_ftx was
        stopped after 2 hours 20 minutes on a loaded machine with 7,048
-       violations left in its first pass. mrt_txs, mrt_rxeb, mrt_csr,
-       mrt_lrx, mrt_rxln and mrt_sfb have no finished layout. The whole design
+       violations left in its first pass. mrt_sfb (58,990 cells and 8 RAM
+       macros in its own synthesis) was placed but stopped at the clock tree
+       step: hold repair inserted 14,236 buffers and hit the flow's buffer
+       limit with a worst hold slack of -375 ps, at the D pins of the patch
+       record flops, whose data come from the unit's inputs. The cause was
+       not analysed. mrt_txs, mrt_rxeb, mrt_csr, mrt_lrx and mrt_rxln have
+       no layout. The whole design
        is timed only after floorplan (make synth), with ideal clocks and no
        wire parasitics.
    * - Timing of the landing read path

@@ -301,7 +301,9 @@ and mrt_fdec reached global route only, and their routing has not been run.
 mrt_ftx was started for routing and reached global route, but its detailed
 route was stopped after 2 hours 20 minutes with 7,048 violations left in its
 first pass, so its row is what scripts/pnr_table.py reads from its reports
-at step grt. The other units have not been laid out yet.
+at step grt. mrt_sfb was placed and stopped at the clock tree step, where
+hold repair reached the flow's buffer limit (doc/known_issues.rst), so it has
+no row. The other units have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
