@@ -122,17 +122,20 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Forwarding latency at 8 lanes, clean flit, each slot phase | 24 | 25 to 32 (missed) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max |
 | Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | up to 40 (missed) | tb_fwd/fix_latency_width8 |
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header |
+| Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a |
+| ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 |
 | Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_plus_long |
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_minus_long |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
-| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 25 | tb_fwd/errors_long |
-| Replay after a NAK at the ports, 8 lanes | 32 | 32 | tb_fwd/errors_width8 |
-| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 30 | tb_fwd/degrade8 |
+| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 | tb_fwd/errors_long |
+| Replay after a NAK at the ports, 8 lanes | 32 | 30 | tb_fwd/errors_width8 |
+| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 28 | tb_fwd/degrade8 |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held | tb_rxeb/d*_ppm* |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held | tb_rxeb/*265*, *215* |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | flagged | tb_rxeb/*int3333, *int4096, *past* |
-| Forwarding latency, clean flit, EB_DEPTH 4 and 16 | 24 | 18 to 21 at both | tb_fwd/latency_eb4, latency_eb16 |
+| Forwarding latency, clean flit, EB_DEPTH 4 and 16, all 4 slot phases | 24 | 19 to 21 at both | tb_fwd/latency_eb4, latency_eb16 |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 92.9 % of branches) | 90 % | 99.5 % of lines, 99.1 % of branches | make coverage |
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
