@@ -207,19 +207,21 @@ failing.
    * - CI run time over the CPU budget
      - .ci/run on a clean clone with an empty HOME, on 8 cores with a layout
        run of two threads beside it, printed per target: make lint 25 s
-       (120 CPU-s), make test 1,506 s (9,099 CPU-s, 444 runs in 40 builds),
+       (120 CPU-s), make test 1,506 s (9,099 CPU-s, 441 runs in 37 builds),
        make elab 32 s (149 CPU-s) and make coverage 7 s (7 CPU-s). make
        formal stopped that run in 301 s, because four mrt_lrx tasks had lost
        their induction to the framing event registers (fixed in the harness
-       since, next rows). After the fix, make formal and make mutants were
-       run again on the same clone, so the figures of the whole run add up
-       from two runs. The target is 10,000 CPU-s for the whole .ci/run, so a
-       2-core machine finishes within 120 minutes. make test alone takes
+       since, see the scope of the proofs below). After the fix, make formal (20 of 20 tasks, 614 s,
+       1,200 CPU-s) and make mutants (30 killed, none survived, 484 s, 2,716
+       CPU-s) were run again on the same clone side by side. make mutants
+       ran its unmutated baselines itself there, because the fix made the
+       make test results older than the sources, which a whole .ci/run does
+       not. Added up, the run takes about 45 minutes and 13,300 CPU-s, over
+       the half hour on 8 cores and over the target of 10,000 CPU-s, which a
+       2-core machine needs to finish within 120 minutes. make test alone takes
        9,099 CPU-s: the five tb_fwd builds take about 600 CPU-s each, the
-       other 35 builds about 3,000 together, and the runs 2,854 (tb_fwd
-       1,618, tb_rxeb 378, tb_top 246). The half hour on 8 cores is met
-       without formal and mutants (31 minutes up to make formal) but not
-       with them. Sharing builds between tb_fwd parameter sets and cutting
+       other 32 builds about 3,000 together, and the runs 2,854 (tb_fwd
+       1,618, tb_rxeb 378, tb_top 246). Sharing builds between tb_fwd parameter sets and cutting
        the build time of the tb_fwd test code were not attempted.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
