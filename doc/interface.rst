@@ -981,7 +981,7 @@ i  Name           Counts
 1  CRC_FAIL       flits with a CRC failure
 2  UNCORRECTABLE  flits the RS check could not correct
 3  NAK_SENT       NAKs sent
-4  NAK_RCVD       NAKs received
+4  NAK_RCVD       NAKs received in the window, not those outside it
 5  REPLAYS        replays started (NAK or timeout)
 6  TIMEOUTS       replay timer expiries
 7  RETRAINS       retrains started
