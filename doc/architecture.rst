@@ -98,12 +98,21 @@ the training set marker with a single comparator, one bit offset per set, and
 locks when the marker shows up again at the same offset eight words later.
 Once locked it tracks the word index inside the set, reads the lane number
 from word 1 and counts words in error while the lane test window is open. In
-data mode the mapped lanes are remapped and deskewed in one select stage, the
+data mode the mapped lanes are deskewed and remapped in one stage, the
 logical lanes are checked for SDS and skip sets (12 of 16, or 6 of 8 lanes
 matching), descrambled and packed into tagged beats.
 
+The deskew delay of a logical lane is applied on the physical lane it maps
+to, which picks one of four word taps, and the remap then selects each
+logical lane from the 18 deskewed words. The first build selected each
+logical lane from all 72 taps of all physical lanes at once, a 72-input
+select on each of 512 bits, and a generic Yosys synthesis of the unit alone
+gave 102,023 cells against 50,798 with the split. The unit is still one of
+the larger ones, because the 18 aligners each shift a 64-bit window by any
+of 32 bit offsets and the remap is an 18-input select on every data bit.
+
 The pipeline is the input register followed by four stages: aligned word,
-remap and deskew, descramble, and the beat write into ``mrt_rxeb``. All state
+deskew and remap, descramble, and the beat write into ``mrt_rxeb``. All state
 is in flops. Configuration from ``mrt_trn`` and status back to it cross in
 ``mrt_rxln_cross`` (see Clock crossings).
 

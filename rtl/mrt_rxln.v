@@ -1,8 +1,8 @@
 // Receive front end of one port. Each physical lane is bit aligned to the
-// training sets on its own, the mapped lanes are then remapped and deskewed
-// in one select stage, and in data mode the logical lanes are checked for
+// training sets on its own, the mapped lanes are then deskewed and remapped
+// in one stage, and in data mode the logical lanes are checked for
 // SDS and skip sets, descrambled and packed into tagged beats for mrt_rxeb.
-// Pipeline: input register, aligned word, remap and deskew, descramble, beat
+// Pipeline: input register, aligned word, deskew and remap, descramble, beat
 // write. Configuration and status cross to clk in mrt_rxln_cross.
 module mrt_rxln (
     clk,
@@ -43,7 +43,6 @@ module mrt_rxln (
   localparam DELAY_W = 2;
   localparam TAPS = 4;
   localparam [TS_IDX_W-1:0] SIGN_FLIP = 3'b100;
-  localparam PICK_W = MRT_PHYS_LANES * TAPS;
   localparam COUNT_W = 5;
   localparam [ERR_W-1:0] ERR_GOOD_MAX = 11'd2;
   localparam WINDOW_W = 11;
@@ -383,23 +382,43 @@ module mrt_rxln (
     end
   end
 
-  // stage 2: remap and deskew in one select
-  reg [MRT_LANES*PICK_W-1:0] rxln_pick_q;
+  // stage 2: deskew per physical lane, then remap
+  // A logical lane's delay is applied on the physical lane it maps to, so each
+  // lane picks one of 4 taps and the remap selects from 18 words instead of 72.
+  reg [MRT_PHYS_LANES*TAPS-1:0] rxln_tap_hot_q;
 
   generate
-    for (logical = 0; logical < MRT_LANES; logical = logical + 1) begin : g_pick
-      for (phys = 0; phys < MRT_PHYS_LANES; phys = phys + 1) begin : g_phys
-        wire [DELAY_W-1:0] rxln_delay = rxln_delay_q[DELAY_W*logical+:DELAY_W];
-        always @(posedge rx_clk or negedge rxln_rx_rst_n) begin
-          if (!rxln_rx_rst_n) begin
-            rxln_pick_q[PICK_W*logical+TAPS*phys+:TAPS] <= {TAPS{1'b0}};
-          end else begin
-            rxln_pick_q[PICK_W*logical+TAPS*phys+:TAPS] <=
-                {TAPS{rxln_map_hot_q[MRT_PHYS_LANES*logical+phys]}} &
-                ({{(TAPS - 1) {1'b0}}, 1'b1} << rxln_delay);
+    for (phys = 0; phys < MRT_PHYS_LANES; phys = phys + 1) begin : g_tap
+      reg [DELAY_W-1:0] rxln_phys_delay;
+      integer source;
+      always @(*) begin
+        rxln_phys_delay = {DELAY_W{1'b0}};
+        for (source = 0; source < MRT_LANES; source = source + 1) begin
+          if (rxln_used[source] && rxln_map_hot_q[MRT_PHYS_LANES*source+phys]) begin
+            rxln_phys_delay = rxln_phys_delay | rxln_delay_q[DELAY_W*source+:DELAY_W];
           end
         end
       end
+      always @(posedge rx_clk or negedge rxln_rx_rst_n) begin
+        if (!rxln_rx_rst_n) begin
+          rxln_tap_hot_q[TAPS*phys+:TAPS] <= {TAPS{1'b0}};
+        end else begin
+          rxln_tap_hot_q[TAPS*phys+:TAPS] <= {{(TAPS - 1) {1'b0}}, 1'b1} << rxln_phys_delay;
+        end
+      end
+    end
+  endgenerate
+
+  wire [MRT_PHY_W-1:0] rxln_lane_deskewed;
+
+  generate
+    for (phys = 0; phys < MRT_PHYS_LANES; phys = phys + 1) begin : g_deskew
+      wire [TAPS-1:0] rxln_tap = rxln_tap_hot_q[TAPS*phys+:TAPS];
+      assign rxln_lane_deskewed[MRT_LANE_W*phys+:MRT_LANE_W] =
+          ({MRT_LANE_W{rxln_tap[0]}} & rxln_word_s1[MRT_LANE_W*phys+:MRT_LANE_W]) |
+          ({MRT_LANE_W{rxln_tap[1]}} & rxln_tap1_s1[MRT_LANE_W*phys+:MRT_LANE_W]) |
+          ({MRT_LANE_W{rxln_tap[2]}} & rxln_tap2_s1[MRT_LANE_W*phys+:MRT_LANE_W]) |
+          ({MRT_LANE_W{rxln_tap[3]}} & rxln_tap3_s1[MRT_LANE_W*phys+:MRT_LANE_W]);
     end
   endgenerate
 
@@ -413,14 +432,8 @@ module mrt_rxln (
         rxln_selected = {MRT_LANE_W{1'b0}};
         for (source = 0; source < MRT_PHYS_LANES; source = source + 1) begin
           rxln_selected = rxln_selected |
-              ({MRT_LANE_W{rxln_pick_q[PICK_W*logical+TAPS*source]}} &
-               rxln_word_s1[MRT_LANE_W*source+:MRT_LANE_W]) |
-              ({MRT_LANE_W{rxln_pick_q[PICK_W*logical+TAPS*source+1]}} &
-               rxln_tap1_s1[MRT_LANE_W*source+:MRT_LANE_W]) |
-              ({MRT_LANE_W{rxln_pick_q[PICK_W*logical+TAPS*source+2]}} &
-               rxln_tap2_s1[MRT_LANE_W*source+:MRT_LANE_W]) |
-              ({MRT_LANE_W{rxln_pick_q[PICK_W*logical+TAPS*source+3]}} &
-               rxln_tap3_s1[MRT_LANE_W*source+:MRT_LANE_W]);
+              ({MRT_LANE_W{rxln_map_hot_q[MRT_PHYS_LANES*logical+source]}} &
+               rxln_lane_deskewed[MRT_LANE_W*source+:MRT_LANE_W]);
         end
       end
       always @(posedge rx_clk) begin

@@ -1,23 +1,25 @@
 // Deskew, beat stream and descrambler checks for mrt_rxln (receive clock side).
 module mrt_rxln_chk (
-    input logic          rx_clk,
-    input logic          rx_rst_n,
-    input logic          rxln_width8_rx,
-    input logic [  15:0] rxln_used,
-    input logic          rxln_deskew_set,
-    input logic          rxln_active_rx,
-    input logic [  15:0] rxln_log_locked,
-    input logic [  31:0] rxln_delay_q,
-    input logic [1151:0] rxln_pick_q,
-    input logic [ 367:0] rxln_lfsr_q,
-    input logic [  10:0] rxln_window_q,
-    input logic          rxeb_wr_valid,
-    input logic [   2:0] rxeb_wr_tag
+    input logic         rx_clk,
+    input logic         rx_rst_n,
+    input logic         rxln_width8_rx,
+    input logic [ 15:0] rxln_used,
+    input logic         rxln_deskew_set,
+    input logic         rxln_active_rx,
+    input logic [ 15:0] rxln_log_locked,
+    input logic [ 31:0] rxln_delay_q,
+    input logic [287:0] rxln_map_hot_q,
+    input logic [ 71:0] rxln_tap_hot_q,
+    input logic [367:0] rxln_lfsr_q,
+    input logic [ 10:0] rxln_window_q,
+    input logic         rxeb_wr_valid,
+    input logic [  2:0] rxeb_wr_tag
 );
 
   localparam int LANES = 16;
   localparam int LFSR_W = 23;
-  localparam int PICK_W = 72;
+  localparam int PHYS = 18;
+  localparam int TAPS = 4;
   localparam int DELAY_W = 2;
 
   // deskew: mapped lanes stay locked, each picks one tap, the latest lane waits 0
@@ -26,18 +28,30 @@ module mrt_rxln_chk (
       rxln_deskew_set |-> (rxln_log_locked | ~rxln_used) == '1)
   else $error("mrt_rxln: a mapped lane lost lock after deskew");
 
-  function automatic bit picks_onehot(logic [LANES*PICK_W-1:0] pick, logic [LANES-1:0] used);
+  // each used logical lane maps to one physical lane, whose tap (a cycle after the
+  // delay is set) is that lane's delay
+  function automatic bit picks_onehot(logic [LANES*PHYS-1:0] map_hot, logic [PHYS*TAPS-1:0] tap_hot,
+                                      logic [LANES*DELAY_W-1:0] delay, logic [LANES-1:0] used);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (used[lane] && !$onehot(pick[PICK_W*lane+:PICK_W])) return 1'b0;
+      if (used[lane]) begin
+        if (!$onehot(map_hot[PHYS*lane+:PHYS])) return 1'b0;
+        for (int phys = 0; phys < PHYS; phys++) begin
+          if (map_hot[PHYS*lane+phys] && tap_hot[TAPS*phys+:TAPS] !=
+              TAPS'(1) << delay[DELAY_W*lane+:DELAY_W])
+            return 1'b0;
+        end
+      end
     end
     return 1'b1;
   endfunction
 
   a_pick_onehot :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_deskew_set |-> picks_onehot(
-      rxln_pick_q, rxln_used
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_deskew_set && $past(
+      rxln_deskew_set
+  ) |-> picks_onehot(
+      rxln_map_hot_q, rxln_tap_hot_q, rxln_delay_q, rxln_used
   ))
-  else $error("mrt_rxln: a logical lane selects no tap or several");
+  else $error("mrt_rxln: a logical lane selects no physical lane or tap, or several");
 
   function automatic bit some_delay_zero(logic [LANES*DELAY_W-1:0] delay, logic [LANES-1:0] used);
     for (int lane = 0; lane < LANES; lane++) begin
@@ -133,7 +147,9 @@ module mrt_rxln_chk (
   // skew, up to the 64 UI limit.
   cp_skew_max :
   cover property (@(posedge rx_clk) disable iff (!rx_rst_n)
-      rxln_deskew_set && rxln_active_rx && delay_spread(rxln_delay_q, rxln_used) >= 2);
+      rxln_deskew_set && rxln_active_rx && delay_spread(
+      rxln_delay_q, rxln_used
+  ) >= 2);
 
 endmodule
 
@@ -146,7 +162,8 @@ bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (
     .rxln_active_rx (rxln_active_rx),
     .rxln_log_locked(rxln_log_locked),
     .rxln_delay_q   (rxln_delay_q),
-    .rxln_pick_q    (rxln_pick_q),
+    .rxln_map_hot_q (rxln_map_hot_q),
+    .rxln_tap_hot_q (rxln_tap_hot_q),
     .rxln_lfsr_q    (rxln_lfsr_q),
     .rxln_window_q  (rxln_window_q),
     .rxeb_wr_valid  (rxeb_wr_valid),
