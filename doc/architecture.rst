@@ -103,14 +103,17 @@ logical lanes are checked for SDS and skip sets (12 of 16, or 6 of 8 lanes
 matching), descrambled and packed into tagged beats.
 
 The pipeline is the input register followed by four stages: aligned word,
-remap and deskew, descramble, and the beat write into ``mrt_rxeb``. All state
-is in flops. Configuration from ``mrt_trn`` and status back to it cross in
+remap and deskew, descramble, and the beat write into ``mrt_rxeb``. At 8 lanes
+the beat write stage holds only the first word of a beat, and the beat is
+written in the word time of its second word, which comes straight from the
+descramble stage. A beat is therefore stored in ``mrt_rxeb`` at the fifth
+x_rx_clk edge after the one that samples its last word at 16 lanes, and at the
+fourth at 8 lanes. All state is in flops. Configuration from ``mrt_trn`` and status back to it cross in
 ``mrt_rxln_cross`` (see Clock crossings).
 
 When data mode ends, for a retrain or low power, the pipeline still writes the
-beat it holds, in order. At 8 lanes that write can come in the second cycle
-after the sequencer has left ACTIVE, behind an idle cycle. By then
-``trn_active`` is low and ``mrt_rxeb`` drains it with the rest of the cut
+beats it holds, in order, up to the second cycle after the sequencer has left
+ACTIVE at 16 lanes and the first at 8 lanes. By then ``trn_active`` is low and ``mrt_rxeb`` drains it with the rest of the cut
 flit, so the bound checker counts the beat order of an active period up to
 that last write.
 

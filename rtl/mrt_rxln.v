@@ -557,30 +557,47 @@ module mrt_rxln (
     rxln_word_s3 <= rxln_skip_now ? rxln_word_s2 : (rxln_word_s2 ^ rxln_keystream_sel);
   end
 
-  // stage 4: beat write, two word times per beat at 8 lanes
-  wire rxln_write_s3;
+  // stage 4: beat write
+  // At 8 lanes the first word of a beat waits in the lower half of the
+  // stage 4 register, and the beat goes to mrt_rxeb in the word time of its
+  // second word, which comes straight from stage 3. That takes a cycle out
+  // of the 8-lane latency, and 16 lanes still write from the register.
+  wire [ MRT_TAG_W-1:0] rxln_tag_s3;
+  reg                   rxln_valid_s4;
+  reg  [ MRT_TAG_W-1:0] rxln_tag_s4;
+  reg  [MRT_BEAT_W-1:0] rxln_word_s4;
 
-  assign rxln_write_s3 = rxln_valid_s3 && (!rxln_width8_rx || rxln_half_s3);
+  assign rxln_tag_s3 = rxln_skip_s3 ? {1'b1, 2'd0} : {1'b0, rxln_idx_s3};
 
   always @(posedge rx_clk or negedge rxln_rx_rst_n) begin
     if (!rxln_rx_rst_n) begin
-      rxeb_wr_valid <= 1'b0;
-      rxeb_wr_tag   <= {MRT_TAG_W{1'b0}};
+      rxln_valid_s4 <= 1'b0;
+      rxln_tag_s4   <= {MRT_TAG_W{1'b0}};
     end else begin
-      rxeb_wr_valid <= rxln_write_s3;
-      if (rxln_write_s3) begin
-        rxeb_wr_tag <= rxln_skip_s3 ? {1'b1, 2'd0} : {1'b0, rxln_idx_s3};
+      rxln_valid_s4 <= rxln_valid_s3 && !rxln_width8_rx;
+      if (rxln_valid_s3 && !rxln_width8_rx) begin
+        rxln_tag_s4 <= rxln_tag_s3;
       end
     end
   end
 
   always @(posedge rx_clk) begin
     if (rxln_valid_s3 && !rxln_width8_rx) begin
-      rxeb_wr_data <= rxln_word_s3;
+      rxln_word_s4 <= rxln_word_s3;
     end else if (rxln_valid_s3 && !rxln_half_s3) begin
-      rxeb_wr_data[HALF_W-1:0] <= rxln_word_s3[HALF_W-1:0];
-    end else if (rxln_valid_s3) begin
-      rxeb_wr_data[MRT_BEAT_W-1:HALF_W] <= rxln_word_s3[HALF_W-1:0];
+      rxln_word_s4[HALF_W-1:0] <= rxln_word_s3[HALF_W-1:0];
+    end
+  end
+
+  always @(*) begin
+    if (rxln_width8_rx) begin
+      rxeb_wr_valid = rxln_valid_s3 && rxln_half_s3;
+      rxeb_wr_tag   = rxln_tag_s3;
+      rxeb_wr_data  = {rxln_word_s3[HALF_W-1:0], rxln_word_s4[HALF_W-1:0]};
+    end else begin
+      rxeb_wr_valid = rxln_valid_s4;
+      rxeb_wr_tag   = rxln_tag_s4;
+      rxeb_wr_data  = rxln_word_s4;
     end
   end
 

@@ -68,8 +68,8 @@ module mrt_rxln_chk (
   logic [1:0] chk_next_idx;
   logic       chk_active_q;
 
-  // The count restarts only after two cycles outside ACTIVE. At 8 lanes the last beat of
-  // an active period can still be written in the second of them, behind an idle cycle.
+  // The count restarts only after two cycles outside ACTIVE. At 16 lanes the last beat of
+  // an active period can still be written in the second of them.
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       chk_active_q <= 1'b0;
