@@ -104,18 +104,20 @@ matching), descrambled and packed into tagged beats.
 
 The pipeline is the input register followed by four stages: aligned word,
 remap and deskew, descramble, and the beat write into ``mrt_rxeb``. At 8 lanes
-the beat write stage holds only the first word of a beat, and the beat is
-written in the word time of its second word, which comes straight from the
-descramble stage. A beat is therefore stored in ``mrt_rxeb`` at the fifth
-x_rx_clk edge after the one that samples its last word at 16 lanes, and at the
-fourth at 8 lanes. All state is in flops. Configuration from ``mrt_trn`` and status back to it cross in
-``mrt_rxln_cross`` (see Clock crossings).
+the first word of a beat waits in the descramble stage, and the second word is
+descrambled on its way into ``mrt_rxeb`` and written with it in its own word
+time. A beat is therefore stored at the fifth x_rx_clk edge after the one that
+samples its last word at 16 lanes, and at the third at 8 lanes. The second
+word takes its skip flag and keystream from flops, so the pattern match stays
+off that path. All state is in flops. Configuration from ``mrt_trn`` and
+status back to it cross in ``mrt_rxln_cross`` (see Clock crossings).
 
 When data mode ends, for a retrain or low power, the pipeline still writes the
 beats it holds, in order, up to the second cycle after the sequencer has left
-ACTIVE at 16 lanes and the first at 8 lanes. By then ``trn_active`` is low and ``mrt_rxeb`` drains it with the rest of the cut
-flit, so the bound checker counts the beat order of an active period up to
-that last write.
+ACTIVE at 16 lanes. At 8 lanes nothing is written after ACTIVE. By then
+``trn_active`` is low and ``mrt_rxeb`` drains the last beats with the rest of
+the cut flit, so the bound checker counts the beat order of an active period
+up to that last write.
 
 mrt_rxeb
 ~~~~~~~~

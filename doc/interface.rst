@@ -297,15 +297,13 @@ writes it to the clk edge that delivers it on the read side.
 
 The read side samples the write pointer on both edges of clk, through a
 two-stage synchronizer whose first stage takes the rising edge and one whose
-first stage takes the falling edge. At 8 lanes it uses the falling-edge sample
+first stage takes the falling edge. At 8 lanes it uses the rising-edge sample
 and the one a cycle older. From the two samples it estimates the fill, in half
 beats, as the age of the head beat at its next read less the delay of the
 pointer path, rounded down. A half beat is half a cycle at 16 lanes and a
-cycle at 8 lanes, and at 8 lanes half a cycle is added to the age before it
-is rounded. For example, a head beat that will be 2.2 cycles old at its read
-has a fill of 4 at 16 lanes and 2 at 8 lanes, and one that will be 2.6 cycles
-old has a fill of 5 and 3. The fill is reported in x_STATUS[12:8], clamped to
-0 to 31.
+cycle at 8 lanes. For example, at 16 lanes a head beat that will be 2.2 cycles
+old at its read has a fill of 4. The fill is reported in x_STATUS[12:8],
+clamped to 0 to 31.
 
 Every read compares the fill with the marks below. The low and high
 watermarks are 3 and 4.
@@ -328,8 +326,8 @@ rate, so depths 8 and 16 only add overflow margin.
 When the port starts to deliver (x_STATUS link state active) the read side
 starts with the head beat at a fill of 3 or 4. If the fill is 5 or more it
 first moves the head to the beat after the last one that the falling-edge
-sample shows at 16 lanes, or to that last one at 8 lanes, which gives 3 or 4
-at the next cycle. That is the set distance. If
+sample shows at 16 lanes, or to the last one that the rising-edge sample shows
+at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If
 the fill is 2 or less it waits. While the port does not deliver, the read side
 keeps following the write side this way.
 
@@ -339,7 +337,7 @@ or moves the head again until it sees 3 or 4, which can take a few cycles
 after the port starts to deliver. Every beat ahead of the first one delivered
 is dropped without an error, including beats written after the start, and
 the first delivered beat may sit anywhere in a flit. What is fixed is its
-age, 1.5 to 2.6 cycles at 16 lanes and 2.5 to 4.6 cycles at 8 lanes as for any
+age, 1.5 to 2.6 cycles at 16 lanes and 3 to 5.1 cycles at 8 lanes as for any
 read at fills 3 and 4. From that beat on, every beat is delivered once and in
 order, apart from skip sets at the marks.
 
@@ -352,7 +350,7 @@ in between, and after an underflow it waits for the fill to reach 3. No beat
 is delivered twice or out of order in either case.
 
 At fills 3 and 4 a beat is delivered 1.5 to 2.6 clk cycles after its write at
-16 lanes and 2.5 to 4.6 cycles after it at 8 lanes.
+16 lanes and 3 to 5.1 cycles after it at 8 lanes.
 
 Resets
 ~~~~~~
@@ -366,8 +364,8 @@ reset is asserted are lost. The read side leaves reset with the core, or on
 the second rising edge of clk after the write side when x_rx_rst_n is asserted
 alone. The synchronizers are reset with it, and the rising-edge one shows its
 first new sample a cycle after the falling-edge one, so the read side ignores
-the fill for three cycles, until both samples and the older falling-edge
-sample were taken after the reset. It then starts as described above. If the write
+the fill for three cycles, until both samples and the older rising-edge sample
+were taken after the reset. It then starts as described above. If the write
 side has already stored beats beyond the set distance, which is the normal
 case after x_rx_rst_n alone, the read side starts at the set distance behind
 the pointer and the older beats are dropped without an error. The first beat
@@ -401,14 +399,13 @@ offsets under Targets come to 0.9 beat at every interval. While the drift is
 positive, deletions hold the age between the deletion mark and one beat below
 it plus the drift, and while it is negative, insertions hold it between the
 insertion mark and one beat above it less the drift. The age in service,
-less d, is therefore 1.5 - D to 2.5 + D cycles at 16 lanes and 2.5 - 2D to
-4.5 + 2D cycles at 8 lanes.
+less d, is therefore 1.5 - D to 2.5 + D cycles at 16 lanes and 3 - 2D to
+5 + 2D cycles at 8 lanes.
 
 The flags fire only outside that band and on every read outside the safe
 window. At 16 lanes an age under 0.5 cycle gives a fill of 0 or less, and an
 age over EB_DEPTH - 0.1 cycles gives at least 2 x EB_DEPTH - 1 even with the
-full pointer delay. At 8 lanes the same holds for ages under 0.5 cycle and
-over 2 x EB_DEPTH - 0.1 cycles.
+full pointer delay. At 8 lanes the same holds with the cycle as the half beat.
 The band stays clear of both flags while D is under one beat, at every depth
 and rate, so the largest offsets under Targets hold at every depth. A drift
 of a beat or more per skip interval can't be absorbed at any depth, since an
@@ -424,15 +421,15 @@ EB_DEPTH Lanes Safe window (cycles)      Underflow margin Overflow margin  Under
                                          D = 0.31         D = 0.31         D = 0.9          D = 0.9
 ======== ===== ========================= ================ ================ ================ ================
 4        16    0.5 to 3.9                0.69             0.95             0.10             0.36
-4        8     0.5 to 7.9                1.38             2.64             0.20             1.46
+4        8     0.5 to 7.9                1.88             2.14             0.70             0.96
 8        16    0.5 to 7.9                0.69             4.95             0.10             4.36
-8        8     0.5 to 15.9               1.38             10.64            0.20             9.46
+8        8     0.5 to 15.9               1.88             10.14            0.70             8.96
 16       16    0.5 to 15.9               0.69             12.95            0.10             12.36
-16       8     0.5 to 31.9               1.38             26.64            0.20             25.46
+16       8     0.5 to 31.9               1.88             26.14            0.70             24.96
 ======== ===== ========================= ================ ================ ================ ================
 
 The mark of a deletion also covers the beat that replaces the skip set, which
-is one beat younger but never under 1.5 cycles old at 16 lanes (2.5 at 8
+is one beat younger but never under 1.5 cycles old at 16 lanes (3 at 8
 lanes), and the second read of an inserted skip set, one beat older but inside
 the band.
 

@@ -50,7 +50,7 @@ module mrt_rxeb #(
   localparam [RXEB_FILL_W-1:0] RXEB_FILL_MAX = {RXEB_FILL_W{1'b1}};
 
   // The two pointer samples stand 1.5 and 2 cycles before the read at 16
-  // lanes and 1.5 and 2.5 cycles at 8 lanes, which these offsets take out.
+  // lanes and 2 and 3 cycles at 8 lanes, which these offsets take out.
   localparam [RXEB_EST_W-1:0] RXEB_EST_OFFSET_FULL = 2;
   localparam [RXEB_EST_W-1:0] RXEB_EST_OFFSET_HALF = 1;
 
@@ -187,7 +187,7 @@ module mrt_rxeb #(
   );
 
   reg  [   RXEB_PTR_W-1:0] rxeb_rd_ptr;
-  reg  [   RXEB_PTR_W-1:0] rxeb_rd_fall_prev;
+  reg  [   RXEB_PTR_W-1:0] rxeb_rd_rise_prev;
   reg                      rxeb_rd_run;
   reg                      rxeb_rd_wait;
   reg                      rxeb_rd_held;
@@ -196,7 +196,7 @@ module mrt_rxeb #(
   wire                     rxeb_rd_settled;
 
   // The rising-edge synchronizer gives its first real sample a cycle after
-  // the falling-edge one, and so does the older falling-edge sample, so we
+  // the falling-edge one, and the older sample a cycle after that, so we
   // hold the read side until all three show the write pointer. A start on
   // a stale sample would sit a beat or more above the band.
   assign rxeb_rd_settled = rxeb_rd_settle[RXEB_SETTLE_W-1];
@@ -204,7 +204,6 @@ module mrt_rxeb #(
   // fill estimate for the read at the next edge
   wire [RXEB_PTR_W-1:0] rxeb_rd_rise_s0;
   wire [RXEB_PTR_W-1:0] rxeb_rd_fall_s0;
-  wire [RXEB_PTR_W-1:0] rxeb_rd_first_s0;
   wire [RXEB_PTR_W-1:0] rxeb_rd_second_s0;
   wire [RXEB_EST_W-1:0] rxeb_rd_est_s0;
   wire                  rxeb_rd_under_s0;
@@ -214,15 +213,9 @@ module mrt_rxeb #(
 
   assign rxeb_rd_rise_s0 = rxeb_gray2bin(rxeb_rd_rise_gray);
   assign rxeb_rd_fall_s0 = rxeb_gray2bin(rxeb_rd_fall_gray);
-
-  // At 8 lanes the pointer moves every second cycle, so the falling-edge
-  // sample and the one a cycle older resolve the age to a cycle as well.
-  // Taking both from the falling edge puts the band half a cycle lower than
-  // rising-edge samples would, which the underflow margin allows.
-  assign rxeb_rd_first_s0 = rxeb_rd_half_q ? rxeb_rd_fall_s0 : rxeb_rd_rise_s0;
-  assign rxeb_rd_second_s0 = rxeb_rd_half_q ? rxeb_rd_fall_prev : rxeb_rd_fall_s0;
+  assign rxeb_rd_second_s0 = rxeb_rd_half_q ? rxeb_rd_rise_prev : rxeb_rd_fall_s0;
   assign rxeb_rd_est_s0 = rxeb_distance(
-      rxeb_rd_first_s0, rxeb_rd_ptr
+      rxeb_rd_rise_s0, rxeb_rd_ptr
   ) + rxeb_distance(
       rxeb_rd_second_s0, rxeb_rd_ptr
   ) + (rxeb_rd_half_q ? RXEB_EST_OFFSET_HALF : RXEB_EST_OFFSET_FULL);
@@ -233,11 +226,11 @@ module mrt_rxeb #(
   assign rxeb_rd_above_high_s0 = $signed(rxeb_rd_est_s0) >= $signed(RXEB_HIGH);
 
   // Restart at the beat after the last one the falling-edge sample shows at
-  // 16 lanes, and at that last one itself at 8 lanes. Either way the
-  // estimate is 3 or 4 in the next cycle.
+  // 16 lanes, and at the last one the rising-edge sample shows at 8 lanes.
+  // Either way the estimate is 3 or 4 in the next cycle.
   wire [RXEB_PTR_W-1:0] rxeb_rd_restart_s0;
 
-  assign rxeb_rd_restart_s0 = rxeb_rd_half_q ? rxeb_rd_fall_s0 - RXEB_STEP_1 : rxeb_rd_fall_s0;
+  assign rxeb_rd_restart_s0 = rxeb_rd_half_q ? rxeb_rd_rise_s0 - RXEB_STEP_1 : rxeb_rd_fall_s0;
 
   // head of the buffer
   wire [RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
@@ -304,7 +297,7 @@ module mrt_rxeb #(
   always @(posedge clk or negedge rxeb_rd_rst_n) begin
     if (!rxeb_rd_rst_n) begin
       rxeb_rd_ptr <= {RXEB_PTR_W{1'b0}};
-      rxeb_rd_fall_prev <= {RXEB_PTR_W{1'b0}};
+      rxeb_rd_rise_prev <= {RXEB_PTR_W{1'b0}};
       rxeb_rd_run <= 1'b0;
       rxeb_rd_wait <= 1'b0;
       rxeb_rd_held <= 1'b0;
@@ -312,7 +305,7 @@ module mrt_rxeb #(
       rxeb_rd_settle <= {RXEB_SETTLE_W{1'b0}};
     end else begin
       rxeb_rd_settle <= {rxeb_rd_settle[RXEB_SETTLE_W-2:0], 1'b1};
-      rxeb_rd_fall_prev <= rxeb_rd_fall_s0;
+      rxeb_rd_rise_prev <= rxeb_rd_rise_s0;
       if (rxeb_rd_restart_now_s0) begin
         rxeb_rd_ptr <= rxeb_rd_restart_s0;
       end else begin

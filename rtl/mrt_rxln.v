@@ -535,7 +535,6 @@ module mrt_rxln (
 
   reg                      rxln_valid_s3;
   reg                      rxln_skip_s3;
-  reg                      rxln_half_s3;
   reg [MRT_BEAT_IDX_W-1:0] rxln_idx_s3;
   reg [    MRT_BEAT_W-1:0] rxln_word_s3;
 
@@ -543,12 +542,10 @@ module mrt_rxln (
     if (!rxln_rx_rst_n) begin
       rxln_valid_s3 <= 1'b0;
       rxln_skip_s3  <= 1'b0;
-      rxln_half_s3  <= 1'b0;
       rxln_idx_s3   <= 2'd0;
     end else begin
       rxln_valid_s3 <= rxln_active_rx;
       rxln_skip_s3  <= rxln_skip_now;
-      rxln_half_s3  <= rxln_second_half;
       rxln_idx_s3   <= rxln_beat_idx_q;
     end
   end
@@ -558,16 +555,20 @@ module mrt_rxln (
   end
 
   // stage 4: beat write
-  // At 8 lanes the first word of a beat waits in the lower half of the
-  // stage 4 register, and the beat goes to mrt_rxeb in the word time of its
-  // second word, which comes straight from stage 3. That takes a cycle out
-  // of the 8-lane latency, and 16 lanes still write from the register.
-  wire [ MRT_TAG_W-1:0] rxln_tag_s3;
-  reg                   rxln_valid_s4;
-  reg  [ MRT_TAG_W-1:0] rxln_tag_s4;
-  reg  [MRT_BEAT_W-1:0] rxln_word_s4;
+  // At 8 lanes the first word of a beat waits in stage 3, and the beat goes
+  // to mrt_rxeb in the word time of its second word, which is descrambled on
+  // the way and skips both registers. That takes two cycles out of the 8-lane
+  // latency. The second word's skip flag and keystream come from flops only,
+  // which keeps the pattern match off the path into the buffer. 16 lanes
+  // still write from the stage 4 register.
+  wire [HALF_W-1:0] rxln_second_plain;
 
-  assign rxln_tag_s3 = rxln_skip_s3 ? {1'b1, 2'd0} : {1'b0, rxln_idx_s3};
+  assign rxln_second_plain = rxln_skip_half_q ? rxln_word_s2[HALF_W-1:0] :
+      (rxln_word_s2[HALF_W-1:0] ^ rxln_keystream[MRT_BEAT_W-1:HALF_W]);
+
+  reg                  rxln_valid_s4;
+  reg [ MRT_TAG_W-1:0] rxln_tag_s4;
+  reg [MRT_BEAT_W-1:0] rxln_word_s4;
 
   always @(posedge rx_clk or negedge rxln_rx_rst_n) begin
     if (!rxln_rx_rst_n) begin
@@ -576,7 +577,7 @@ module mrt_rxln (
     end else begin
       rxln_valid_s4 <= rxln_valid_s3 && !rxln_width8_rx;
       if (rxln_valid_s3 && !rxln_width8_rx) begin
-        rxln_tag_s4 <= rxln_tag_s3;
+        rxln_tag_s4 <= rxln_skip_s3 ? {1'b1, 2'd0} : {1'b0, rxln_idx_s3};
       end
     end
   end
@@ -584,16 +585,14 @@ module mrt_rxln (
   always @(posedge rx_clk) begin
     if (rxln_valid_s3 && !rxln_width8_rx) begin
       rxln_word_s4 <= rxln_word_s3;
-    end else if (rxln_valid_s3 && !rxln_half_s3) begin
-      rxln_word_s4[HALF_W-1:0] <= rxln_word_s3[HALF_W-1:0];
     end
   end
 
   always @(*) begin
     if (rxln_width8_rx) begin
-      rxeb_wr_valid = rxln_valid_s3 && rxln_half_s3;
-      rxeb_wr_tag   = rxln_tag_s3;
-      rxeb_wr_data  = {rxln_word_s3[HALF_W-1:0], rxln_word_s4[HALF_W-1:0]};
+      rxeb_wr_valid = rxln_active_rx && rxln_second_half;
+      rxeb_wr_tag   = rxln_skip_half_q ? {1'b1, 2'd0} : {1'b0, rxln_beat_idx_q};
+      rxeb_wr_data  = {rxln_second_plain, rxln_word_s3[HALF_W-1:0]};
     end else begin
       rxeb_wr_valid = rxln_valid_s4;
       rxeb_wr_tag   = rxln_tag_s4;

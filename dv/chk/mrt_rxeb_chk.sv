@@ -143,12 +143,12 @@ module mrt_rxeb_chk #(
   // Fill the estimate should give for a head beat of the given age in clk
   // periods, counted in beats written by the times the pointer samples
   // stand for. The samples sit 2 and 1.5 cycles before the read at 16
-  // lanes and 1.5 and 2.5 cycles before it at 8 lanes.
+  // lanes and 2 and 3 cycles before it at 8 lanes.
   function automatic int fill_for_age(input real age);
     real beat;
     beat = rx_period / clk_period;
     if (rxeb_rd_half_q) begin
-      return $rtoi($floor((age - 1.5) / (2.0 * beat))) + $rtoi($floor((age - 2.5) / (2.0 * beat))) + 3;
+      return $rtoi($floor((age - 2.0) / (2.0 * beat))) + $rtoi($floor((age - 3.0) / (2.0 * beat))) + 3;
     end
     return $rtoi($floor((age - 2.0) / beat)) + $rtoi($floor((age - 1.5) / beat)) + 4;
   endfunction

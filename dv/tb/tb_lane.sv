@@ -13,8 +13,9 @@ module tb_lane;
   localparam int PREFILL_BITS = 64;
   // offered in cycle t, taken at the edge ending it, on x_tx_data in cycle t+3
   localparam int TX_LATENCY = 3;
-  // input register to rxeb write, in rx_clk cycles
-  localparam int RX_LATENCY = 4;
+  // input register of the beat's last word to the rxeb write, in rx_clk cycles
+  localparam int RX_LATENCY_16 = 4;
+  localparam int RX_LATENCY_8 = 2;
 
   // line patterns and seeds, taken from the interface specification
   localparam logic [31:0] TS_WORDS[8] = '{
@@ -459,7 +460,7 @@ module tb_lane;
       int words = 2 + (delay_bits[rx_lane_of[logical]] + 31) / 32;
       if (words > channel_words) channel_words = words;
     end
-    expected   = TX_LATENCY + channel_words + 1 + RX_LATENCY + ((width == 8) ? 1 : 0);
+    expected = TX_LATENCY + channel_words + 1 + ((width == 8) ? RX_LATENCY_8 + 1 : RX_LATENCY_16);
     rx_latency = int'(cycles - taken) - TX_LATENCY - channel_words - 1 - ((width == 8) ? 1 : 0);
     if (cycles - taken != longint'(expected))
       fail($sformatf(

@@ -336,7 +336,7 @@ module tb_rxeb;
   // A start (reset or delivery resumed) puts the head at the set distance
   // behind the write pointer, so the beats ahead of it may go without a flag.
   // The first beat out must then be at a fill of 3 or 4, which is an age of
-  // 1.5 to 2.6 cycles at 16 lanes and 2.5 to 4.6 cycles at 8 lanes.
+  // 1.5 to 2.6 cycles at 16 lanes and 3 to 5.1 cycles at 8 lanes.
   task automatic check_start(input logic [SERIAL_W-1:0] serial);
     int      position;
     realtime age;
@@ -673,8 +673,8 @@ module tb_rxeb;
     // A pointer that changes inside the resolution window of the synchronizer
     // model may be taken at either value, so the start band is widened by it.
     if (!$value$plusargs("sync_window_ps=%f", sync_window_ps)) sync_window_ps = 20.0;
-    start_age_min = ((half != 0) ? 2.5 : 1.5) - sync_window_ps * 1ps / CLK_PERIOD;
-    start_age_max = ((half != 0) ? 4.6 : 2.6) + sync_window_ps * 1ps / CLK_PERIOD;
+    start_age_min = ((half != 0) ? 3.0 : 1.5) - sync_window_ps * 1ps / CLK_PERIOD;
+    start_age_max = ((half != 0) ? 5.1 : 2.6) + sync_window_ps * 1ps / CLK_PERIOD;
     rx_period = CLK_PERIOD / (1.0 + ppm * 1.0e-6);
     if (expect_flags != "clean" && expect_flags != "any" && expect_flags != "flagged") begin
       fail({"unknown expectation ", expect_flags});
