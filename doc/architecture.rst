@@ -998,6 +998,14 @@ the read is under way, and no NOP starts after that. For example, a flit that
 shows in its queue one cycle after a NOP started is read at once or a cycle
 later, and its beat 0 comes as that NOP ends.
 
+At 8 lanes the receive rows change. The receive pipeline takes 2 cycles,
+because the second word of a beat is descrambled on its way into the elastic
+buffer. The elastic buffer takes about 7, because its band is one beat wide
+and a beat is two cycles, so a beat is read 3 to 5.1 cycles after its write
+instead of 1.5 to 2.6. Beats 1 to 3 take 6. Up to the verdict that comes to
+17 cycles against 14 at 16 lanes, which is the three extra word times of
+beats 1 to 3 and nothing more.
+
 Wrappers
 --------
 
