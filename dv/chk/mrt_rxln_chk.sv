@@ -98,12 +98,12 @@ module mrt_rxln_chk (
       rxeb_wr_valid && rxeb_wr_tag[2] |-> chk_next_idx == 2'd0)
   else $error("mrt_rxln: skip beat inside a flit");
 
-  // At 8 lanes a beat is written in the word time of its second word.
   a_write_when_active :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
       !rxln_width8_rx && rxeb_wr_valid |-> $past(rxln_active_rx, 2))
   else $error("mrt_rxln: beat written outside the active state");
 
+  // At 8 lanes a beat is written in the word time of its second word.
   a_write_when_active_8 :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
       rxln_width8_rx && rxeb_wr_valid |-> rxln_active_rx && $past(rxln_active_rx))
