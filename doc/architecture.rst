@@ -112,16 +112,21 @@ the larger ones, because the 18 aligners each shift a 64-bit window by any
 of 32 bit offsets and the remap is an 18-input select on every data bit.
 
 The pipeline is the input register followed by four stages: aligned word,
-deskew and remap, descramble, and the beat write into ``mrt_rxeb``. All state
-is in flops. Configuration from ``mrt_trn`` and status back to it cross in
-``mrt_rxln_cross`` (see Clock crossings).
+deskew and remap, descramble, and the beat write into ``mrt_rxeb``. At 8 lanes
+the first word of a beat waits in the descramble stage, and the second word is
+descrambled on its way into ``mrt_rxeb`` and written with it in its own word
+time. A beat is therefore stored at the fifth x_rx_clk edge after the one that
+samples its last word at 16 lanes, and at the third at 8 lanes. The second
+word takes its skip flag and keystream from flops, so the pattern match stays
+off that path. All state is in flops. Configuration from ``mrt_trn`` and
+status back to it cross in ``mrt_rxln_cross`` (see Clock crossings).
 
 When data mode ends, for a retrain or low power, the pipeline still writes the
-beat it holds, in order. At 8 lanes that write can come in the second cycle
-after the sequencer has left ACTIVE, behind an idle cycle. By then
-``trn_active`` is low and ``mrt_rxeb`` drains it with the rest of the cut
-flit, so the bound checker counts the beat order of an active period up to
-that last write.
+beats it holds, in order, up to the second cycle after the sequencer has left
+ACTIVE at 16 lanes. At 8 lanes nothing is written after ACTIVE. By then
+``trn_active`` is low and ``mrt_rxeb`` drains the last beats with the rest of
+the cut flit, so the bound checker counts the beat order of an active period
+up to that last write.
 
 mrt_rxeb
 ~~~~~~~~
@@ -1001,6 +1006,14 @@ a NOP that started before the flit was chosen ends within three cycles while
 the read is under way, and no NOP starts after that. For example, a flit that
 shows in its queue one cycle after a NOP started is read at once or a cycle
 later, and its beat 0 comes as that NOP ends.
+
+At 8 lanes the receive rows change. The receive pipeline takes 2 cycles,
+because the second word of a beat is descrambled on its way into the elastic
+buffer. The elastic buffer takes about 7, because its band is one beat wide
+and a beat is two cycles, so a beat is read 3 to 5.1 cycles after its write
+instead of 1.5 to 2.6. Beats 1 to 3 take 6. Up to the verdict that comes to
+17 cycles against 14 at 16 lanes, which is the three extra word times of
+beats 1 to 3 and nothing more.
 
 Wrappers
 --------

@@ -82,8 +82,8 @@ module mrt_rxln_chk (
   logic [1:0] chk_next_idx;
   logic       chk_active_q;
 
-  // The count restarts only after two cycles outside ACTIVE. At 8 lanes the last beat of
-  // an active period can still be written in the second of them, behind an idle cycle.
+  // The count restarts only after two cycles outside ACTIVE. At 16 lanes the last beat of
+  // an active period can still be written in the second of them.
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       chk_active_q <= 1'b0;
@@ -113,10 +113,15 @@ module mrt_rxln_chk (
   else $error("mrt_rxln: skip beat inside a flit");
 
   a_write_when_active :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxeb_wr_valid |-> $past(
-      rxln_active_rx, 2
-  ))
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      !rxln_width8_rx && rxeb_wr_valid |-> $past(rxln_active_rx, 2))
   else $error("mrt_rxln: beat written outside the active state");
+
+  // At 8 lanes a beat is written in the word time of its second word.
+  a_write_when_active_8 :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rxln_width8_rx && rxeb_wr_valid |-> rxln_active_rx && $past(rxln_active_rx))
+  else $error("mrt_rxln: beat written outside the active state at 8 lanes");
 
   // descrambler state
   function automatic bit lfsr_all_nonzero(logic [LANES*LFSR_W-1:0] state);
