@@ -392,8 +392,11 @@ def copy_tree(dest, test):
 
 def run_test(dest, test, timeout, keep):
     """Run the test in a copy: passed, failed, timeout, no build or no test."""
+    # Build with the options and the object cache of make test, so that only the files
+    # of the faulty module are compiled again.
     env = dict(os.environ, BUILD_DIR="build/tests", JOBS="2", RUN_TIMEOUT=str(timeout),
-               LONG="1" if "/" in test else "0")
+               LONG="1" if "/" in test else "0", COVERAGE="1")
+    env.setdefault("CACHE_DIR", str(ROOT / "build/ccache"))
     process = subprocess.Popen(["scripts/run_tests.sh", test.split("/")[0]], cwd=dest, env=env,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)

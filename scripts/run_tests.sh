@@ -19,6 +19,20 @@ if [ "$coverage" = 1 ]; then
   coverage_opts="--coverage-line --coverage-user $out/coverage.vlt"
 fi
 
+# Every compile goes through ccache, so that the Verilator runtime and the files a mutant
+# build shares with its unit build are compiled once per cache. The cache lies in the
+# build folder, and a missing ccache fails the build rather than leaving it slow.
+if ! command -v ccache >/dev/null 2>&1; then
+  echo "FAIL ccache is not on PATH"
+  exit 1
+fi
+export OBJCACHE=ccache
+export CCACHE_DIR=${CACHE_DIR:-$root/build/ccache}
+export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
+# The generated headers are newer than the compile start, and the fast and slow files
+# include them through a precompiled header, which ccache handles only with this sloppiness.
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 if [ $# -gt 0 ]; then
   lists=""
   for name in "$@"; do lists="$lists dv/tests/$name.runs"; done
@@ -58,11 +72,19 @@ done
 
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
+# The tb_fwd parameter builds have five short runs or fewer, and without optimization
+# their compile drops by about 200 CPU-s while their runs take about 60 more.
 # Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
 # took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
+# Files compiled without optimization take the precompiled header of the slow files, which
+# has the same flags, so that the header of the fast files is built only at -O1. The make
+# variable reference is passed on unexpanded.
+unoptimized='OPT_FAST=-O0 VK_PCH_I_FAST=$(VK_PCH_I_SLOW)'
 build_flags() {
-  case " tb_csr tb_lane tb_lpc tb_lrx tb_sb tb_sfb tb_trn tb_wrappers " in
-    *" $1 "*) echo "OPT_FAST=-O0 VK_PCH_I_FAST=" ;;
+  case "$1 $2" in
+    "tb_csr "* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | "tb_trn "* | \
+      "tb_wrappers "* | "tb_fwd "*-G*)
+      echo "$unoptimized -o V${1}__pch.h.fast.gch" ;;
     *) echo "OPT_FAST=-O1" ;;
   esac
 }
@@ -75,7 +97,7 @@ build_one() {
   # Test code takes little of the run time, but gcc takes minutes to optimize the large
   # coroutines that Verilator makes of initial blocks. Files that hold mostly initial-block code,
   # and any file over 8 MB, are compiled without optimization first. The rest takes
-  # the flags of build_flags(). Both makes take their slots from the jobserver of the make
+  # the flags of build_flags(). The makes take their slots from the jobserver of the make
   # that runs this.
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -89,11 +111,12 @@ build_one() {
         basename "$file" .cpp
       fi
     done | sed 's/$/.o/') &&
+    make -s -C "$dir" -f "V$tb.mk" "V${tb}__pch.h.slow.gch" >>"$dir/build.log" 2>&1 &&
     { [ -z "$test_objects" ] ||
-      { make -s -C "$dir" -f "V$tb.mk" $test_objects OPT_FAST=-O0 VK_PCH_I_FAST= \
-        >>"$dir/build.log" 2>&1 && rm -f "$dir"/*.gch; }; } &&
+      make -s -C "$dir" -f "V$tb.mk" $test_objects $unoptimized -o "V${tb}__pch.h.fast.gch" \
+        >>"$dir/build.log" 2>&1; } &&
     make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) \
-      $(build_flags "$tb") sim >>"$dir/build.log" 2>&1; then
+      $(build_flags "$tb" "$opts") sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
     # CPU time of the compile, for the run-time budget
     times >"$dir/times.txt"
@@ -172,7 +195,7 @@ mkdir -p "$out/verdicts"
 } >"$out/jobs.mk"
 
 export -f build_one run_one build_flags
-export out coverage_opts
+export out coverage_opts unoptimized
 make -s -k -j "$jobs" -f "$out/jobs.mk" all
 cat "$out"/verdicts/* 2>/dev/null | sort >"$out/results.txt"
 verdicts=$(wc -l <"$out/results.txt")
@@ -198,6 +221,10 @@ while read -r verdict run _; do
   fi
 done <"$out/results.txt"
 
+ccache --print-stats | awk -v dir="$CCACHE_DIR" '
+  $1 ~ /^(direct|preprocessed)_cache_hit$/ { hits += $2 }
+  $1 == "cache_miss" { misses = $2 }
+  END { printf "object cache %s: %d hits, %d misses so far\n", dir, hits, misses }'
 echo "known failing, listed in doc/known_issues.rst: $xfailed"
 echo "skipped: long runs (*_long), run with LONG=1 or make test-long"
 echo "$passed passed, $failed failed, $skipped skipped"

@@ -71,6 +71,13 @@ builds and runs go to one make, so the runs of a build start as soon as it is
 built, and the builds of the largest testbenches start first. `make lint` lints
 the builds of rtl/builds.txt in parallel, `LINT_JOBS` at a time.
 
+Every compile goes through ccache, which must be on PATH (`.ci/run` installs
+it). The cache is kept in build/ccache (`CACHE_DIR` moves it), so the Verilator
+runtime is compiled once, and a mutant build of `make mutants` compiles again
+only the files that its fault changes. The unit testbenches with short runs
+and the tb_fwd parameter builds are compiled without optimization, the other
+builds at -O1.
+
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
 initial state differs from run to run and a failure reproduces. The seed is
