@@ -28,7 +28,6 @@ if ! command -v ccache >/dev/null 2>&1; then
 fi
 export OBJCACHE=ccache
 export CCACHE_DIR=${CACHE_DIR:-$root/build/ccache}
-export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
 # The generated headers are newer than the compile start, and the fast and slow files
 # include them through a precompiled header, which ccache handles only with this sloppiness.
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -72,8 +71,9 @@ done
 
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
-# The tb_fwd parameter builds have five short runs or fewer, and without optimization
-# their compile drops by about 200 CPU-s while their runs take about 60 more.
+# So is the one-run tb_fwd build with NUM_STACKS=1. The other tb_fwd parameter builds
+# stay at -O1, since the extra run time of their three to five runs outweighs the 150 to
+# 200 CPU-s saved on the compile.
 # Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
 # took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
 # Files compiled without optimization take the precompiled header of the slow files, which
@@ -83,7 +83,7 @@ unoptimized='OPT_FAST=-O0 VK_PCH_I_FAST=$(VK_PCH_I_SLOW)'
 build_flags() {
   case "$1 $2" in
     "tb_csr "* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | "tb_trn "* | \
-      "tb_wrappers "* | "tb_fwd "*-G*)
+      "tb_wrappers "* | "tb_fwd "*"-GNUM_STACKS=1 "*)
       echo "$unoptimized -o V${1}__pch.h.fast.gch" ;;
     *) echo "OPT_FAST=-O1" ;;
   esac
