@@ -75,8 +75,8 @@ Every compile goes through ccache, which must be on PATH (`.ci/run` installs
 it). The cache is kept in build/ccache (`CACHE_DIR` moves it), so the Verilator
 runtime is compiled once, and a mutant build of `make mutants` compiles again
 only the files that its fault changes. The unit testbenches with short runs
-and the tb_fwd parameter builds are compiled without optimization, the other
-builds at -O1.
+and the one-run tb_fwd build with `NUM_STACKS=1` are compiled without
+optimization, the other builds at -O1.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
