@@ -232,8 +232,9 @@ failing.
        the precompiled header of the slow files instead of parsing the model
        headers again (about 3 CPU-s a file in tb_fwd, 2 in a unit
        testbench). The tb_fwd build with NUM_STACKS=1 is now compiled
-       without optimization and took 408 CPU-s, and its one run (range_low)
-       54 CPU-s. The default tb_fwd build took 586 CPU-s at -O1. The three
+       without optimization. Built beside the old script with an empty cache,
+       it took 434 CPU-s against 634 at -O1, and its one run (range_low) 54
+       CPU-s against 11. The default tb_fwd build took 586 CPU-s at -O1. The three
        other parameter builds took 407 to 420 CPU-s without optimization,
        but their runs took about four times as long (latency_eb4 94 CPU-s,
        random_stacks2 132), more than the compile saved, so they stay at
@@ -249,8 +250,8 @@ failing.
        time a row. A tb_txs build without optimization saved 14 CPU-s, but
        its five runs took 10 CPU-s more, so tb_txs stays at -O1.
 
-       The estimate for a whole .ci/run is about 7,300 CPU-s for make test,
-       500 for make mutants and 9,300 in all, about 34 minutes on 8 cores and
+       The estimate for a whole .ci/run is about 7,400 CPU-s for make test,
+       500 for make mutants and 9,400 in all, about 34 minutes on 8 cores and
        80 to 90 minutes on 2. It stays an estimate until the next whole
        .ci/run, and it is above the 8,000 CPU-s aimed at. The largest
        remaining items are the tb_fwd runs and the 61 CPU-s of one
