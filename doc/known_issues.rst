@@ -226,19 +226,19 @@ failing.
        by file, a compile of its output spent 145 CPU-s on the seven
        initial-block files at -O0, 304 on the 40 other fast files at -O1, 70
        on the slow files, 28 on three precompiled headers (one of them never
-       used) and 27 on the Verilator runtime. Verilator itself took 72. Now every compile
-       goes through ccache (scripts/run_tests.sh), so the runtime is
-       compiled once per run, and files compiled without optimization use
-       the precompiled header of the slow files instead of parsing the model
-       headers again (about 3 CPU-s a file in tb_fwd, 2 in a unit
-       testbench). The tb_fwd build with NUM_STACKS=1 is now compiled
+       used) and 27 on the Verilator runtime. Verilator itself took 72. Now
+       every compile goes through ccache (scripts/run_tests.sh), so the
+       runtime is compiled once per run, and files compiled without
+       optimization use the precompiled header of the slow files instead of
+       parsing the model headers again (about 3 CPU-s a file in tb_fwd, 2 in a
+       unit testbench). The tb_fwd build with NUM_STACKS=1 is now compiled
        without optimization. Built beside the old script with an empty cache,
        it took 434 CPU-s against 634 at -O1, and its one run (range_low) 54
-       CPU-s against 11. The default tb_fwd build took 586 CPU-s at -O1. The three
-       other parameter builds took 407 to 420 CPU-s without optimization,
-       but their runs took about four times as long (latency_eb4 94 CPU-s,
-       random_stacks2 132), more than the compile saved, so they stay at
-       -O1.
+       CPU-s against 11. The default tb_fwd build took 586 CPU-s at -O1. The
+       three other parameter builds took 407 to 420 CPU-s without
+       optimization, but their runs took about four times as long (latency_eb4
+       94 CPU-s, random_stacks2 132), more than the compile saved, so they
+       stay at -O1.
 
        ccache saves nothing else between the tb_fwd parameter builds. 53 of
        their 79 generated files are the same text, but each one includes

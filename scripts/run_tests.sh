@@ -72,8 +72,8 @@ done
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
 # So is the one-run tb_fwd build with NUM_STACKS=1. The other tb_fwd parameter builds
-# stay at -O1, since the extra run time of their three to five runs outweighs the 150 to
-# 200 CPU-s saved on the compile.
+# stay at -O1, since their three to five runs take as much extra time as the 150 to 200
+# CPU-s saved on the compile, or more.
 # Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
 # took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
 # Files compiled without optimization take the precompiled header of the slow files, which
