@@ -2,7 +2,9 @@
 // training set word, an SDS, a skip set or a flit beat) and carried through
 // three registers: the input register, the parity and scrambler stage, and
 // the steered output register. RS parity is built up beat by beat, so beat 3
-// leaves with its parity bytes filled without holding back the flit.
+// leaves with its parity bytes filled without holding back the flit. At 8
+// lanes a data slot is decided only when it reaches the output register, and
+// the beat taken then skips the input register.
 module mrt_ftx (
     clk,
     rst_n,
@@ -48,6 +50,7 @@ module mrt_ftx (
   localparam [SLOT_W-1:0] SLOT_SDS = 3'd2;
   localparam [SLOT_W-1:0] SLOT_SKIP = 3'd3;
   localparam [SLOT_W-1:0] SLOT_FLIT = 3'd4;
+  localparam [SLOT_W-1:0] SLOT_PEND = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -137,16 +140,20 @@ module mrt_ftx (
   reg  [  STATE_W-1:0] ftx_state_q;
   reg  [TS_WORD_W-1:0] ftx_ts_word_q;
   reg                  ftx_half_q;
-  reg                  ftx_flit_half_q;
   reg  [  STATE_W-1:0] ftx_state_d;
   reg  [TS_WORD_W-1:0] ftx_ts_word_d;
   reg                  ftx_half_d;
   reg  [   SLOT_W-1:0] ftx_slot;
   wire                 ftx_beat_end;
   wire                 ftx_take_flit;
+  wire                 ftx_decide_s2;
 
+  // An 8-lane data slot goes down the pipeline as SLOT_PEND and takes its beat
+  // in the cycle its first half reaches stage 2, while the second half is in
+  // stage 1. The beat then goes straight to the output register and stage 2,
+  // so its first word is on the wire one cycle after it is taken.
   assign ftx_beat_end   = !ftx_width8_q || ftx_half_q;
-  assign ftx_beat_ready = (ftx_state_q == ST_DATA) && !ftx_half_q;
+  assign ftx_beat_ready = ftx_width8_q ? ftx_decide_s2 : ((ftx_state_q == ST_DATA) && !ftx_half_q);
   assign ftx_take_flit  = ftx_beat_ready && (txs_beat_kind == MRT_TXK_FLIT);
 
   always @(*) begin
@@ -154,8 +161,8 @@ module mrt_ftx (
       ST_TS:   ftx_slot = SLOT_TS;
       ST_SDS:  ftx_slot = SLOT_SDS;
       ST_DATA: begin
-        if (ftx_half_q) begin
-          ftx_slot = ftx_flit_half_q ? SLOT_FLIT : SLOT_SKIP;
+        if (ftx_width8_q) begin
+          ftx_slot = SLOT_PEND;
         end else begin
           // a skip set goes out if no beat is offered, so the line stays legal
           ftx_slot = ftx_take_flit ? SLOT_FLIT : SLOT_SKIP;
@@ -210,17 +217,13 @@ module mrt_ftx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ftx_state_q     <= ST_IDLE;
-      ftx_ts_word_q   <= {TS_WORD_W{1'b0}};
-      ftx_half_q      <= 1'b0;
-      ftx_flit_half_q <= 1'b0;
+      ftx_state_q   <= ST_IDLE;
+      ftx_ts_word_q <= {TS_WORD_W{1'b0}};
+      ftx_half_q    <= 1'b0;
     end else begin
       ftx_state_q   <= ftx_state_d;
       ftx_ts_word_q <= ftx_ts_word_d;
       ftx_half_q    <= ftx_half_d;
-      if (ftx_beat_ready) begin
-        ftx_flit_half_q <= ftx_take_flit;
-      end
     end
   end
 
@@ -241,44 +244,55 @@ module mrt_ftx (
       ftx_slot_s1    <= ftx_slot;
       ftx_ts_word_s1 <= ftx_ts_word_q;
       ftx_half_s1    <= ftx_half_q;
-      if (ftx_take_flit) begin
+      if (ftx_take_flit && !ftx_width8_q) begin
         ftx_idx_s1 <= txs_beat_idx;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (ftx_take_flit) begin
+    if (ftx_take_flit && !ftx_width8_q) begin
       ftx_beat_s1 <= txs_beat_data;
     end
   end
 
-  // stage 2: RS parity and scrambling
-  wire                  ftx_new_flit_s1;
-  wire                  ftx_last_s1;
-  wire [MRT_BEAT_W-1:0] ftx_rs_in_s1;
-  wire [  PARITY_W-1:0] ftx_rs_acc_in_s1;
-  wire [  PARITY_W-1:0] ftx_parity_s1;
-  wire [MRT_BEAT_W-1:0] ftx_beat_par_s1;
-  reg  [  PARITY_W-1:0] ftx_rs_acc_q;
+  // stage 2: RS parity and scrambling, of the beat in stage 1 at 16 lanes and
+  // of the beat taken in this cycle at 8 lanes
+  reg  [        SLOT_W-1:0] ftx_slot_s2;
+  reg                       ftx_half_s2;
+  wire                      ftx_new_flit_s1;
+  wire                      ftx_scramble;
+  wire [    MRT_BEAT_W-1:0] ftx_beat_in;
+  wire [MRT_BEAT_IDX_W-1:0] ftx_idx_in;
+  wire                      ftx_last_in;
+  wire [    MRT_BEAT_W-1:0] ftx_rs_in;
+  wire [      PARITY_W-1:0] ftx_rs_acc_in;
+  wire [      PARITY_W-1:0] ftx_parity;
+  wire [    MRT_BEAT_W-1:0] ftx_beat_par;
+  reg  [      PARITY_W-1:0] ftx_rs_acc_q;
 
+  assign ftx_decide_s2 = (ftx_slot_s2 == SLOT_PEND) && !ftx_half_s2 &&
+      (ftx_slot_s1 == SLOT_PEND) && ftx_half_s1;
   assign ftx_new_flit_s1 = (ftx_slot_s1 == SLOT_FLIT) && !ftx_half_s1;
-  assign ftx_last_s1 = (ftx_idx_s1 == LAST_BEAT);
-  assign ftx_rs_in_s1    = ftx_last_s1 ?
-      {{PARITY_W{1'b0}}, ftx_beat_s1[MRT_PARITY_BEAT3_LSB-1:0]} : ftx_beat_s1;
-  assign ftx_rs_acc_in_s1 = (ftx_idx_s1 == 2'd0) ? {PARITY_W{1'b0}} : ftx_rs_acc_q;
-  assign ftx_beat_par_s1 = ftx_last_s1 ?
-      {ftx_parity_s1, ftx_beat_s1[MRT_PARITY_BEAT3_LSB-1:0]} : ftx_beat_s1;
+  assign ftx_scramble = ftx_width8_q ? ftx_take_flit : ftx_new_flit_s1;
+  assign ftx_beat_in = ftx_width8_q ? txs_beat_data : ftx_beat_s1;
+  assign ftx_idx_in = ftx_width8_q ? txs_beat_idx : ftx_idx_s1;
+  assign ftx_last_in = (ftx_idx_in == LAST_BEAT);
+  assign ftx_rs_in = ftx_last_in ?
+      {{PARITY_W{1'b0}}, ftx_beat_in[MRT_PARITY_BEAT3_LSB-1:0]} : ftx_beat_in;
+  assign ftx_rs_acc_in = (ftx_idx_in == 2'd0) ? {PARITY_W{1'b0}} : ftx_rs_acc_q;
+  assign ftx_beat_par = ftx_last_in ?
+      {ftx_parity, ftx_beat_in[MRT_PARITY_BEAT3_LSB-1:0]} : ftx_beat_in;
 
   mrt_ftx_rs u_rs (
-      .rs_beat  (ftx_rs_in_s1),
-      .rs_acc   (ftx_rs_acc_in_s1),
-      .rs_parity(ftx_parity_s1)
+      .rs_beat  (ftx_rs_in),
+      .rs_acc   (ftx_rs_acc_in),
+      .rs_parity(ftx_parity)
   );
 
   always @(posedge clk) begin
-    if (ftx_new_flit_s1) begin
-      ftx_rs_acc_q <= ftx_parity_s1;
+    if (ftx_scramble) begin
+      ftx_rs_acc_q <= ftx_parity;
     end
   end
 
@@ -301,31 +315,34 @@ module mrt_ftx (
       ftx_lfsr_q <= MRT_LFSR_SEEDS;
     end else if (ftx_slot_s1 == SLOT_SDS) begin
       ftx_lfsr_q <= MRT_LFSR_SEEDS;
-    end else if (ftx_new_flit_s1) begin
+    end else if (ftx_scramble) begin
       ftx_lfsr_q <= ftx_lfsr_next;
     end
   end
 
-  reg [    SLOT_W-1:0] ftx_slot_s2;
   reg [ TS_WORD_W-1:0] ftx_ts_word_s2;
-  reg                  ftx_half_s2;
   reg [MRT_BEAT_W-1:0] ftx_beat_s2;
 
+  // the second half of a decided 8-lane slot follows as a flit beat or a skip set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftx_slot_s2    <= SLOT_IDLE;
       ftx_ts_word_s2 <= {TS_WORD_W{1'b0}};
       ftx_half_s2    <= 1'b0;
     end else begin
-      ftx_slot_s2    <= ftx_slot_s1;
+      if (ftx_decide_s2) begin
+        ftx_slot_s2 <= ftx_take_flit ? SLOT_FLIT : SLOT_SKIP;
+      end else begin
+        ftx_slot_s2 <= ftx_slot_s1;
+      end
       ftx_ts_word_s2 <= ftx_ts_word_s1;
       ftx_half_s2    <= ftx_half_s1;
     end
   end
 
   always @(posedge clk) begin
-    if (ftx_new_flit_s1) begin
-      ftx_beat_s2 <= ftx_beat_par_s1 ^ ftx_keystream;
+    if (ftx_scramble) begin
+      ftx_beat_s2 <= ftx_beat_par ^ ftx_keystream;
     end
   end
 
@@ -343,6 +360,11 @@ module mrt_ftx (
         case (ftx_slot_s2)
           SLOT_SDS:  ftx_word = MRT_SDS_WORD;
           SLOT_SKIP: ftx_word = MRT_SKIP_WORD;
+          SLOT_PEND: begin
+            ftx_word = (ftx_decide_s2 && ftx_take_flit) ?
+                txs_beat_data[MRT_LANE_W*logical+:MRT_LANE_W] ^
+                ftx_keystream[MRT_LANE_W*logical+:MRT_LANE_W] : MRT_SKIP_WORD;
+          end
           default: begin
             ftx_word = ftx_second_half_s2 ? ftx_beat_s2[MRT_LANE_W*UPPER+:MRT_LANE_W] :
                 ftx_beat_s2[MRT_LANE_W*logical+:MRT_LANE_W];
@@ -390,8 +412,9 @@ module mrt_ftx (
       ftx_ts_end      <= 1'b0;
       ftx_data_active <= 1'b0;
     end else begin
-      ftx_ts_end      <= (ftx_slot_s2 == SLOT_TS) && (ftx_ts_word_s2 == TS_LAST_WORD);
-      ftx_data_active <= (ftx_slot_s2 == SLOT_FLIT) || (ftx_slot_s2 == SLOT_SKIP);
+      ftx_ts_end <= (ftx_slot_s2 == SLOT_TS) && (ftx_ts_word_s2 == TS_LAST_WORD);
+      ftx_data_active <= (ftx_slot_s2 == SLOT_FLIT) || (ftx_slot_s2 == SLOT_SKIP) ||
+          (ftx_slot_s2 == SLOT_PEND);
     end
   end
 

@@ -11,8 +11,10 @@ module tb_lane;
   localparam int LOCK_TIMEOUT = 4000;
   localparam int STEP_TIMEOUT = 3000;
   localparam int PREFILL_BITS = 64;
-  // offered in cycle t, taken at the edge ending it, on x_tx_data in cycle t+3
+  // offered in cycle t, taken at the edge ending it, on x_tx_data in cycle t+3,
+  // or at 8 lanes its first word in cycle t+1
   localparam int TX_LATENCY = 3;
+  localparam int TX_LATENCY_8 = 1;
   // input register to rxeb write, in rx_clk cycles
   localparam int RX_LATENCY = 4;
 
@@ -452,6 +454,10 @@ module tb_lane;
   // is complete once the latest used lane has it.
   int rx_latency = -1;
 
+  function automatic int tx_latency_now();
+    return (width == 8) ? TX_LATENCY_8 : TX_LATENCY;
+  endfunction
+
   task automatic check_rx_latency(longint taken);
     int channel_words = 0;
     int expected;
@@ -459,8 +465,8 @@ module tb_lane;
       int words = 2 + (delay_bits[rx_lane_of[logical]] + 31) / 32;
       if (words > channel_words) channel_words = words;
     end
-    expected   = TX_LATENCY + channel_words + 1 + RX_LATENCY + ((width == 8) ? 1 : 0);
-    rx_latency = int'(cycles - taken) - TX_LATENCY - channel_words - 1 - ((width == 8) ? 1 : 0);
+    expected   = tx_latency_now() + channel_words + 1 + RX_LATENCY + ((width == 8) ? 1 : 0);
+    rx_latency = int'(cycles - taken) - tx_latency_now() - channel_words - 1 - ((width == 8) ? 1 : 0);
     if (cycles - taken != longint'(expected))
       fail($sformatf(
            "beat 0 written %0d cycles after it was offered, expected %0d", cycles - taken, expected
@@ -587,7 +593,7 @@ module tb_lane;
         end else begin
           wire_beat  = expect_tx.pop_front();
           tx_latency = int'(cycles - wire_beat.taken);
-          if (tx_latency != TX_LATENCY)
+          if (tx_latency != tx_latency_now())
             fail($sformatf("beat on the wire %0d cycles after it was offered", tx_latency));
         end
       end

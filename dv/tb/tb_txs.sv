@@ -397,7 +397,6 @@ module tb_txs;
   localparam int WARMUP = 3000;
   localparam int SLOTS = 3;
   localparam int OFFSETS = 8;
-  localparam int WIRE_DELAY = 3;
   localparam int ST_ARMED = 0;
   localparam int ST_INJECTED = 1;
   localparam int ST_SCHEDULED = 2;
@@ -820,7 +819,7 @@ module tb_txs;
     // case 2: the first skip set while the chosen flit is read
     if (worst_case == 2 && case_state == ST_INJECTED) begin
       case_ref   = cyc;
-      case_drive = cyc + WIRE_DELAY - 1 + case_offset;
+      case_drive = cyc + wire_delay() - 1 + case_offset;
       case_state = ST_SCHEDULED;
     end
   endtask
@@ -833,7 +832,7 @@ module tb_txs;
     if (worst_case == 1 && case_state == ST_ARMED && at_case_slot() && !replay_wait &&
         tb_oldest != tb_next) begin
       case_ref   = cyc;
-      case_drive = cyc + WIRE_DELAY - 1 + case_offset;
+      case_drive = cyc + wire_delay() - 1 + case_offset;
       case_state = ST_SCHEDULED;
     end
     // case 2: the chosen flit went out without a wait
@@ -891,16 +890,22 @@ module tb_txs;
     case_state  = ST_REPLAY;
   endtask
 
+  // An offer taken in cycle t is on x_tx_data in cycle t + 3 at 16 lanes. At 8 lanes its first
+  // word is there in t + 1 and the whole beat in t + 2.
+  function automatic int wire_delay();
+    return (lanes == 16) ? 3 : 2;
+  endfunction
+
   // The trace gives each start on the wire in cycles from the NAK's acceptance. An offer seen
-  // in cycle c was made in c - 1 and is on the wire WIRE_DELAY cycles later.
+  // in cycle c was made in c - 1 and is on the wire wire_delay() cycles later.
   task automatic case_done(input int waited);
     int on_wire;
     string trace;
-    on_wire = waited + WIRE_DELAY;
+    on_wire = waited + wire_delay();
     trace   = "";
     foreach (start_cycle[k]) begin
       int at;
-      at = start_cycle[k] - 1 + WIRE_DELAY - case_accept;
+      at = start_cycle[k] - 1 + wire_delay() - case_accept;
       if (k == start_cycle.size() - 1) begin
         trace = {trace, $sformatf(" %0d:replay", at)};
       end else if (at > -unit_cycles()) begin
