@@ -494,6 +494,7 @@ module mrt_port #(
       .rst_n            (rst_n),
       .txs_enable       (trn_active),
       .txs_clear        (trn_hop_clear),
+      .txs_width8       (trn_width8),
       .cfg_skip_interval(cfg_skip_interval),
       .cfg_drr_quantum  (cfg_drr_quantum),
       .lrx_ack_seq      (lrx_ack_seq),

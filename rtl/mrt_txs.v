@@ -10,6 +10,7 @@ module mrt_txs (
     rst_n,
     txs_enable,
     txs_clear,
+    txs_width8,
     cfg_skip_interval,
     cfg_drr_quantum,
     lrx_ack_seq,
@@ -95,6 +96,7 @@ module mrt_txs (
   input wire rst_n;
   input wire txs_enable;
   input wire txs_clear;
+  input wire txs_width8;
   input wire [IW-1:0] cfg_skip_interval;
   input wire [NS*QW-1:0] cfg_drr_quantum;
 
@@ -195,13 +197,18 @@ module mrt_txs (
   wire txs_withdraw;
   wire txs_out_taken;
   wire txs_hdr_taken;
+  wire txs_nop_ok;
 
   // A NAK or timeout seen in this cycle holds back a first beat that is on
   // offer, and a skip set goes instead. The beat is either taken back in the
-  // next cycle, when the replay starts, or offered again.
+  // next cycle, when the replay starts, or offered again. At 8 lanes a NOP on
+  // offer is held back the same way once a flit is chosen or a replay is
+  // pending, because mrt_ftx puts its first word on the wire only in the next
+  // cycle and the NOP would cost the flit a whole 8-cycle slot.
   assign txs_out_flit = txs_out_kind_q == MRT_TXK_FLIT;
   assign txs_out_start = (txs_out_kind_q == MRT_TXK_SKIP) || (txs_out_flit && (txs_out_idx_q == IDX_FIRST));
-  assign txs_withdraw = ((lrx_rxack_valid & lrx_rxack_nak) | lrx_timeout | rply_replay_start) &
+  assign txs_withdraw = (((lrx_rxack_valid & lrx_rxack_nak) | lrx_timeout | rply_replay_start) |
+      (txs_width8 & (txs_out_unit_q == UNIT_NOP) & ~txs_nop_ok)) &
       txs_out_flit & (txs_out_idx_q == IDX_FIRST);
   assign txs_beat_kind = !txs_enable ? MRT_TXK_IDLE :
       (((txs_out_kind_q == MRT_TXK_IDLE) || txs_withdraw) ? MRT_TXK_SKIP : txs_out_kind_q);
@@ -510,7 +517,6 @@ module mrt_txs (
   wire [MRT_BEAT_IDX_W-1:0] txs_load_idx;
   wire txs_head_first;
   wire txs_flit_ready;
-  wire txs_nop_ok;
   reg [MRT_TXKIND_W-1:0] txs_start_kind;
   reg [UNIT_W-1:0] txs_start_unit;
 

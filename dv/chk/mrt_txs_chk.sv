@@ -6,6 +6,7 @@ module mrt_txs_chk #(
     input logic                    rst_n,
     input logic                    txs_enable,
     input logic                    txs_clear,
+    input logic                    txs_width8,
     input logic [NUM_STACKS*8-1:0] cfg_drr_quantum,
     input logic                    lrx_nak_req,
     input logic                    lrx_rxack_valid,
@@ -260,6 +261,13 @@ module mrt_txs_chk #(
           !rply_replay_start)
   else $error("mrt_txs: NOP started while a chosen flit or a replay waits for its data");
 
+  // At 8 lanes that holds up to the cycle mrt_ftx takes the NOP's first beat.
+  a_nop_taken_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_width8 && chk_hdr_taken && txs_beat_type == 2'd0 |->
+          txs_buf_valid_q == 2'b00 && !txs_pick_valid && !rply_replay_valid && !rply_replay_start)
+  else $error("mrt_txs: NOP taken at 8 lanes while a chosen flit or a replay waits");
+
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
@@ -329,6 +337,7 @@ bind mrt_txs mrt_txs_chk #(
     .rst_n            (rst_n),
     .txs_enable       (txs_enable),
     .txs_clear        (txs_clear),
+    .txs_width8       (txs_width8),
     .cfg_drr_quantum  (cfg_drr_quantum),
     .lrx_nak_req      (lrx_nak_req),
     .lrx_rxack_valid  (lrx_rxack_valid),

@@ -123,6 +123,7 @@ module tb_txs;
       .rst_n            (rst_n),
       .txs_enable       (txs_enable),
       .txs_clear        (txs_clear),
+      .txs_width8       (lanes == 8),
       .cfg_skip_interval(cfg_skip_interval),
       .cfg_drr_quantum  (cfg_drr_quantum),
       .lrx_ack_seq      (lrx_ack_seq),
