@@ -382,6 +382,12 @@ header (seq, ack, NAK flag, credit field) is built as beat 0 is loaded, the
 CRC delta of the old and new header is computed while beat 0 waits, and it is
 XORed into the CRC field when beat 3 is loaded.
 
+At 8 lanes the rule holds one cycle longer. A NOP whose first beat is on offer
+is held back like a first beat under a NAK when a flit is chosen or a replay
+turns pending in that cycle, and a skip set goes instead. ``mrt_ftx`` puts the
+first word of a beat on the wire only in the cycle after it takes the beat, so
+the NOP has not started, and the flit is spared a whole 8-cycle slot.
+
 The credit field names the next stack whose count changed since it was last
 sent, or the next stack in turn. The skip counter counts flit beats taken and
 makes a skip set due at SKIP_INTERVAL. The DRR keeps the turn on one stack for
@@ -405,6 +411,29 @@ parity and scrambler stage, and the steered output register. ``mrt_ftx_rs``
 does one Horner step of the two RS encoders per beat, so beat 3 leaves with
 its parity bytes filled without holding back the flit. At 8 lanes each beat
 takes two word times.
+
+At 8 lanes a data slot is decided late. The sequencer sends it down the
+pipeline undecided, and it takes a beat from ``mrt_txs``, or becomes a skip
+set, in the cycle its first half is in the second stage and its second half
+in the input register. That is the cycle in which ``ftx_beat_ready`` is high.
+The first word carries beat lanes 0 to 7 and no parity byte (the parity of
+beat 3 is in lanes 14 and 15), so it goes from ``txs_beat_data`` through the
+scrambler and the lane steering straight into the output register. In the
+same cycle the whole beat takes the RS step and the scrambler into the second
+stage, from which the second word follows. A beat taken in cycle t therefore
+has its first word on x_tx_data in cycle t+1 and its second in t+2, where at
+16 lanes the whole beat is there in t+3. Training sets, SDS and idle go
+through all three registers at both widths, so the words on the wire keep
+their order and spacing. The path from the beat register of ``mrt_txs``
+through the scrambler and the steering select into the output register is
+new at 8 lanes and has not been through make synth yet.
+
+``mrt_ftx`` leaves idle only in odd cycles of the sfb RAM phase. It keeps its
+own copy of the phase flop, which the same core reset clears. Training sets,
+SDS, skip sets and 8-lane beats all take an even number of cycles, so at 8
+lanes every beat is taken in an even cycle, the one after a read hands its
+first beat to ``mrt_txs``. Otherwise a link could come up in the other phase,
+and every flit on it would wait a cycle for ``ftx_beat_ready``.
 
 mrt_trn
 ~~~~~~~
@@ -590,12 +619,15 @@ ftx_data_active     1     out the SDS has been sent and flit beats are flowing
 
 When trn_tx_mode changes from 1 to 2, mrt_ftx finishes the training set in
 progress, sends one SDS, loads the scrambler seeds and starts taking beats from
-mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 2 sends the
-SDS at once, and a change from 2 to 1 takes effect at the next beat boundary
-with the training set starting at word 0. A beat accepted in cycle t is on
-x_tx_data in cycle t+3. ftx_ts_end is high while word 7 of a training set is on
-x_tx_data, and ftx_data_active while skip set or flit words are. If no beat is
-offered while ftx_beat_ready is high, a skip set is sent.
+mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 1 or 2
+starts the training sets or the SDS within two cycles (on the RAM phase, see
+mrt_ftx), and a change from 2 to 1 takes effect at the next beat boundary
+with the training set starting at word 0. At 16 lanes a beat accepted in
+cycle t is on x_tx_data in cycle t+3. At 8 lanes its first word is there in
+cycle t+1 and its second in t+2. ftx_ts_end is high while word 7 of a
+training set is on x_tx_data, and ftx_data_active while skip set or flit
+words are. If no beat is offered while ftx_beat_ready is high, a skip set is
+sent.
 
 A lane of mrt_rxln that has lost lock tries each bit offset for one training
 set and locks when the marker appears again at the same offset eight words
@@ -827,7 +859,7 @@ rply_oldest_seq     SW    out unacknowledged flit, for the fatal error log
 =================== ===== === =====================================================
 
 mrt_txs has a few more ports: txs_enable (trn_active), txs_clear
-(trn_hop_clear), cfg_skip_interval (13 bits), cfg_drr_quantum (NS*8), and
+(trn_hop_clear), txs_width8 (trn_width8), cfg_skip_interval (13 bits), cfg_drr_quantum (NS*8), and
 the pulses txs_ev_flit, txs_ev_nop and txs_ev_replay one cycle after a header
 is taken. Only txs_ev_flit is counted (FLITS_TX).
 
@@ -992,6 +1024,42 @@ a NOP that started before the flit was chosen ends within three cycles while
 the read is under way, and no NOP starts after that. For example, a flit that
 shows in its queue one cycle after a NOP started is read at once or a cycle
 later, and its beat 0 comes as that NOP ends.
+
+At 8 lanes
+~~~~~~~~~~
+
+At 8 lanes the receive side takes longer, because beats 1 to 3 of the flit
+take six cycles instead of three, and a NOP slot takes 8 cycles instead of 4.
+The transmit side is counted here from the cycle of the commit decision
+(cycle 0) to the cycle in which the flit's first beat is complete on
+x_tx_data, which at 8 lanes is the cycle of its second word.
+
+=========================================== ======== ========
+Step                                        16 lanes 8 lanes
+=========================================== ======== ========
+flit in its queue, chosen                   1        1
+read accepted (odd cycle of the RAM phase)  1 or 2   1 or 2
+beat 0 back from the sfb                    3 or 4   3 or 4
+beat 0 taken by mrt_ftx                     4 or 5   4 or 5
+beat 0 complete on x_tx_data                7 or 8   6 or 7
+latest, behind a NOP                        8        10
+=========================================== ======== ========
+
+A NOP that ``mrt_ftx`` took before the flit was chosen must finish. At 16
+lanes it ends while the read is under way. At 8 lanes one taken in the commit
+cycle ends 8 cycles later, so the flit is taken in cycle 8 and complete in 10.
+A NOP on offer in cycle 1 or later is held back (see mrt_txs). The slot phase
+of the arrival decides which NOP is in flight, so at 8 lanes the transmit side
+takes 6 to 10 cycles depending on the phase, and at 16 lanes 7 or 8.
+
+Under the rule that a started NOP finishes, no transmit side can do better
+than 9 in the worst slot phase at 8 lanes. The flit is known good only at the
+commit decision, and a NOP whose first word goes on the wire in that cycle
+was decided in the cycle before. The flit can follow it 8 cycles later at the
+earliest and is complete a cycle after that. We reach 10, because
+``mrt_txs`` sees the flit in its queue one cycle after the commit. Getting to
+9 needs the commit itself to reach ``mrt_txs``, which is a change to
+``mrt_sfb``.
 
 Wrappers
 --------

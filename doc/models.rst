@@ -358,8 +358,9 @@ NAK is accepted 0 to 3 cycles after the first skip set that the port sends
 while the flit is read. Every slot and offset gets at least three NAKs. A run
 fails if a replayed flit reaches the wire more than 12 cycles after the NAK's
 acceptance or if a slot and offset is never reached, and it prints the trace
-of the worst NAK of each. Delays are counted to the wire, that is, with the 3
-cycles of mrt_ftx after the beat leaves mrt_txs.
+of the worst NAK of each. Delays are counted to the cycle in which the
+replayed first beat is complete on the wire, 3 cycles after mrt_ftx takes it
+at 16 lanes and 2 at 8 lanes (its second word).
 
 .. list-table::
    :header-rows: 1
@@ -372,12 +373,12 @@ cycles of mrt_ftx after the beat leaves mrt_txs.
    * - ``replay_worst8``
      - 8
      - a flit on the wire
-     - 12
+     - 11
      - 10
    * - ``replay_worst8_read``
      - 8
      - skip sets during a read
-     - 10
+     - 9
      - 10
    * - ``replay_worst16``
      - 16
@@ -390,13 +391,13 @@ cycles of mrt_ftx after the beat leaves mrt_txs.
      - 10
      - 8
 
-Every case holds the 12-cycle bound, but with a flit on the wire the RTL is up
-to 2 cycles slower than the model at both widths, and at 8 lanes it meets the
-bound with no cycle to spare. In the worst trace at 8 lanes (slot 1, offset 6)
-a flit whose first beat reaches the wire 2 cycles after the NAK still goes
-out, where the model takes back a unit in its output pipeline (decision 13).
-It runs from 2 to 10, the interval skip set follows at 10 and the replay at
-12. The worst trace at 16 lanes (slot 0, offset 2) has no such flit. The
+Every case holds the 12-cycle bound. With a flit on the wire the RTL is 1
+cycle slower than the model at 8 lanes and 2 at 16 lanes. In the worst trace
+at 8 lanes (slot 1, offset 7) a flit whose first beat reaches the wire a cycle
+after the NAK still goes out, where the model takes back a unit in its output
+pipeline (decision 13). It runs from 1 to 9, the interval skip set follows at
+9 and the replay at 11. The model keeps 3 cycles of mrt_ftx at both widths,
+one more than the RTL takes at 8 lanes. The worst trace at 16 lanes (slot 0, offset 2) has no such flit. The
 interval skip set goes at 2 and skip sets follow until the replay at 10, so
 there the replay read itself comes later than in the model, which issues it
 in the cycle after the NAK. The sfb stub of tb_txs takes a read at most every
