@@ -428,12 +428,11 @@ their order and spacing. The path from the beat register of ``mrt_txs``
 through the scrambler and the steering select into the output register is
 new at 8 lanes and has not been through make synth yet.
 
-``mrt_ftx`` leaves idle only in odd cycles of the sfb RAM phase. It keeps its
-own copy of the phase flop, which the same core reset clears. Training sets,
-SDS, skip sets and 8-lane beats all take an even number of cycles, so at 8
-lanes every beat is taken in an even cycle, the one after a read hands its
-first beat to ``mrt_txs``. Otherwise a link could come up in the other phase,
-and every flit on it would wait a cycle for ``ftx_beat_ready``.
+At 8 lanes ``ftx_beat_ready`` falls in the even or the odd cycles of the sfb
+RAM phase, depending on the cycle in which training started. A read returns
+its first beat to ``mrt_txs`` in an odd cycle, and the beat is on offer from
+the even cycle after it. On a link whose ready cycles are the odd ones, every
+flit therefore waits one more cycle for ``ftx_beat_ready``.
 
 mrt_trn
 ~~~~~~~
@@ -619,9 +618,8 @@ ftx_data_active     1     out the SDS has been sent and flit beats are flowing
 
 When trn_tx_mode changes from 1 to 2, mrt_ftx finishes the training set in
 progress, sends one SDS, loads the scrambler seeds and starts taking beats from
-mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 1 or 2
-starts the training sets or the SDS within two cycles (on the RAM phase, see
-mrt_ftx), and a change from 2 to 1 takes effect at the next beat boundary
+mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 2 sends the
+SDS at once, and a change from 2 to 1 takes effect at the next beat boundary
 with the training set starting at word 0. At 16 lanes a beat accepted in
 cycle t is on x_tx_data in cycle t+3. At 8 lanes its first word is there in
 cycle t+1 and its second in t+2. ftx_ts_end is high while word 7 of a
@@ -1040,8 +1038,8 @@ Step                                        16 lanes 8 lanes
 flit in its queue, chosen                   1        1
 read accepted (odd cycle of the RAM phase)  1 or 2   1 or 2
 beat 0 back from the sfb                    3 or 4   3 or 4
-beat 0 taken by mrt_ftx                     4 or 5   4 or 5
-beat 0 complete on x_tx_data                7 or 8   6 or 7
+beat 0 taken by mrt_ftx                     4 or 5   4 to 6
+beat 0 complete on x_tx_data                7 or 8   6 to 8
 latest, behind a NOP                        8        10
 =========================================== ======== ========
 
@@ -1050,7 +1048,8 @@ lanes it ends while the read is under way. At 8 lanes one taken in the commit
 cycle ends 8 cycles later, so the flit is taken in cycle 8 and complete in 10.
 A NOP on offer in cycle 1 or later is held back (see mrt_txs). The slot phase
 of the arrival decides which NOP is in flight, so at 8 lanes the transmit side
-takes 6 to 10 cycles depending on the phase, and at 16 lanes 7 or 8.
+takes 6 to 10 cycles depending on the phase (7 to 10 on a link whose ready
+cycles are the odd ones, see mrt_ftx), and at 16 lanes 7 or 8.
 
 Under the rule that a started NOP finishes, no transmit side can do better
 than 9 in the worst slot phase at 8 lanes. The flit is known good only at the

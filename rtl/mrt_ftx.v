@@ -136,21 +136,6 @@ module mrt_ftx (
     end
   endgenerate
 
-  // We leave idle only in odd cycles of the sfb RAM phase, which is reset by the
-  // same core reset and toggles every cycle like this flop. Training sets,
-  // SDS, skip sets and 8-lane beats all take an even number of cycles, so at 8
-  // lanes every beat is then taken in an even cycle, the one right after a
-  // landing or RAM read returns its first beat to mrt_txs.
-  reg ftx_ram_phase_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftx_ram_phase_q <= 1'b0;
-    end else begin
-      ftx_ram_phase_q <= ~ftx_ram_phase_q;
-    end
-  end
-
   // slot sequencer
   reg  [  STATE_W-1:0] ftx_state_q;
   reg  [TS_WORD_W-1:0] ftx_ts_word_q;
@@ -194,9 +179,9 @@ module mrt_ftx (
     case (ftx_state_q)
       ST_IDLE: begin
         ftx_ts_word_d = {TS_WORD_W{1'b0}};
-        if ((trn_tx_mode == MODE_TRAIN) && ftx_ram_phase_q) begin
+        if (trn_tx_mode == MODE_TRAIN) begin
           ftx_state_d = ST_TS;
-        end else if ((trn_tx_mode == MODE_DATA) && ftx_ram_phase_q) begin
+        end else if (trn_tx_mode == MODE_DATA) begin
           ftx_state_d = ST_SDS;
         end
       end
