@@ -857,9 +857,10 @@ rply_oldest_seq     SW    out unacknowledged flit, for the fatal error log
 =================== ===== === =====================================================
 
 mrt_txs has a few more ports: txs_enable (trn_active), txs_clear
-(trn_hop_clear), txs_width8 (trn_width8), cfg_skip_interval (13 bits), cfg_drr_quantum (NS*8), and
-the pulses txs_ev_flit, txs_ev_nop and txs_ev_replay one cycle after a header
-is taken. Only txs_ev_flit is counted (FLITS_TX).
+(trn_hop_clear), txs_width8 (trn_width8), cfg_skip_interval (13 bits),
+cfg_drr_quantum (NS*8), and the pulses txs_ev_flit, txs_ev_nop and
+txs_ev_replay one cycle after a header is taken. Only txs_ev_flit is counted
+(FLITS_TX).
 
 mrt_csr
 ~~~~~~~
