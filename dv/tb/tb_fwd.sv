@@ -55,6 +55,9 @@ module tb_fwd #(
   localparam real THROUGHPUT_MIN = 0.97;
   localparam int REPLAY_TIMEOUT_DEFAULT = 1024;
 
+  // over-limit flits listed one by one in a run, the rest only counted
+  localparam int LATENCY_LISTED = 4;
+
   // ------------------------------------------------------------------------------------------
   // device, neighbors, channels, clocks and APB
   // ------------------------------------------------------------------------------------------
@@ -157,6 +160,7 @@ module tb_fwd #(
         if (mon_out[p].last_skip_time != harness_skip_seen[p]) begin
           harness_skip_seen[p] = mon_out[p].last_skip_time;
           tx_skip(4 + p, harness_skip_seen[p], mon_out[p].flit_count);
+          rply_tx_event(p, harness_skip_seen[p], 1'b1, 1'b0);
         end
       end
     end
@@ -195,6 +199,7 @@ module tb_fwd #(
   int lat_hist[2][64];
   int lat_count[2];
   int lat_worst[2];
+  int lat_over = 0;
   bit check_latency;
   int tx_skip_interval = 1024;
   real harness_skip_seen[2];
@@ -258,6 +263,7 @@ module tb_fwd #(
     int latency;
     int kind;
     bit [7:0] seq;
+    rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
     if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
       out_bad[port]++;
       if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
@@ -284,6 +290,7 @@ module tb_fwd #(
       begin
         latency = cycles_between(nak_pending[port][k].at, rec.time_first);
         if (nak_pending[port][k].required && down_time[port] < nak_pending[port][k].at) begin
+          rply_note(port, nak_pending[port][k].at, slot_begin(rec, mon_out[port].width), latency);
           replay_checked[port]++;
           if (replay_last[port] > nak_pending[port][k].at) replay_restarts[port]++;
           if (latency > replay_worst[port]) replay_worst[port] = latency;
@@ -329,24 +336,19 @@ module tb_fwd #(
     lat_count[kind]++;
     if (latency > lat_worst[kind]) lat_worst[kind] = latency;
     lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
-    if (check_latency && kind == 0 && latency > LATENCY_CLEAN)
-      check(1'b0, $sformatf(
-            "forwarding latency %0d cycles to port %s (limit %0d)",
-            latency,
-            port_name(
-                port
-            ),
-            LATENCY_CLEAN
-            ));
-    if (check_latency && kind == 1 && latency > LATENCY_SKIP)
-      check(1'b0, $sformatf(
-            "forwarding latency %0d cycles with a skip set to port %s (limit %0d)",
-            latency,
-            port_name(
-                port
-            ),
-            LATENCY_SKIP
-            ));
+    if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
+      lat_over++;
+      if (lat_over <= LATENCY_LISTED)
+        check(1'b0, $sformatf(
+              "forwarding latency %0d cycles %0s port %s (limit %0d)",
+              latency,
+              (kind == 0) ? "to" : "with a skip set to",
+              port_name(
+                  port
+              ),
+              (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
+              ));
+    end
   endfunction
 
   // pending NAKs whose replay never came
@@ -385,8 +387,9 @@ module tb_fwd #(
   /* verilator lint_on BLKSEQ */
 
   // The slot phase of a clean flit is taken from the transmit slot grid of its port (see
-  // slot_phase), over both ports together. A neighbor slower than clk meets only some phases of
-  // its own port, because the transmitter moves its slots onto the flits with skip sets.
+  // slot_phase), over both ports together. The latency tests have the neighbors send skip sets
+  // after their flits (gap_skips_on), which spreads the arrivals over every phase whether the
+  // neighbor's clock is slower or faster than clk.
   function automatic void report_latency();
     string line;
     string names[2];
@@ -408,6 +411,10 @@ module tb_fwd #(
         check(phases == 4'hF, $sformatf(
               "clean flits met only %0d of 4 slot phases", popcount18({14'd0, phases})));
     end
+    if (check_latency)
+      check(lat_over == 0, $sformatf(
+            "%0d flits over their latency limit, the first %0d listed above", lat_over,
+            (lat_over < LATENCY_LISTED) ? lat_over : LATENCY_LISTED));
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -707,6 +714,9 @@ module tb_fwd #(
     wait_delivered(flits);
     drain();
     report_land_latency();
+    check(land_over == 0, $sformatf(
+          "%0d flits over their limit by slot phase, the first %0d listed above", land_over,
+          (land_over < LATENCY_LISTED) ? land_over : LATENCY_LISTED));
     check(lat_count[0] > flits / 2, "too few clean flits measured");
   endtask
 
@@ -729,6 +739,7 @@ module tb_fwd #(
   `include "tb_fwd_land.svh"
   `include "tb_fwd_proto.svh"
   `include "tb_fwd_frame.svh"
+  `include "tb_fwd_replay.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -736,7 +747,7 @@ module tb_fwd #(
   // Each group of tests runs from its own initial block, started once setup is done, so
   // that Verilator makes one coroutine per group. A single coroutine holding every test
   // is too large for gcc to optimize.
-  localparam int TEST_GROUPS = 7;
+  localparam int TEST_GROUPS = 8;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -807,6 +818,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     run_frame_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    run_replay_group(test, found);
     end_test_group(found);
   end
 

@@ -138,6 +138,7 @@
   real fix_skip_seen[2];
   int fix_count[LAT_CLASSES];
   int fix_worst[LAT_CLASSES];
+  int fix_over = 0;
   bit fix_check_latency = 1'b0;
   longint corrected_payload_in[2];
   longint corrected_payload_out[2];
@@ -327,7 +328,12 @@
     if (latency > fix_worst[kind]) fix_worst[kind] = latency;
     fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
     if (!fix_check_latency) return;
-    if (kind >= LAT_CORRECTED && latency > LATENCY_CORRECTED)
+    if (latency <= ((kind >= LAT_CORRECTED) ? LATENCY_CORRECTED :
+                    (kind == 1) ? LATENCY_SKIP : LATENCY_CLEAN))
+      return;
+    fix_over++;
+    if (fix_over > LATENCY_LISTED) return;
+    if (kind >= LAT_CORRECTED)
       check(1'b0, $sformatf(
             "%0s flit (stack %0d) forwarded to port %s after %0d cycles (limit %0d), %0d cycles after the corrected flit arrived%0s%0s",
             (kind == LAT_CORRECTED) ? "corrected" : "waiting", rec.flit[3:2], port_name(port),
@@ -335,12 +341,12 @@
             cycles_between(behind_since(from, arrive), arrive),
             (arrive_class == 1) ? ", skip set on receive" : "",
             (interval_skip[2+port] >= arrive) ? ", skip set on transmit" : ""));
-    if (kind == 0 && latency > LATENCY_CLEAN)
+    else if (kind == 0)
       check(1'b0, $sformatf(
             "clean flit forwarded to port %s after %0d cycles (limit %0d)%0s", port_name(port),
             latency, LATENCY_CLEAN, after_backlog ? $sformatf(
             ", arrived %0d cycles after the backlog behind a correction left", gap) : ""));
-    if (kind == 1 && latency > LATENCY_SKIP)
+    else
       check(1'b0, $sformatf(
             "flit meeting a skip set forwarded to port %s after %0d cycles (limit %0d)%0s",
             port_name(port), latency, LATENCY_SKIP, after_backlog ? $sformatf(
@@ -548,6 +554,10 @@
         check(phases == 4'hF, $sformatf(
               "%s flits met only %0d of 4 slot phases", names[k], popcount18({14'd0, phases})));
     end
+    if (fix_check_latency)
+      check(fix_over == 0, $sformatf(
+            "%0d flits over their latency limit, the first %0d listed above", fix_over,
+            (fix_over < LATENCY_LISTED) ? fix_over : LATENCY_LISTED));
   endfunction
 
   // ------------------------------------------------------------------------------------------

@@ -185,7 +185,7 @@
     if ((kind == LAND_CLEAN && latency > LATENCY_CLEAN) ||
         (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
       land_over++;
-      if (land_over <= 4)
+      if (land_over <= LATENCY_LISTED)
         check(1'b0, $sformatf(
               "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d)%0s",
               (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),

@@ -331,6 +331,11 @@ module tb_nbr_phy #(
     skip_interval = beats;
   endtask
 
+  // skip sets ahead of the next flit, which move our slot grid by whole beats
+  task automatic add_lead_skips(input int count);
+    lead_skips += count;
+  endtask
+
   task automatic kill_tx_lanes(input bit [17:0] mask);
     kill_tx = mask;
   endtask
