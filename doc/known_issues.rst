@@ -26,6 +26,33 @@ failing.
        alignment can wait up to 7 cycles instead of 3. Meeting 24 would take
        about 8 cycles out of the receive and transmit pipelines at 8 lanes.
        No such change was attempted.
+   * - Forwarding latency at 8 lanes at EB_DEPTH 4 and 16
+     - tb_fwd latency_eb4_width8 and latency_eb16_width8 time clean flits
+       at low load at 8 lanes, both hops at the largest skew and the receive
+       clocks at +300 and -300 ppm. Both fail the specification's
+       24 cycles, which the testbench applies at 8 lanes as well (row
+       above), with the RTL at fault, and are listed as known failing. Every
+       clean flit is over the limit, 1,522 at EB_DEPTH 4 and 1,477 at
+       EB_DEPTH 16. They take 26 to 31 cycles. Slot phase 1 is the worst, up
+       to 31 cycles on port A at EB_DEPTH 4 and on port B at EB_DEPTH 16.
+       Phase 2 takes 28 to 29 cycles and phases 0 and 3 take 26 to 29. Flits
+       meeting a skip set take 27 to 28 cycles and keep their limit of 28.
+       These are the figures of land_phase_width8_skew_max at EB_DEPTH 8
+       (27 to 31, worst at phase 1), so the buffer depth adds nothing and
+       the cause is the one of the row above.
+   * - Replay bound at the ports
+     - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
+       neighbors over every cycle of the transmit slot while the retimer
+       sends payload, and time each replay from the NAK word to the
+       replayed flit. At 16 lanes 200 replays per port take 19 to 23 cycles
+       against 26, the worst with the NAK word in cycle 0 of the slot. At 8
+       lanes 388 per port take 26 to 30 cycles against 32, the worst in
+       cycles 1, 3 and 5. The retimer sends two or more skip sets ahead of
+       every replayed flit at 16 lanes, and at 8 lanes one or more ahead of
+       311 of the 388 replays on port A and 202 on port B. A skip set of an expired SKIP_INTERVAL can be
+       told from those only by the testbench's count of flit beats, which
+       found one in no replay at 16 lanes and in 5 per port at 8 lanes
+       (worst 30 cycles), so that case is thinly covered at the ports.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply, mrt_fdec

@@ -405,6 +405,43 @@ No point of the plan has been taken out. Every point above was hit in the
 measurement except the five elastic buffer points, whose runs were not
 measured.
 
+Latency and replay at the ports
+-------------------------------
+
+tb_fwd times flits at the ports of mrt_top as the specification counts its
+targets, from the receive word in which a flit's first beat is complete to
+the clk edge at which the first beat of the outgoing flit is on x_tx_data.
+At 8 lanes a beat takes two words, and the testbench dates a flit by the
+second, on receive and on transmit alike. The runs below cover the 8-lane
+latency at the ends of the elastic buffer depth and the replay bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Run
+     - Checks
+     - Limit
+   * - latency_eb4_width8, latency_eb16_width8
+     - Clean flits at low load at 8 lanes and EB_DEPTH 4 and 16, both hops
+       at the largest skew, the receive clocks at +300 and -300 ppm, at
+       each of the 4 slot phases and with a skip set met.
+     - 24 and 28 cycles
+   * - replay_phase
+     - Both neighbors drop a flit of the retimer now and then and NAK it
+       while the retimer sends payload back to back. Skip sets from the
+       neighbor and the clock offset walk the NAK word over the 4 cycles of
+       the transmit slot. Every replay is timed. The run takes at least 200
+       rounds and needs per port at least 8 NAKs at each cycle of the slot,
+       and at each cycle 2 NAKs over both ports with a skip set of the
+       retimer between the NAK word and the replayed flit. SKIP_INTERVAL is
+       256, so skip sets of the interval fall into some replays besides
+       those the retimer sends while it reads the first replayed flit.
+     - 26 cycles
+   * - replay_phase_width8
+     - The same at 8 lanes, over the 8 cycles of the slot.
+     - 32 cycles
+
 Proved properties
 -----------------
 
