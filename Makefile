@@ -135,5 +135,11 @@ pnr:
 	scripts/pnr_table.py --blocks syn/pnr_blocks.txt --work $(BUILD)/pnr $(UNITS) || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL pnr:$$failed"; exit 1; }
 
+# Gate-level runs on the netlist of make synth: mrt_top from X in Icarus,
+# then tb_top linkup in Verilator
+.PHONY: gate
+gate:
+	@GATE_DIR=$(BUILD)/gate scripts/gate.sh top $(BUILD)/syn/results/asap7/mrt_top/base/1_2_yosys.v
+
 clean:
 	rm -rf $(BUILD)
