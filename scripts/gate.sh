@@ -52,8 +52,8 @@ check_icarus() {
 
 # Verilator takes the cell models as they are, but builds a netlist of this
 # size too slowly. Yosys therefore replaces every cell by its Liberty function
-# and flattens the design first. The clock gate has no Liberty function and
-# keeps its cell model.
+# first, inside the units that synthesis kept. The clock gate has no Liberty
+# function and keeps its cell model.
 linkup() {
   echo "gate top: cells mapped to their Liberty functions"
   yosys -q -l "$out/mapping.log" -p "
@@ -62,6 +62,7 @@ linkup() {
     read_verilog $netlist
     hierarchy -check -top mrt_top
     flatten
+    hierarchy -top mrt_top
     opt_expr
     opt_merge
     opt_clean -purge
