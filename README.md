@@ -277,6 +277,40 @@ yet, and the landing select alone placed by OpenROAD left about 20 ps
 Synthesis took about an hour and the floorplan and timing step about 30
 minutes on this machine, beside other jobs.
 
+`make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
+cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
+In the first, syn/gate_top_tb.v starts mrt_top in Icarus with every flop,
+latch and RAM word at X. The PHY inputs are idle (zero data, no detect), the
+sideband inputs low and APB idle, and all three clocks run, the receive
+clocks 270 ppm off clk. Every reset is held for 16 cycles and then released.
+In reset each output must hold its reset value from the specification, and
+after release every output port must be 0 or 1 at both edges of each clk
+cycle. We count every output port as a control output here, the transmit
+data and prdata included, because the specification gives each of them a
+reset value and drives each from a flop. A read of ID at the end shows that
+the core has left reset.
+
+The second run is tb_top linkup in Verilator, with the netlist in place of
+the RTL and without the bound checkers, which look at RTL signals. Icarus
+cannot compile tb_top (unpacked structs and `inside`). Verilator 5.052
+accepts the cell models, their UDP tables included, and ignores their timing
+checks, but they give about three times the C++ code of plain logic (13 MB
+for the 10,471 cells of mrt_trn), which is too much at the size of mrt_top.
+Yosys therefore first replaces every cell except the clock gate by its
+Liberty function, in the build folder. When this mapping was set up, each of
+the 192 cells with a Liberty function was simulated against its cell model
+in Verilator for 200,000 random input steps without a mismatch. That
+comparison is not part of make gate.
+
+The netlist of the present RTL (551,995 cells) passes both runs of make
+gate, which took 33 minutes beside other jobs at a load average of about 35
+on 8 cores. The Icarus run goes on while Verilator builds.
+
+| Run | Simulator | clk cycles | Result | Time |
+|---|---|---|---|---|
+| From X, idle inputs | Icarus 13 | 16 in reset, 410 after | reset values as specified, every output known at all 820 edges, ID read 0x4D525401 | 3 min compile, 7 min run |
+| tb_top linkup, +seed=1 | Verilator 5.052 | about 15,300 | both hops ACTIVE after 3,057 cycles, 3,000 flits at each neighbor, none bad | 8 min mapping, 22 min build, 3 min run |
+
 ### Place and route
 
 `make pnr` takes each unit of syn/pnr_blocks.txt through the stock OpenROAD
@@ -322,11 +356,12 @@ the core area. The run time includes synthesis. The worst setup path of each
 of these units starts or ends at a port, so its slack mostly shows the input
 and output budgets.
 
-`scripts/gate_sb.sh` simulates the mrt_sb netlist in Icarus with the ASAP7
-cell models: two units back to back, started from X, through reset and then
-eight messages per client in each direction. Every control output must be
-known from the first edge after reset, and every message must arrive in
-order at the same client on the other side.
+`scripts/gate.sh sb` simulates an mrt_sb netlist in Icarus with the ASAP7
+cell models, by default the routed one. Two units run back to back, started
+from X, through reset and then eight messages per client in each direction.
+Every control output must be known from the first edge after reset, and
+every message must arrive in order at the same client on the other side.
 
 The routed mrt_sb netlist (6_final.v) and the synthesized one (1_2_yosys.v)
-both pass it. No other unit has a gate-level run.
+both pass it. Apart from mrt_sb, only mrt_top as a whole has a gate-level
+run (make gate, under Synthesis).
