@@ -9,7 +9,7 @@ TOP ?= mrt_top
 # shipped builds: name and parameter overrides
 LINT_BUILDS ?= $(shell cat rtl/builds.txt 2>/dev/null | grep -v '^\#' | tr ' ' '@')
 
-.PHONY: all lint test test-long elab coverage model formal synth pnr mutants clean
+.PHONY: all lint test test-long elab coverage model formal synth pnr gate mutants clean
 
 all: lint test elab mutants
 
@@ -137,7 +137,6 @@ pnr:
 
 # Gate-level runs on the netlist of make synth: mrt_top from X in Icarus,
 # then tb_top linkup in Verilator
-.PHONY: gate
 gate:
 	@GATE_DIR=$(BUILD)/gate scripts/gate.sh top $(BUILD)/syn/results/asap7/mrt_top/base/1_2_yosys.v
 
