@@ -40,6 +40,36 @@ foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*
   }
 }
 
+# Inputs from other units. In the chip such an input is launched by a flop of
+# another unit on the same clk tree, so the launch is delayed by about as much
+# as the capturing flop here. A unit layout has no launching tree and takes
+# the input delays from the ideal edge, which leaves every input path short on
+# hold by the unit's own insertion delay (350 to 410 ps at the fast corner in
+# mrt_sfb, 18,387 failing endpoints) and long on setup by the same amount. We
+# time these inputs with the clock latency ignored at both ends instead, and
+# io_skew stands for the skew between the two units. The chip's own inputs
+# (receive data, sideband, detect, resets and APB) stay on the ideal edge.
+set io_skew 50
+set chip_inputs {rst_n *rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_* rxeb_wr_* \
+  paddr* psel penable pwrite pwdata* pstrb* pprot*}
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set chip_input 0
+  foreach pattern $chip_inputs {
+    if {[string match $pattern [get_full_name $port]]} {
+      set chip_input 1
+      break
+    }
+  }
+  if {!$chip_input} {
+    lappend unit_inputs $port
+  }
+}
+if {[llength $unit_inputs] > 0} {
+  set_max_delay [expr $period - $io_skew] -ignore_clock_latency -from $unit_inputs -to [get_clocks clk]
+  set_min_delay $io_skew -ignore_clock_latency -from $unit_inputs -to [get_clocks clk]
+}
+
 # Crossings between the receive clocks and clk
 
 proc mrt_cells_matching {pattern inside} {
