@@ -31,25 +31,52 @@ failing.
        mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply, mrt_fdec
        and mrt_ftx taken to global route. The detailed route of mrt_ftx was
        stopped after 2 hours 20 minutes on a loaded machine with 7,048
-       violations left in its first pass. mrt_sfb (58,990 cells and 8 RAM
-       macros in its own synthesis) was placed but stopped at the clock tree
-       step: hold repair inserted 14,236 buffers and hit the flow's buffer
-       limit with a worst hold slack of -375 ps, at the D pins of the patch
-       record flops, whose data come from the unit's inputs. The cause was
-       not analysed. mrt_txs, mrt_rxeb, mrt_csr, mrt_lrx and mrt_rxln have
-       no layout. The whole design
-       is timed only after floorplan (make synth), with ideal clocks and no
-       wire parasitics.
+       violations left in its first pass. mrt_txs, mrt_rxeb, mrt_csr, mrt_lrx
+       and mrt_rxln have no layout. The whole design is timed only after
+       floorplan (make synth), with ideal clocks and no wire parasitics.
+       mrt_sfb first stopped at the clock tree step, where hold repair ran
+       into the flow's buffer limit after 14,236 buffers with -375 ps left.
+       Its clock tree puts the landing rows about 410 ps and the patch records
+       about 350 ps behind the clk port at the fast corner (the rows sit
+       behind their clock gates), while the unit inputs were timed from the
+       ideal clock edge with 111 ps of minimum delay. Before repair 18,483
+       endpoints failed hold, 18,387 of them fed from inputs, with -283 ps at
+       the landing rows and -181 ps at the patch records. In the chip these
+       inputs are launched on the same tree, so syn/constraints.sdc now times
+       inputs from other units with the clock latency ignored at both ends and
+       50 ps for the skew between units. On the same clock tree only 96
+       endpoints then fail hold, all between registers (worst -36 ps at the
+       read data), and repair adds 211 buffers. After the clock tree step of
+       make pnr mrt_sfb has 66,484 cells including the 8 RAM macros, 25,443
+       um2 at 43 % utilization, +2 ps of worst setup slack at the slow corner
+       and 0 ps of worst hold slack at the fast one (wire parasitics estimated
+       from placement). The clock tree step took 12 minutes. Its global route
+       was still in pin access after 40 minutes and has given no figures yet.
+       That run took the synthesis and placement of the first one (70 minutes
+       on a loaded machine), because before the clock tree the constraint only
+       tightens setup on input paths by 50 ps. mrt_sb and mrt_lpc were routed
+       under the old constraints and have not been laid out again. The new
+       constraint tightens setup on their input paths by their insertion delay
+       plus 50 ps, against +671 ps and +1,232 ps of slack, and loosens hold
+       there by their insertion delay less 50 ps.
    * - Timing of the landing read path
-     - In make synth the worst path timed against the clk period runs from
-       the mrt_trn active flag through the mrt_txs round robin, the read
-       entry, the landing lookup, the beat-pair select and its patch to the
-       write data of a store-and-forward RAM, with +520 ps at floorplan and
-       no wire delay. The landing select alone, placed and buffered by
-       OpenROAD at the slow corner, left about 20 ps. The select output goes
-       to the RAM write data only in even cycles and to the landing read
-       word only in odd ones, but no timing exception says so, and none
-       should be added without a layout that shows it is needed.
+     - In make synth the worst path timed against the clk period runs from the
+       mrt_trn active flag through the mrt_txs round robin, the read entry,
+       the landing lookup, the beat-pair select and its patch to the write
+       data of a store-and-forward RAM, with +520 ps at floorplan and no wire
+       delay. The select output goes to the RAM write data only in even cycles
+       and to the landing read word only in odd ones. In the mrt_sfb layout
+       the unit part of this path, from the read entry input (txs_rd_entry,
+       667 ps after the edge) to the RAM write data, is the worst path of the
+       unit. After the clock tree and its repair, with wire parasitics
+       estimated from placement, it has +2 ps to the RAM write data and +35 ps
+       to the landing read word at the slow corner. The buffers that spread
+       the slot select over the 1,024 bits take about 280 ps of the 1,455 ps
+       the path is given. Under the old input timing the path was credited
+       with the clock latency of the RAM (about 280 ps at the slow corner),
+       and the worst setup slack of the unit before repair was +152 ps instead
+       of -59 ps. No timing exception is set on the select, and the RTL is
+       unchanged.
    * - Paths between units timed against budgets
      - A unit layout times its ports against input and output delays of
        30 % of the period, so a path from one unit to another is never timed
