@@ -45,10 +45,11 @@ foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*
 # as the capturing flop here. A unit layout has no launching tree and takes
 # the input delays from the ideal edge, which leaves every input path short on
 # hold by the unit's own insertion delay (350 to 410 ps at the fast corner in
-# mrt_sfb, 18,387 failing endpoints) and long on setup by the same amount. We
-# time these inputs with the clock latency ignored at both ends instead, and
-# io_skew stands for the skew between the two units. The chip's own inputs
-# (receive data, sideband, detect, resets and APB) stay on the ideal edge.
+# mrt_sfb, 18,387 failing endpoints) and credits setup with the same amount.
+# We time these inputs with the clock latency ignored at both ends instead,
+# and io_skew stands for the skew between the two units. The chip's own inputs
+# (receive data, sideband, detect, resets and APB) and the receive clock beats
+# into mrt_rxeb stay on the ideal edge.
 set io_skew 50
 set chip_inputs {rst_n *rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_* rxeb_wr_* \
   paddr* psel penable pwrite pwdata* pstrb* pprot*}
