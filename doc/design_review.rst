@@ -245,8 +245,10 @@ known-issues list carries the feature it waits for.
        for the landing read.
      - mrt_txs_chk a_nop_keeps_slot; tb_fwd land_phase_skew0 and
        land_phase_skew_max (clean latency per transmit slot phase at 16
-       lanes), latency_skew0, latency_skew_max and fix_latency. The same
-       runs at 8 lanes miss the limits (known issues).
+       lanes), latency_skew0, latency_skew_max and fix_latency. At 8 lanes
+       a NOP on offer is also held back once a flit is chosen. The 8-lane
+       runs meet 36 for corrected flits and 28 with a skip set, and miss 24
+       for clean flits at two slot phases (known issues).
 
    * - LS-3
      - After an elastic buffer restart, beats 2 and 3 of a flit arrive

@@ -127,8 +127,9 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Forwarding latency, flit with a corrected codeword | 36 | 28 to 30 | tb_fwd/fix_latency |
 | Forwarding latency, flit waiting behind a corrected flit | 36 | 19 to 30 | tb_fwd/fix_latency |
 | Forwarding latency, first clean flit after a correction backlog | 24 | 19 to 21 | tb_fwd/fix_latency |
-| Forwarding latency at 8 lanes, clean flit, each slot phase | 24 | 25 to 32 (missed) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max |
-| Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | up to 40 (missed) | tb_fwd/fix_latency_width8 |
+| Forwarding latency at 8 lanes, clean flit, each slot phase | 24 | 22 to 27 (missed) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max |
+| Forwarding latency at 8 lanes, skip set met | 28 | 22 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max |
+| Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 31 to 36 | tb_fwd/fix_latency_width8 |
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 |
@@ -136,8 +137,10 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % | tb_fwd/throughput_minus_long |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 | tb_fwd/errors_long |
-| Replay after a NAK at the ports, 8 lanes | 32 | 30 | tb_fwd/errors_width8 |
-| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 28 | tb_fwd/degrade8 |
+| Replay after a NAK at the ports, 8 lanes | 32 | 24 | tb_fwd/errors_width8 |
+| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, 16 lanes | 26 | 23 | tb_fwd/replay_phase |
+| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, 8 lanes | 32 | 27 (run listed for its stimulus rule) | tb_fwd/replay_phase_width8 |
+| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 24 | tb_fwd/degrade8 |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held | tb_rxeb/d*_ppm* |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held | tb_rxeb/*265*, *215* |
@@ -310,8 +313,8 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-The netlist of the present RTL (551,995 cells) passes both runs of make
-gate, which took 33 minutes beside other jobs at a load average of about 35
+The netlist of the RTL before the deskew and 8-lane changes of mrt_rxln,
+mrt_txs and mrt_ftx (551,995 cells) passes both runs of make gate, which took 33 minutes beside other jobs at a load average of about 35
 on 8 cores. The Icarus run goes on while Verilator builds.
 
 | Run | Simulator | clk cycles | Result | Time |
