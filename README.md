@@ -328,8 +328,10 @@ on 8 cores. The Icarus run goes on while Verilator builds.
 flow on its own, from the same syn/config.mk and syn/constraints.sdc. Every
 clock of a unit runs at 2,222 ps. Its ports get input and output delays of
 30 % of the period as the maximum and 5 % as the minimum, against clk or, for
-the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. mrt_sfb
-places its RAMs as macros. Setup is checked at the slow corner and hold at
+the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. An input
+that comes from another unit is timed with the clock latency ignored at both
+ends, because in the chip its launching flop sits on the same clock tree as
+the capturing one (syn/constraints.sdc). mrt_sfb places its RAMs as macros. Setup is checked at the slow corner and hold at
 the fast one. The second column of syn/pnr_blocks.txt names the last step of
 a unit: `route` goes through detailed routing and extraction, and `grt`
 stops after placement, clock tree and global route, with parasitics
@@ -349,9 +351,16 @@ and mrt_fdec reached global route only, and their routing has not been run.
 mrt_ftx was started for routing and reached global route, but its detailed
 route was stopped after 2 hours 20 minutes with 7,048 violations left in its
 first pass, so its row is what scripts/pnr_table.py reads from its reports
-at step grt. mrt_sfb was placed and stopped at the clock tree step, where
-hold repair reached the flow's buffer limit (doc/known_issues.rst), so it has
-no row. The other units have not been laid out yet.
+at step grt. These rows were laid out before inputs from other units were
+timed with the clock latency ignored. mrt_sfb first stopped at the clock
+tree step, where hold repair reached the flow's buffer limit because its
+inputs were timed from the ideal clock edge. With the present constraints it
+passes the clock tree step with 66,484 cells (8 RAM macros included), 25,443
+um2 at 43 % utilization, +2 ps of worst setup slack at the slow corner and
+0 ps of worst hold slack at the fast one, with wire parasitics estimated
+from placement (doc/known_issues.rst). Its global route had not finished
+when this table was made, so it has no row. The other units have not been
+laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
