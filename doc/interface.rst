@@ -331,6 +331,14 @@ at 8 lanes, which gives 3 or 4 at the next cycle. That is the set distance. If
 the fill is 2 or less it waits. While the port does not deliver, the read side
 keeps following the write side this way.
 
+The write side stops between two active periods, in low power or for a
+retrain. Once the write pointer sample has not moved for 4 cycles, a read
+side that does not deliver drops the beats at the head until the fill is 2 or
+less, which leaves the head at the write pointer no later than 12 cycles after
+the last write. The first beat delivered in the next active period is
+therefore always one written in that period, whether the port starts to
+deliver before or after the first write.
+
 A pointer change close to a sampling edge can be taken at either value, so
 the fill after a move can also come out at 2 or 5. The read side then waits
 or moves the head again until it sees 3 or 4, which can take a few cycles

@@ -39,6 +39,7 @@ module mrt_rxeb #(
   localparam RXEB_EST_W = RXEB_PTR_W + 2;
   localparam RXEB_SYNC_STAGES = 2;
   localparam RXEB_SETTLE_W = 3;
+  localparam RXEB_QUIET_W = 3;
 
   // Fill estimate in half beats, the age of the head beat at its read less
   // the pointer path delay, rounded down. The marks are the same at every
@@ -48,6 +49,10 @@ module mrt_rxeb #(
   localparam [RXEB_EST_W-1:0] RXEB_HIGH = 5;
   localparam [RXEB_EST_W-1:0] RXEB_OVER = {3'b000, {(RXEB_ADDR_W + 1) {1'b1}}};
   localparam [RXEB_FILL_W-1:0] RXEB_FILL_MAX = {RXEB_FILL_W{1'b1}};
+
+  // A running writer moves the rising-edge sample at least every third
+  // cycle, so four still cycles mean it has stopped or left a gap.
+  localparam [RXEB_QUIET_W-1:0] RXEB_QUIET_IDLE = 4;
 
   // The two pointer samples stand 1.5 and 2 cycles before the read at 16
   // lanes and 2 and 3 cycles at 8 lanes, which these offsets take out.
@@ -194,12 +199,15 @@ module mrt_rxeb #(
   reg                      rxeb_rd_half_q;
   reg  [RXEB_SETTLE_W-1:0] rxeb_rd_settle;
   wire                     rxeb_rd_settled;
+  reg  [ RXEB_QUIET_W-1:0] rxeb_rd_quiet;
+  wire                     rxeb_rd_idle;
 
   // The rising-edge synchronizer gives its first real sample a cycle after
   // the falling-edge one, and the older sample a cycle after that, so we
   // hold the read side until all three show the write pointer. A start on
   // a stale sample would sit a beat or more above the band.
   assign rxeb_rd_settled = rxeb_rd_settle[RXEB_SETTLE_W-1];
+  assign rxeb_rd_idle = (rxeb_rd_quiet == RXEB_QUIET_IDLE);
 
   // fill estimate for the read at the next edge
   wire [RXEB_PTR_W-1:0] rxeb_rd_rise_s0;
@@ -265,10 +273,15 @@ module mrt_rxeb #(
 
     if (!rxeb_rd_run || !rxeb_rd_enable) begin
       // stopped: follow the writer at the set distance, start inside it
+      // A head parked in the band behind a writer that has stopped (low
+      // power, retrain) would start on a beat from before the pause. While
+      // disabled we drop such beats until the head meets the write pointer.
       if (rxeb_rd_settled && rxeb_rd_above_high_s0) begin
         rxeb_rd_restart_now_s0 = 1'b1;
       end else if (rxeb_rd_settled && rxeb_rd_enable && rxeb_rd_start_s0) begin
         rxeb_rd_take_s0 = 1'b1;
+        rxeb_rd_step_s0 = RXEB_STEP_1;
+      end else if (rxeb_rd_settled && rxeb_rd_idle && !rxeb_rd_below_low_s0) begin
         rxeb_rd_step_s0 = RXEB_STEP_1;
       end
     end else if (rxeb_rd_slot_s0) begin
@@ -303,9 +316,15 @@ module mrt_rxeb #(
       rxeb_rd_held <= 1'b0;
       rxeb_rd_half_q <= 1'b0;
       rxeb_rd_settle <= {RXEB_SETTLE_W{1'b0}};
+      rxeb_rd_quiet <= {RXEB_QUIET_W{1'b0}};
     end else begin
       rxeb_rd_settle <= {rxeb_rd_settle[RXEB_SETTLE_W-2:0], 1'b1};
       rxeb_rd_rise_prev <= rxeb_rd_rise_s0;
+      if (rxeb_rd_rise_s0 != rxeb_rd_rise_prev) begin
+        rxeb_rd_quiet <= {RXEB_QUIET_W{1'b0}};
+      end else if (!rxeb_rd_idle) begin
+        rxeb_rd_quiet <= rxeb_rd_quiet + 1'b1;
+      end
       if (rxeb_rd_restart_now_s0) begin
         rxeb_rd_ptr <= rxeb_rd_restart_s0;
       end else begin
