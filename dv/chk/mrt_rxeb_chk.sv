@@ -29,6 +29,7 @@ module mrt_rxeb_chk #(
     input logic              rxeb_rd_head_skip_s0,
     input logic              rxeb_rd_held,
     input logic              rxeb_rd_run,
+    input logic              rxeb_rd_settled,
     input logic              rxeb_rd_enable,
     input logic              rxeb_rd_half_q,
     input logic              rxeb_rd_valid,
@@ -234,6 +235,31 @@ module mrt_rxeb_chk #(
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
       (rxeb_rd_take_s0 && !rxeb_rd_run) |-> (rxeb_rd_enable && est >= LOW && est < HIGH));
 
+  // Once the write pointer has stood still for QUIET_CYCLES, a stopped read
+  // side must sit below the band, so that no start can take a beat written
+  // before the pause. The pointer takes up to 3 cycles to reach the samples,
+  // the read side 5 more to call the writer idle, and the head up to 2 more
+  // to catch up with it.
+  localparam int QUIET_CYCLES = 12;
+
+  logic [PTR_W-1:0] quiet_ptr;
+  int               quiet_count;
+
+  always_ff @(posedge clk or negedge rxeb_rd_rst_n) begin
+    if (!rxeb_rd_rst_n) begin
+      quiet_ptr   <= '0;
+      quiet_count <= 0;
+    end else begin
+      quiet_ptr <= rxeb_wr_ptr;
+      if (!rxeb_rd_settled || !rxeb_wr_rst_n || rxeb_wr_ptr != quiet_ptr) quiet_count <= 0;
+      else if (quiet_count < QUIET_CYCLES) quiet_count <= quiet_count + 1;
+    end
+  end
+
+  a_rd_stopped_below_band_in_pause :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      (quiet_count == QUIET_CYCLES && (!rxeb_rd_run || !rxeb_rd_enable)) |-> est < LOW);
+
   a_half_rate_output :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n) (rxeb_rd_half_q && $past(
       rxeb_rd_half_q
@@ -385,6 +411,7 @@ bind mrt_rxeb mrt_rxeb_chk #(
     .rxeb_rd_head_skip_s0(rxeb_rd_head_skip_s0),
     .rxeb_rd_held        (rxeb_rd_held),
     .rxeb_rd_run         (rxeb_rd_run),
+    .rxeb_rd_settled     (rxeb_rd_settled),
     .rxeb_rd_enable      (rxeb_rd_enable),
     .rxeb_rd_half_q      (rxeb_rd_half_q),
     .rxeb_rd_valid       (rxeb_rd_valid),

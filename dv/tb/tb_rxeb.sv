@@ -14,6 +14,12 @@ module tb_rxeb;
   localparam int IDX_W = MRT_TAG_SKIP;
   localparam int LAST_INDEX = MRT_BEATS - 1;
   localparam int STALL_LIMIT = 200;
+  localparam int WAKE_PAUSE = 300;
+  localparam int WAKE_LEAD = 4;
+  localparam int WAKE_OFFSET_MIN = -6;
+  localparam int WAKE_OFFSET_MAX = 8;
+  localparam int WAKE_OFFSETS = WAKE_OFFSET_MAX - WAKE_OFFSET_MIN + 1;
+  localparam int WAKE_ROUNDS = 2 * WAKE_OFFSETS;
   localparam logic [MRT_TAG_W-1:0] TAG_SKIP_BEAT = MRT_TAG_W'(1 << MRT_TAG_SKIP);
 
   // largest offset the buffer absorbs at a skip interval of N beats is 900,000 / N ppm
@@ -154,23 +160,26 @@ module tb_rxeb;
     return data;
   endfunction
 
-  logic [SERIAL_W-1:0] next_serial;
-  int                  beat_index;
-  int                  since_skip;
-  logic                skip_next;
-  logic                writing;
-  int                  rx_release_edges;
-  int                  core_release_edges;
-  logic                await_first_write;
-  logic                await_first_read;
-  logic                await_resume;
-  logic                wr_after_gap;
-  int                  restarts_checked;
-  int                  start_dropped;
+  logic    [SERIAL_W-1:0] next_serial;
+  int                     beat_index;
+  int                     since_skip;
+  logic                   skip_next;
+  logic                   writing;
+  logic                   half_phase;
+  int                     rx_release_edges;
+  int                     core_release_edges;
+  logic                   await_first_write;
+  logic                   await_first_read;
+  logic                   await_resume;
+  logic                   wr_after_gap;
+  int                     restarts_checked;
+  int                     start_dropped;
+  logic                   wake_watch;
+  realtime                wake_first_write;
+  int                     wake_offset_seen   [WAKE_OFFSETS];
 
   // drive the next beat half a cycle ahead of the edge that takes it
   initial begin
-    logic half_phase;
     logic gap_taken;
     logic skip_second;
     logic send;
@@ -229,6 +238,10 @@ module tb_rxeb;
           core_release_edges >= core_reset_first_edge) begin
         queue_expected.push_back('{serial: rxeb_wr_data[SERIAL_W-1:0], tag: rxeb_wr_tag,
                                  written: $realtime, after_gap: wr_after_gap});
+        if (wake_watch) begin
+          wake_watch = 1'b0;
+          wake_first_write = $realtime;
+        end
         if (await_first_write) begin
           await_first_write = 1'b0;
           await_first_read  = 1'b1;
@@ -562,6 +575,46 @@ module tb_rxeb;
     rxeb_rd_enable = 1'b1;
   endtask
 
+  // Low-power pause: reading stops first, then the writer and its clock. The
+  // clock comes back at a random phase, and reading resumes the given number
+  // of cycles after the first new write (before it when negative). Each
+  // offset is measured from the write, so a bad placement fails the run.
+  task automatic pause_and_wake(input int offset);
+    real     phase;
+    realtime enable_time;
+    int      measured;
+    @(negedge clk);
+    rxeb_rd_enable = 1'b0;
+    if (last_inserted) repeats_cut++;
+    last_valid = 1'b0;
+    last_inserted = 1'b0;
+    repeat ($urandom_range(20, 2)) @(negedge clk);
+    @(posedge rx_clk);
+    writing = 1'b0;
+    rx_run  = 1'b0;
+    repeat (WAKE_PAUSE) @(negedge clk);
+
+    // the first write comes a period after the first rising edge
+    phase = $urandom_range(999, 1) * 1.0e-3;
+    rx_anchor = $realtime + CLK_PERIOD / 2 + (WAKE_LEAD + phase) * CLK_PERIOD;
+    half_phase = 1'b0;
+    wake_watch = 1'b1;
+    writing = 1'b1;
+    rx_run = 1'b1;
+    repeat (WAKE_LEAD + 2 + offset) @(negedge clk);
+    await_resume   = 1'b1;
+    rxeb_rd_enable = 1'b1;
+    enable_time    = $realtime;
+
+    wait (!wake_watch);
+    measured = $rtoi($floor((enable_time - wake_first_write) / CLK_PERIOD + 0.5));
+    if (measured != offset) begin
+      fail($sformatf("wake placed %0d cycles from the first write, %0d asked", measured, offset));
+    end else begin
+      wake_offset_seen[offset-WAKE_OFFSET_MIN]++;
+    end
+  endtask
+
   function automatic real wrap(input real phase);
     return phase - $floor(phase);
   endfunction
@@ -601,6 +654,9 @@ module tb_rxeb;
     since_skip = 0;
     skip_next = 1'b0;
     writing = 1'b0;
+    wake_watch = 1'b0;
+    wake_first_write = 0.0;
+    foreach (wake_offset_seen[offset]) wake_offset_seen[offset] = 0;
     rx_release_edges = 0;
     core_release_edges = 0;
     await_first_write = 1'b1;
@@ -653,7 +709,8 @@ module tb_rxeb;
     flag_reach = 2 * EB_DEPTH * ((half != 0) ? 2 : 1) + 8;
     if (mode == "hold") segments = 2;
     if (segments < 1) segments = 1;
-    if (segments > 1 && (mode == "rxreset" || mode == "corereset" || mode == "enable")) begin
+    if (segments > 1 && (mode == "rxreset" || mode == "corereset" || mode == "enable" ||
+                         mode == "wake")) begin
       fail($sformatf("mode %s runs in one segment", mode));
       segments = 1;
     end
@@ -711,6 +768,12 @@ module tb_rxeb;
           pause_reading($urandom_range(40, 1));
         end
         wait (delivered >= beats);
+      end else if (mode == "wake") begin
+        for (int round = 0; round < WAKE_ROUNDS; round++) begin
+          wait (delivered >= (round + 1) * beats / (WAKE_ROUNDS + 1));
+          pause_and_wake(WAKE_OFFSET_MIN + round % WAKE_OFFSETS);
+        end
+        wait (delivered >= beats);
       end else begin
         fail($sformatf("unknown mode %s", mode));
         break;
@@ -747,6 +810,13 @@ module tb_rxeb;
            corner_at_low,
            corner_below_low
            ));
+    end
+    if (mode == "wake") begin
+      foreach (wake_offset_seen[offset]) begin
+        if (wake_offset_seen[offset] == 0) begin
+          fail($sformatf("no wake at offset %0d", offset + WAKE_OFFSET_MIN));
+        end
+      end
     end
     if (mode == "hold" && mrt_sync_model_pkg::resolved_old + mrt_sync_model_pkg::resolved_new < beats / 4) begin
       fail("write pointer not held in a synchronizer window");
