@@ -150,7 +150,12 @@ The read register takes the head, or on a deletion the beat behind it, straight
 from the storage flops, so those paths and the pointer path to the first
 synchronizer stages are bounded in ``syn/constraints.sdc``. While
 ``rxeb_rd_enable`` (``trn_active``) is low the read side follows the write side
-at the set distance and delivers nothing. The output is registered.
+at the set distance and delivers nothing. Once the rising-edge pointer sample
+has stood still for four cycles, the writer has stopped (low power or a
+retrain), and the read side drops the beats at the head until the fill is
+below the band. Otherwise a head parked in the band could start on a beat
+from before the pause when ``trn_active`` rises ahead of the first new write.
+The output is registered.
 
 mrt_fdec
 ~~~~~~~~

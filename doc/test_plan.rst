@@ -299,6 +299,13 @@ These points and the two elastic buffer rows of the error table are kept in
 the elastic buffer checker, which was rewritten with them, so their runs
 were not measured with the rest of this table.
 
+The tb_rxeb wake runs (d4_wake, d8_wake, d16_wake and their half-rate
+forms) stop reading, then the writer and its clock, and resume reading at
+every offset from 6 cycles before to 8 cycles after the first write of the
+new period. mrt_rxeb_chk a_rd_stopped_below_band_in_pause requires a stopped
+read side to be below the low mark once the write pointer has stood still
+for 12 cycles, and a_read_age_max catches a beat from before the pause.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 44 14 16
