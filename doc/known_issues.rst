@@ -25,8 +25,10 @@ failing.
        instead of three, and mrt_txs holds back a NOP whose first beat is on
        offer once a flit is chosen (about 3 cycles). Starting transmit only
        in odd cycles of the RAM phase gained one more cycle but was dropped
-       after tb_fwd lp_wake_a_width8 failed with it (row on the elastic
-       buffer restart after a wake). With both, corrected flits and those
+       after tb_fwd lp_wake_a_width8 failed with it. That failure was an
+       elastic buffer fault, a beat from before low power read after the
+       wake, which is fixed since (tb_rxeb wake runs), but the cycle was not
+       taken back. With both, corrected flits and those
        behind them take up to 36 cycles and meet their limit, and flits
        meeting a skip set 22 to 24 (limit 28), but clean flits still take
        22 to 26 cycles in land_phase_width8_skew0 and 23 to 27 in
@@ -168,7 +170,8 @@ failing.
        the clock edges coincide or lie half a period apart, and a
        synchronizer samples the old pointer at a coincident edge instead of
        resolving at random. The harness has one reset at the start and keeps
-       the read side enabled, so resets, pauses and the flags themselves are
+       the read side enabled, so resets, pauses (the drop of stale beats
+       while the writer has stopped among them) and the flags themselves are
        covered only in simulation.
    * - Gaps in the write stream
      - The read side counts on a beat in every write cycle once the port is
