@@ -346,8 +346,10 @@ with the step it reached. The rows of mrt_sb, mrt_trn, mrt_lpc, mrt_rply and
 mrt_fdec are of the RTL of the earlier synthesis table, whose units of these
 names have not changed since except for named fields. The mrt_ftx row is of
 the present RTL. The runs were made on a machine shared with other jobs, so
-the run times are long. mrt_sb and mrt_lpc were routed. mrt_trn, mrt_rply
-and mrt_fdec reached global route only, and their routing has not been run.
+the run times are long. mrt_sb, mrt_lpc and mrt_trn were routed, mrt_trn
+with every net routed and no DRC violation after 2 hours of detailed
+routing on a machine at a load average of 10 to 38. mrt_rply and mrt_fdec
+reached global route only, and their routing has not been run.
 mrt_ftx was started for routing and reached global route, but its detailed
 route was stopped after 2 hours 20 minutes with 7,048 violations left in its
 first pass, so its row is what scripts/pnr_table.py reads from its reports
@@ -365,7 +367,7 @@ laid out yet.
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
 | mrt_sb | routed | 3,234 | 462 | 43 % | +671 | 0 | +28 | 0 | 40 min |
-| mrt_trn | global route | 10,197 | 1,368 | 40 % | +920 | 0 | +28 | not routed | 39 min |
+| mrt_trn | routed | 10,223 | 1,371 | 40 % | +979 | 0 | +27 | 0 | 2 h 41 min |
 | mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
 | mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
 | mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
