@@ -78,7 +78,7 @@ failing.
        lanes (worst 26 cycles), so that case is thinly covered at the ports.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
-       mrt_sb and mrt_lpc have been routed, and mrt_trn, mrt_rply, mrt_fdec
+       mrt_sb, mrt_lpc and mrt_trn have been routed, and mrt_rply, mrt_fdec
        and mrt_ftx taken to global route. The detailed route of mrt_ftx was
        stopped after 2 hours 20 minutes on a loaded machine with 7,048
        violations left in its first pass. mrt_txs, mrt_rxeb, mrt_csr, mrt_lrx
