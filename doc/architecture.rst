@@ -107,7 +107,8 @@ to, which picks one of four word taps, and the remap then selects each
 logical lane from the 18 deskewed words. The first build selected each
 logical lane from all 72 taps of all physical lanes at once, a 72-input
 select on each of 512 bits, and a generic Yosys synthesis of the unit alone
-gave 102,023 cells against 50,798 with the split. The unit is still one of
+gave 102,023 cells against 50,798 with the split (67,117 against 47,976
+ASAP7 cells per port in make synth). The unit is still one of
 the larger ones, because the 18 aligners each shift a 64-bit window by any
 of 32 bit offsets and the remap is an 18-input select on every data bit.
 
