@@ -283,64 +283,30 @@ failing.
        retrain before the link down has settled, and the run passes with
        the seed of its name.
    * - CI run time over the CPU budget
-     - The last whole .ci/run, on a clean clone with an empty HOME and on 8
-       cores with a layout run of two threads beside it, printed make lint
-       25 s (120 CPU-s), make test 1,506 s (9,099 CPU-s, 441 runs in 37
-       builds), make elab 32 s (149 CPU-s) and make coverage 7 s (7 CPU-s).
-       make formal (20 of 20 tasks, 614 s, 1,200 CPU-s) and make mutants (30
-       killed, 484 s, 2,716 CPU-s) were run again on that clone after a fix
-       to the mrt_lrx proof harness, and make mutants ran its 19 unmutated
-       baselines itself there, which a whole .ci/run does not. That is about
-       13,300 CPU-s, or an estimated 12,200 with the rows of make mutants alone,
-       against the 10,000 CPU-s that a 2-core machine needs to finish within
-       120 minutes. In make test the five tb_fwd builds took about 600 CPU-s
-       each, the other 32 builds about 3,000 together and the runs 2,854
-       (tb_fwd 1,618).
-
-       The builds have been cut since. The figures below come from single
-       builds (JOBS of 1 to 3) on the shared machine at a load of 20 to 35 on
-       8 cores, which inflates every CPU-s figure, so only figures taken side
-       by side compare well. A tb_fwd build at -O1 took 575 CPU-s. Timed file
-       by file, a compile of its output spent 145 CPU-s on the seven
-       initial-block files at -O0, 304 on the 40 other fast files at -O1, 70
-       on the slow files, 28 on three precompiled headers (one of them never
-       used) and 27 on the Verilator runtime. Verilator itself took 72. Now
-       every compile goes through ccache (scripts/run_tests.sh), so the
-       runtime is compiled once per run, and files compiled without
-       optimization use the precompiled header of the slow files instead of
-       parsing the model headers again (about 3 CPU-s a file in tb_fwd, 2 in a
-       unit testbench). The tb_fwd build with NUM_STACKS=1 is now compiled
-       without optimization. Built beside the old script with an empty cache,
-       it took 434 CPU-s against 634 at -O1, and its one run (range_low) 54
-       CPU-s against 11. The default tb_fwd build took 586 CPU-s at -O1. The
-       three other parameter builds took 407 to 420 CPU-s without
-       optimization, but their runs took about four times as long (latency_eb4
-       94 CPU-s, random_stacks2 132), more than the compile saved, so they
-       stay at -O1.
-
-       ccache saves nothing else between the tb_fwd parameter builds. 53 of
-       their 79 generated files are the same text, but each one includes
-       the model headers, which change with the parameters. make mutants
-       now builds each faulty copy with the options of make test, so only
-       the files its fault changes are compiled again. The eight rows of
-       mrt_fdec and mrt_txs (scripts/mutants.py run --units fdec,txs) took
-       454 CPU-s of builds before and 131 after, and 64 and 21 s of wall
-       time a row. A tb_txs build without optimization saved 14 CPU-s, but
-       its five runs took 10 CPU-s more, so tb_txs stays at -O1.
-
-       The estimate for a whole .ci/run is about 7,400 CPU-s for make test,
-       500 for make mutants and 9,400 in all, about 34 minutes on 8 cores and
-       80 to 90 minutes on 2. It stays an estimate until the next whole
-       .ci/run, and it is above the 8,000 CPU-s aimed at. The largest
-       remaining items are the tb_fwd runs and the 61 CPU-s of one
-       initial-block coroutine of tb_fwd (192,000 lines) in each of the five
-       tb_fwd builds. The coverage points make up 7 % of the tb_fwd C++
-       (69.3 MB with them, 64.2 MB without), so they stay in every build.
-       The coverage figures without the data of the parameter builds were
-       not measured. Verilator's -fno-inline cut the tb_fwd C++ to 60.5 MB
-       in 254 files, and its compile and run time were not measured.
-       --no-decoration cut it to 47.3 MB but left the compile time of a
-       1.8 MB file unchanged.
+     - The last whole .ci/run, on a clean clone with an empty HOME, on 8
+       cores beside a synthesis and a layout run (load average about 10),
+       took 2,734 s and 10,816 CPU-s, over the half hour on 8 cores and over
+       the 10,000 CPU-s a 2-core machine needs to finish within 120 minutes
+       with margin (10,816 CPU-s is about 90 minutes on 2 cores). Per target:
+       make lint 31 s (122 CPU-s), make test 2,069 s (8,318 CPU-s, 445 runs
+       passed and 6 known failing, in 37 builds), make elab 37 s (156),
+       make coverage 6 s (6), make formal 455 s (1,643, 20 of 20 tasks) and
+       make mutants 135 s (571, 30 killed). The run before the build changes
+       below took about 13,300 CPU-s with fewer runs. Every compile now goes
+       through ccache in the build folder (scripts/run_tests.sh), so the
+       Verilator runtime is compiled once, make mutants builds each faulty
+       copy with the options of make test and compiles only the files its
+       fault changes, files compiled without optimization use the precompiled
+       header of the slow files, and the one-run tb_fwd build with
+       NUM_STACKS=1 is compiled without optimization. ccache saves nothing
+       between the five tb_fwd parameter builds, because every generated file
+       includes the model headers, which change with the parameters. A tb_fwd
+       build at -O1 takes about 580 CPU-s, of which 145 go to the seven
+       initial-block files at -O0 and 61 to one initial-block coroutine of
+       192,000 lines, with the test tasks inlined. Moving those tasks into
+       class methods, sharing builds between parameter sets and cutting
+       replay_phase_width8 short (325 CPU-s, row on the replay bound) were
+       not attempted.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes

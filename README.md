@@ -146,7 +146,7 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held | tb_rxeb/*265*, *215* |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | flagged | tb_rxeb/*int3333, *int4096, *past* |
 | Forwarding latency, clean flit, EB_DEPTH 4 and 16, all 4 slot phases | 24 | 19 to 21 at both | tb_fwd/latency_eb4, latency_eb16 |
-| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 92.9 % of branches) | 90 % | 99.5 % of lines, 99.1 % of branches | make coverage |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.1 % of branches | make coverage |
 
 `make model` passes both protocol models (five configurations, each under a
 minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
