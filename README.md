@@ -323,8 +323,8 @@ except for the pause catch-up of mrt_rxeb) passes both runs of make gate, in
 35 minutes on a machine at a load average of 3 to 10. The netlist before the
 deskew and 8-lane changes of mrt_rxln, mrt_txs and mrt_ftx (551,995 cells)
 passed them too, in 33 minutes at a load average of about 35 on 8 cores. The
-Icarus run goes on while Verilator builds. The table gives the figures of
-the first netlist, which the second matched (the same cycle of link-up, the
+Icarus run goes on while Verilator builds. The table gives the times of
+the older netlist, and the present one gave the same results (the same cycle of link-up, the
 same flit counts and ID).
 
 | Run | Simulator | clk cycles | Result | Time |
