@@ -100,12 +100,17 @@ failing.
        make pnr mrt_sfb has 66,484 cells including the 8 RAM macros, 25,443
        um2 at 43 % utilization, +2 ps of worst setup slack at the slow corner
        and 0 ps of worst hold slack at the fast one (wire parasitics estimated
-       from placement). The clock tree step took 12 minutes. Its global route
-       was still in pin access after 40 minutes and has given no figures yet.
-       That run took the synthesis and placement of the first one (70 minutes
-       on a loaded machine), because before the clock tree the constraint only
-       tightens setup on input paths by 50 ps. mrt_sb and mrt_lpc were routed
-       under the old constraints and have not been laid out again. The new
+       from placement). The clock tree step took 12 minutes. The global route
+       step, restarted from the clock tree result after its first run was
+       lost, took 65 minutes, most of it in pin access, and left 66,489
+       cells, 25,445 um2, +2 ps of worst setup slack (0 in total) and +15 ps
+       of worst hold slack with parasitics from the global route (make pnr
+       table in the README). That run took the synthesis and placement of the
+       first one (70 minutes on a loaded machine), because before the clock
+       tree the constraint only tightens setup on input paths by 50 ps, so a
+       fresh make pnr of mrt_sfb from the start has not been run. mrt_sb,
+       mrt_lpc and mrt_trn were routed under the old constraints and have not
+       been laid out again. The new
        constraint tightens setup on their input paths by their insertion delay
        plus 50 ps, against +671 ps and +1,232 ps of slack, and loosens hold
        there by their insertion delay less 50 ps.

@@ -367,12 +367,11 @@ at step grt. These rows were laid out before inputs from other units were
 timed with the clock latency ignored. mrt_sfb first stopped at the clock
 tree step, where hold repair reached the flow's buffer limit because its
 inputs were timed from the ideal clock edge. With the present constraints it
-passes the clock tree step with 66,484 cells (8 RAM macros included), 25,443
-um2 at 43 % utilization, +2 ps of worst setup slack at the slow corner and
-0 ps of worst hold slack at the fast one, with wire parasitics estimated
-from placement (doc/known_issues.rst). Its global route had not finished
-when this table was made, so it has no row. The other units have not been
-laid out yet.
+reached global route. That run took its synthesis and placement from the
+first one and the constraint from the clock tree step on, which changes
+nothing before that step except 50 ps of input setup (doc/known_issues.rst),
+so its row is not of one fresh make pnr. The other units have not been laid
+out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -382,6 +381,7 @@ laid out yet.
 | mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
 | mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
 | mrt_ftx | global route | 27,408 | 3,710 | 44 % | +1,042 | 0 | +33 | not routed | 34 min |
+| mrt_sfb | global route | 66,489 (8 macros) | 25,445 | 43 % | +2 | 0 | +15 | not routed | about 2 h 30 min in three pieces |
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The run time includes synthesis. The worst setup path of each
