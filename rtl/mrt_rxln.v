@@ -481,7 +481,6 @@ module mrt_rxln (
   reg  [    LFSR_ALL_W-1:0] rxln_lfsr_q;
   wire [    LFSR_ALL_W-1:0] rxln_lfsr_next;
   wire [    MRT_BEAT_W-1:0] rxln_keystream;
-  wire [    MRT_BEAT_W-1:0] rxln_keystream_sel;
   wire                      rxln_active_rx;
   wire                      rxln_second_half;
   wire                      rxln_skip_now;
@@ -502,11 +501,6 @@ module mrt_rxln (
       );
     end
   endgenerate
-
-  // at 8 lanes the second word time of a beat uses the upper lanes' LFSRs
-  assign rxln_keystream_sel[HALF_W-1:0] = rxln_second_half ?
-      rxln_keystream[MRT_BEAT_W-1:HALF_W] : rxln_keystream[HALF_W-1:0];
-  assign rxln_keystream_sel[MRT_BEAT_W-1:HALF_W] = rxln_keystream[MRT_BEAT_W-1:HALF_W];
 
   // LFSRs that step in this word time
   reg [LFSR_ALL_W-1:0] rxln_lfsr_step;
@@ -564,7 +558,7 @@ module mrt_rxln (
   end
 
   always @(posedge rx_clk) begin
-    rxln_word_s3 <= rxln_skip_now ? rxln_word_s2 : (rxln_word_s2 ^ rxln_keystream_sel);
+    rxln_word_s3 <= rxln_skip_now ? rxln_word_s2 : (rxln_word_s2 ^ rxln_keystream);
   end
 
   // stage 4: beat write
