@@ -59,23 +59,24 @@ failing.
        buffer depth adds nothing and the cause is the one of the row above.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
-       neighbors over every cycle of the transmit slot while the retimer
-       sends payload, and time each replay from the NAK word to the
-       replayed flit. At 16 lanes 200 replays per port take at most 23
-       cycles against 26. At 8 lanes 1,000 replays per port take at most 26
-       and 27 cycles against 32, so the bound holds, but replay_phase_width8
-       fails its own stimulus rule and is listed as known failing, with the
-       test at fault. The rule asks for at least two NAKs at each cycle of
-       the slot with a skip set sent ahead of the replay, counted over both
-       ports. It was first counted per port and was changed to both ports
-       after a run in which port A had one such NAK at cycle 6. Since the
-       8-lane transmit change a NAK at cycle 2 rarely meets a skip set, and
-       1,000 rounds gave one, so the run goes to its round limit (about 325
-       CPU-s) and fails. Its drops need placing against the retimer's skip
-       sets to reach that case. A skip set of an expired SKIP_INTERVAL can
-       be told from the others only by the testbench's count of flit beats,
-       which found one in no replay at 16 lanes and in 6 on port A at 8
-       lanes (worst 26 cycles), so that case is thinly covered at the ports.
+       neighbors over every cycle of the transmit slot while the retimer sends
+       payload, and time each replay from the NAK word to the replayed flit.
+       Every second round aims the drops at the retimer's next skip set of the
+       interval, which the testbench predicts from the flit beats it counts on
+       x_tx_data, so that the NAK word arrives just ahead of it. Half to two
+       thirds of the aimed drops meet that skip set. The stimulus rule asks,
+       at each cycle of the slot and over both ports, for two NAKs with a skip
+       set of any kind ahead of the replay and two with a skip set of an
+       expired interval. Both runs meet it in the minimum of 200 rounds, and
+       replay_phase_width8 takes about 80 CPU-s. At 16 lanes the worst replay
+       is 23 cycles at both ports against the specification's 26. At 8 lanes
+       it is 26 cycles at port A and 27 at port B against 32. A skip set of an
+       expired SKIP_INTERVAL falls between the NAK word and the replayed flit
+       in 14 to 25 NAKs per slot cycle and port at 16 lanes (worst 23 cycles)
+       and in 2 to 12 at 8 lanes (worst 27 cycles). Such a skip set is told
+       from those the retimer sends while it reads the first replayed flit
+       only by the testbench's count of flit beats, and that split rests on
+       the count, not on anything the ports show.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb, mrt_lpc and mrt_trn have been routed, and mrt_rply, mrt_fdec

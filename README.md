@@ -138,8 +138,8 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none | tb_fwd/errors_long |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 | tb_fwd/errors_long |
 | Replay after a NAK at the ports, 8 lanes | 32 | 24 | tb_fwd/errors_width8 |
-| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, 16 lanes | 26 | 23 | tb_fwd/replay_phase |
-| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, 8 lanes | 32 | 27 (run listed for its stimulus rule) | tb_fwd/replay_phase_width8 |
+| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with a skip set of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase |
+| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with a skip set of the interval ahead of the replay at each, 8 lanes | 32 | 27 | tb_fwd/replay_phase_width8 |
 | Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 24 | tb_fwd/degrade8 |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 |
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held | tb_rxeb/d*_ppm* |
