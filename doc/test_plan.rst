@@ -438,12 +438,14 @@ latency at the ends of the elastic buffer depth and the replay bound.
      - Both neighbors drop a flit of the retimer now and then and NAK it
        while the retimer sends payload back to back. Skip sets from the
        neighbor and the clock offset walk the NAK word over the 4 cycles of
-       the transmit slot. Every replay is timed. The run takes at least 200
-       rounds and needs per port at least 8 NAKs at each cycle of the slot,
-       and at each cycle 2 NAKs over both ports with a skip set of the
-       retimer between the NAK word and the replayed flit. SKIP_INTERVAL is
-       256, so skip sets of the interval fall into some replays besides
-       those the retimer sends while it reads the first replayed flit.
+       the transmit slot. Every second round aims the drop at the next skip
+       set of the interval, which the testbench predicts from the flit beats
+       it counts on x_tx_data, so that the NAK word arrives just ahead of
+       it. Every replay is timed. The run takes at least 200 rounds and
+       needs per port at least 8 NAKs at each cycle of the slot, and at each
+       cycle, over both ports, 2 NAKs with a skip set of the retimer between
+       the NAK word and the replayed flit and 2 with a skip set of an
+       expired SKIP_INTERVAL there. SKIP_INTERVAL is 256.
      - 26 cycles
    * - replay_phase_width8
      - The same at 8 lanes, over the 8 cycles of the slot.
