@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Model-check the hop protocol and transmit pipeline models with rumur
+# Model-check the hop protocol and transmit pipeline models with rumur, and the latter against the RTL
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
@@ -49,5 +49,54 @@ for name in txpipe hop_faults hop_reset hop_power hop_stacks; do
     failed=$((failed + 1))
   fi
 done
+# The transmit pipeline model must follow mrt_txs and mrt_rply cycle for cycle
+# on random traces: lanes, mrt_ftx ready phase, seed, skip interval, feedback
+# and arrival percentages.
+traces="16 1 1 11 10 40
+16 1 2 20 25 70
+8 1 1 11 10 40
+8 1 2 20 25 70
+8 0 1 11 10 40
+8 0 2 20 25 70"
+trace_out="$out/txpipe_trace"
+log="$trace_out/build.log"
+mkdir -p "$trace_out"
+start=$(date +%s)
+if ! command -v verilator >/dev/null ||
+  ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+    --top-module tb_txpipe_trace rtl/mrt_txs_drr.v rtl/mrt_txs.v rtl/mrt_rply.v \
+    dv/model/tb_txpipe_trace.sv --Mdir "$trace_out/obj" -o sim -j 3 >"$log" 2>&1; then
+  echo "FAIL txpipe_trace (no verilator or build failed, see $log)"
+  failed=$((failed + 1))
+else
+  followed=0
+  count=0
+  while read -r lanes ready seed interval feedback arrive; do
+    count=$((count + 1))
+    dir="$trace_out/$count"
+    mkdir -p "$dir"
+    log="$dir/check.log"
+    (cd "$dir" && timeout 300 ../obj/sim +lanes="$lanes" +ready_odd="$ready" +seed="$seed" \
+      +cycles=3000 +skip_interval="$interval" +feedback_pct="$feedback" \
+      +arrive_pct="$arrive" >sim.log 2>&1) &&
+      grep -q "^PASS" "$dir/sim.log" &&
+      python3 dv/model/replay_trace.py dv/model/mrt_txpipe.m "$dir/trace.txt" "$dir/check.m" \
+        --lanes "$lanes" --ready-odd "$ready" >"$log" 2>&1 &&
+      rumur --deadlock-detection off "$dir/check.m" --output "$dir/check.c" >>"$log" 2>&1 &&
+      cc -O1 -mcx16 -o "$dir/check" "$dir/check.c" -lpthread >>"$log" 2>&1 &&
+      timeout 300 "$dir/check" >"$log" 2>&1 &&
+      grep -q "No error found" "$log" &&
+      followed=$((followed + 1))
+  done <<<"$traces"
+  took=$(($(date +%s) - start))
+  if [ $followed -eq $count ]; then
+    echo "PASS txpipe_trace ($count traces of 3000 cycles, ${took} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL txpipe_trace ($followed of $count traces followed, see $trace_out/*/check.log)"
+    failed=$((failed + 1))
+  fi
+fi
+
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $passed -gt 0 ]

@@ -1,79 +1,84 @@
--- Meuse-RT transmit pipeline of one port, cycle level (rumur)
+-- Meuse-RT transmit port at the cycle timing of mrt_txs, mrt_rply and mrt_ftx (rumur)
 
 const
+  -- mrt_rply at SEQ_W 3
   SEQ_MOD: 8;
   WINDOW: 3;
-  READ_CYCLES: 3;
-  LAUNCH_CYCLES: 3;
+
+  READ_GAP: 3;
+  SKIP_GAP: 8;
   REPLAY_BOUND: 12;
-  INTERVAL_GAP: 16;
+
+  -- worst replays, checked from both sides
+  WORST_16: 10;
+  WORST_8: 11;
 
   -- feedback input encoding
   FB_NONE: 0;
   FB_ACK: 1;
-  FB_NAK: 9;
-
-  -- offer input encoding
-  OFFER_NONE: 0;
-  OFFER_QUEUED: 1;
-  OFFER_BYPASS: 2;
+  FB_NAK: SEQ_MOD + 1;
 
 type
   Seq: 0..SEQ_MOD-1;
-  Feedback: 0..16;
-  Offer: 0..2;
-  Countdown: 0..8;
-  UnitKind: enum { UNIT_FLIT, UNIT_NOP };
+  Feedback: 0..2 * SEQ_MOD;
+  BeatIndex: 0..3;
+  BufferIndex: 0..1;
+  Kind: enum { KIND_IDLE, KIND_SKIP, KIND_FLIT };
+  Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY };
 
-  Unit: record
+  Buffer: record
     valid: boolean;
-    kind: UnitKind;
-    seq: Seq;
-    ready_in: 0..LAUNCH_CYCLES;
-  end;
-
-  Fetch: record
-    valid: boolean;
-    seq: Seq;
-    age: 0..READ_CYCLES;
+    landed: boolean;
     replay: boolean;
-  end;
-
-  Staged: record
-    valid: boolean;
     seq: Seq;
   end;
 
 var
+  -- lane mode, and at 8 lanes whether mrt_ftx takes beats in the read cycles
   wide: boolean;
-  boundary_in: Countdown;
+  ready_odd: boolean;
+  odd: boolean;
 
-  launch: Unit;
-  fetch: Fetch;
-  staged: Staged;
-  skip_due: boolean;
-  since_interval: 0..INTERVAL_GAP;
+  -- beat register in front of mrt_ftx
+  out_kind: Kind;
+  out_index: BeatIndex;
+  out_source: Source;
+  out_seq: Seq;
 
+  -- flit buffers and sfb reads
+  buffers: array [BufferIndex] of Buffer;
+  read_wait: 0..READ_GAP;
+  p1_live: boolean;
+  p1_buffer: BufferIndex;
+  p2_live: boolean;
+  p2_buffer: BufferIndex;
+  queued: boolean;
+
+  -- skip interval
+  skip_due_q: boolean;
+  skip_beats: 0..SKIP_GAP;
+
+  -- replay ring
   oldest: Seq;
   next_seq: Seq;
   send_seq: Seq;
-  rewind_pending: boolean;
-  rewind_to: Seq;
+  replay_start: boolean;
 
   -- receiver and checkers
   rx_expected: Seq;
   wire_expected: Seq;
   waiting: boolean;
-  waited: 0..REPLAY_BOUND+1;
+  waited: 0..REPLAY_BOUND;
 
-function flit_cycles(): Countdown;
+-- cycles from the take of a beat to the cycle it is complete on x_tx_data
+function wire_cycles(): 0..3;
 begin
-  if wide then return 4; else return 8; endif;
+  if wide then return 3; else return 2; endif;
 end;
 
-function skip_cycles(): Countdown;
+function worst_case(): 0..REPLAY_BOUND;
 begin
-  if wide then return 1; else return 2; endif;
+  if wide then return WORST_16; else return WORST_8; endif;
 end;
 
 function diff(a: Seq; b: Seq): Seq;
@@ -91,23 +96,42 @@ begin
   return diff(next_seq, oldest);
 end;
 
-function replay_busy(): boolean;
+function ack_of(feedback: Feedback): Seq;
 begin
-  return rewind_pending | send_seq != next_seq | (fetch.valid & fetch.replay);
+  return (feedback - FB_ACK) % SEQ_MOD;
 end;
 
--- first beat of a flit reaches the wire
-procedure flit_starts(s: Seq; lose: boolean);
-var ahead: Seq;
+procedure clear_buffer(b: BufferIndex);
 begin
-  ahead := diff(s, wire_expected);
-  assert ahead <= WINDOW "flit sent twice in one pass";
-  assert ahead = 0
-         | (ahead <= diff(oldest, wire_expected) & diff(oldest, wire_expected) <= WINDOW)
-    "unacknowledged flit skipped";
-  wire_expected := inc(s);
+  buffers[b].valid := false;
+  undefine buffers[b].landed;
+  undefine buffers[b].replay;
+  undefine buffers[b].seq;
+end;
+
+-- mrt_ftx takes the first beat of a payload flit
+-- A flit acknowledged after its read still goes out, and the receiver drops it.
+procedure flit_starts(s: Seq; lose: boolean);
+var due: Seq;
+begin
+  if diff(s, oldest) < unacked() then
+    if diff(wire_expected, oldest) <= unacked() then
+      due := wire_expected;
+    else
+      due := oldest;
+    endif;
+    assert diff(due, s) = 0 | diff(due, s) > WINDOW "flit sent twice in one pass";
+    assert s = due "unacknowledged flit skipped";
+    wire_expected := inc(s);
+  endif;
   if waiting then
-    assert waited <= REPLAY_BOUND "replay later than the bound";
+    assert waited + wire_cycles() <= REPLAY_BOUND "replay later than the bound";
+    assert waited + wire_cycles() <= worst_case() "replay later than the model's worst case";
+    cover "worst case at 16 lanes" wide & waited + wire_cycles() = WORST_16;
+    cover "worst case at 8 lanes, beats taken in read cycles"
+      !wide & ready_odd & waited + wire_cycles() = WORST_8;
+    cover "worst case at 8 lanes, beats taken between read cycles"
+      !wide & !ready_odd & waited + wire_cycles() = WORST_8;
     waiting := false;
     waited := 0;
   endif;
@@ -116,207 +140,297 @@ begin
   endif;
 end;
 
+-- We keep buffer 0 as the head and count sequence numbers from the oldest
+-- unacknowledged flit. Both are renamings and cut the states about sixteenfold.
+procedure rebase(rotate: boolean);
+var base: Seq;
+    spare: Buffer;
+begin
+  if rotate then
+    spare := buffers[0];
+    buffers[0] := buffers[1];
+    buffers[1] := spare;
+    if p1_live then p1_buffer := 1 - p1_buffer; endif;
+    if p2_live then p2_buffer := 1 - p2_buffer; endif;
+  endif;
+  base := oldest;
+  oldest := 0;
+  next_seq := diff(next_seq, base);
+  send_seq := diff(send_seq, base);
+  rx_expected := diff(rx_expected, base);
+  wire_expected := diff(wire_expected, base);
+  if !isundefined(out_seq) then out_seq := diff(out_seq, base); endif;
+  for b: BufferIndex do
+    if buffers[b].valid then buffers[b].seq := diff(buffers[b].seq, base); endif;
+  endfor;
+end;
+
+procedure reset(lanes16: boolean; phase: boolean);
+begin
+  wide := lanes16;
+  ready_odd := phase;
+  odd := false;
+  out_kind := KIND_IDLE;
+  out_index := 0;
+  out_source := SOURCE_NOP;
+  undefine out_seq;
+  for b: BufferIndex do
+    clear_buffer(b);
+  endfor;
+  read_wait := 0;
+  p1_live := false;
+  undefine p1_buffer;
+  p2_live := false;
+  undefine p2_buffer;
+  queued := false;
+  skip_due_q := false;
+  skip_beats := 0;
+  oldest := 0;
+  next_seq := 0;
+  send_seq := 0;
+  replay_start := false;
+  rx_expected := 0;
+  wire_expected := 0;
+  waiting := false;
+  waited := 0;
+end;
+
 startstate "16 lanes"
 begin
-  wide := true;
-  boundary_in := 1;
-  launch.valid := false;
-  undefine launch.kind;
-  undefine launch.seq;
-  undefine launch.ready_in;
-  fetch.valid := false;
-  undefine fetch.seq;
-  undefine fetch.age;
-  undefine fetch.replay;
-  staged.valid := false;
-  undefine staged.seq;
-  skip_due := false;
-  since_interval := INTERVAL_GAP;
-  oldest := 0;
-  next_seq := 0;
-  send_seq := 0;
-  rewind_pending := false;
-  undefine rewind_to;
-  rx_expected := 0;
-  wire_expected := 0;
-  waiting := false;
-  waited := 0;
+  reset(true, true);
 end;
 
-startstate "8 lanes"
+startstate "8 lanes, beats taken in read cycles"
 begin
-  wide := false;
-  boundary_in := 1;
-  launch.valid := false;
-  undefine launch.kind;
-  undefine launch.seq;
-  undefine launch.ready_in;
-  fetch.valid := false;
-  undefine fetch.seq;
-  undefine fetch.age;
-  undefine fetch.replay;
-  staged.valid := false;
-  undefine staged.seq;
-  skip_due := false;
-  since_interval := INTERVAL_GAP;
-  oldest := 0;
-  next_seq := 0;
-  send_seq := 0;
-  rewind_pending := false;
-  undefine rewind_to;
-  rx_expected := 0;
-  wire_expected := 0;
-  waiting := false;
-  waited := 0;
+  reset(false, true);
 end;
 
-ruleset feedback: Feedback; offer: Offer; interval: boolean; lose: boolean do
+startstate "8 lanes, beats taken between read cycles"
+begin
+  reset(false, false);
+end;
+
+ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
   rule "clock"
     -- an ACK or NAK names a flit the receiver has committed, or the one before the oldest
     (feedback = FB_NONE
-     | diff(inc((feedback - FB_ACK) % SEQ_MOD), oldest) <= diff(rx_expected, oldest))
-    & (interval -> since_interval = INTERVAL_GAP)
+     | diff(inc(ack_of(feedback)), oldest) <= diff(rx_expected, oldest))
+    & (arrive -> !queued)
+    -- The interval may fall due at any flit beat SKIP_GAP or more beats after
+    -- the last skip set, which takes in every SKIP_INTERVAL of SKIP_GAP or more.
+    & (interval -> !skip_due_q & skip_beats + 1 >= SKIP_GAP & out_kind = KIND_FLIT
+                   & (wide | odd = ready_odd))
+    -- the receiver loses a flit whose first beat goes out
+    & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
   ==>
-  var acked: Seq;
-      freed: Seq;
+  var
+    ready: boolean;
+    nak: boolean;
+    acked: Seq;
+    replay_valid: boolean;
+    full: boolean;
+    out_first: boolean;
+    buffer_free: boolean;
+    pick_valid: boolean;
+    nop_ok: boolean;
+    withdraw: boolean;
+    skip_sent: boolean;
+    taken: boolean;
+    skip_due: boolean;
+    flit_beat: boolean;
+    load_next: boolean;
+    load_start: boolean;
+    head_in_use: boolean;
+    release: boolean;
+    keep_head: boolean;
+    p1_stays: boolean;
+    landing: boolean;
+    flit_ready: boolean;
+    can_read: boolean;
+    replay_go: boolean;
+    take: boolean;
+    alloc_seq: Seq;
+    oldest_next: Seq;
+    next_next: Seq;
+    send_next: Seq;
+    valid_next: array [BufferIndex] of boolean;
+    head_next: BufferIndex;
+    alloc_buffer: BufferIndex;
+    new_start: boolean;
   begin
-    -- time
     if waiting then waited := waited + 1; endif;
-    if since_interval < INTERVAL_GAP then since_interval := since_interval + 1; endif;
-    if interval then
-      skip_due := true;
-      since_interval := 0;
-    endif;
-    if launch.valid & launch.ready_in > 0 then
-      launch.ready_in := launch.ready_in - 1;
-    endif;
+
+    ready := wide | odd = ready_odd;
+    nak := feedback >= FB_NAK;
+    if feedback != FB_NONE then acked := ack_of(feedback); endif;
+    replay_valid := send_seq != next_seq;
+    full := unacked() = WINDOW;
+
+    -- offer and hold-back
+    out_first := out_kind = KIND_FLIT & out_index = 0;
+    buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
+    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive);
+    nop_ok := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid & !replay_start;
+    withdraw := out_first
+                & (nak | replay_start | (!wide & out_source = SOURCE_NOP & !nop_ok));
+    skip_sent := ready & (out_kind != KIND_FLIT | withdraw);
+    taken := ready & out_kind != KIND_IDLE & !withdraw;
+    flit_beat := taken & out_kind = KIND_FLIT;
+    skip_due := skip_due_q & !(out_kind = KIND_SKIP & taken);
 
     -- wire
-    boundary_in := boundary_in - 1;
-    if boundary_in = 0 then
+    if taken & out_first & out_source != SOURCE_NOP then
+      flit_starts(out_seq, lose);
+    endif;
+
+    -- beat register bookkeeping
+    load_next := taken & out_kind = KIND_FLIT & out_index != 3;
+    load_start := !load_next & (out_kind != KIND_FLIT | taken | out_first);
+    head_in_use := out_kind = KIND_FLIT & out_source != SOURCE_NOP
+                   & (out_index = 1 | out_index = 2);
+    release := load_next & out_index = 2 & out_source != SOURCE_NOP;
+    keep_head := head_in_use & !release;
+
+    -- read returns and take-back
+    p1_stays := p1_live & (!replay_start | (head_in_use & p1_buffer = 0));
+    landing := p2_live & (!replay_start | (head_in_use & p2_buffer = 0));
+    flit_ready := buffers[0].valid & !replay_start
+                  & (buffers[0].landed | (landing & p2_buffer = 0));
+
+    -- choice and read
+    can_read := read_wait = 0 & odd;
+    replay_go := buffer_free & replay_valid & can_read;
+    take := pick_valid & can_read;
+    if replay_go then
+      assert diff(send_seq, oldest) < unacked() "freed entry read";
+      alloc_seq := send_seq;
+    elsif take then
+      alloc_seq := next_seq;
+    endif;
+
+    -- replay ring
+    if feedback != FB_NONE then oldest_next := inc(acked); else oldest_next := oldest; endif;
+    if take then next_next := inc(next_seq); else next_next := next_seq; endif;
+    if nak
+       | (feedback != FB_NONE
+          & diff(inc(acked), oldest) > diff(send_seq, oldest) + (replay_go ? 1 : 0)) then
+      send_next := oldest_next;
+    elsif replay_go then
+      send_next := inc(send_seq);
+    elsif take & !replay_valid then
+      send_next := next_next;
+    else
+      send_next := send_seq;
+    endif;
+    new_start := nak & oldest_next != next_next;
+
+    -- buffer valid bits
+    for b: BufferIndex do
+      valid_next[b] := buffers[b].valid;
+    endfor;
+    head_next := 0;
+    if release then
+      valid_next[0] := false;
+      head_next := 1;
+    endif;
+    if replay_start then
+      for b: BufferIndex do
+        if !keep_head | b != head_next then valid_next[b] := false; endif;
+      endfor;
+    endif;
+    if valid_next[head_next] then alloc_buffer := 1 - head_next; else alloc_buffer := head_next; endif;
+
+    -- beat register
+    if load_next then
+      out_index := out_index + 1;
+    elsif load_start then
+      out_index := 0;
       if skip_due then
-        skip_due := false;
-        boundary_in := skip_cycles();
-      elsif launch.valid & launch.ready_in = 0 then
-        if launch.kind = UNIT_FLIT then
-          flit_starts(launch.seq, lose);
-        endif;
-        launch.valid := false;
-        undefine launch.kind;
-        undefine launch.seq;
-        undefine launch.ready_in;
-        boundary_in := flit_cycles();
+        out_kind := KIND_SKIP;
+        out_source := SOURCE_NOP;
+        undefine out_seq;
+      elsif flit_ready then
+        out_kind := KIND_FLIT;
+        if buffers[0].replay then out_source := SOURCE_REPLAY; else out_source := SOURCE_NEW; endif;
+        out_seq := buffers[0].seq;
+      elsif nop_ok then
+        out_kind := KIND_FLIT;
+        out_source := SOURCE_NOP;
+        undefine out_seq;
       else
-        -- nothing ready, so an extra skip set fills the gap
-        boundary_in := skip_cycles();
+        out_kind := KIND_SKIP;
+        out_source := SOURCE_NOP;
+        undefine out_seq;
       endif;
     endif;
 
-    -- RAM read
-    if fetch.valid & fetch.age > 0 then
-      fetch.age := fetch.age - 1;
+    -- buffers
+    if landing then
+      assert buffers[p2_buffer].valid "beat 0 lands in a free buffer";
+      buffers[p2_buffer].landed := true;
     endif;
-    if fetch.valid & fetch.age = 0 & !staged.valid then
-      staged.valid := true;
-      staged.seq := fetch.seq;
-      fetch.valid := false;
-      undefine fetch.seq;
-      undefine fetch.age;
-      undefine fetch.replay;
-    endif;
-
-    -- ACK or NAK from our own receiver
-    if feedback != FB_NONE then
-      acked := (feedback - FB_ACK) % SEQ_MOD;
-      freed := diff(inc(acked), oldest);
-      if diff(send_seq, oldest) < freed then
-        send_seq := inc(acked);
-      endif;
-      oldest := inc(acked);
-      if feedback >= FB_NAK then
-        -- take back every slot whose first beat is not on the wire
-        if launch.valid then
-          launch.valid := false;
-          undefine launch.kind;
-          undefine launch.seq;
-          undefine launch.ready_in;
-        endif;
-        fetch.valid := false;
-        undefine fetch.seq;
-        undefine fetch.age;
-        undefine fetch.replay;
-        staged.valid := false;
-        undefine staged.seq;
-        rewind_pending := true;
-        rewind_to := inc(acked);
-        wire_expected := inc(acked);
-        waiting := unacked() > 0;
-        waited := 0;
-      endif;
-      if unacked() = 0 then
-        waiting := false;
-        waited := 0;
-      endif;
+    for b: BufferIndex do
+      if !valid_next[b] then clear_buffer(b); endif;
+    endfor;
+    if replay_go | take then
+      buffers[alloc_buffer].valid := true;
+      buffers[alloc_buffer].landed := false;
+      buffers[alloc_buffer].replay := replay_go;
+      buffers[alloc_buffer].seq := alloc_seq;
     endif;
 
-    -- ring rewind, one cycle after the NAK
-    if rewind_pending & feedback < FB_NAK then
-      rewind_pending := false;
-      if diff(rewind_to, oldest) <= unacked() then
-        send_seq := rewind_to;
-      else
-        send_seq := oldest;
-      endif;
-      undefine rewind_to;
+    -- read pipeline
+    if p1_stays then
+      p2_live := true;
+      p2_buffer := p1_buffer;
+    else
+      p2_live := false;
+      undefine p2_buffer;
+    endif;
+    if replay_go | take then
+      p1_live := true;
+      p1_buffer := alloc_buffer;
+      read_wait := READ_GAP;
+    else
+      p1_live := false;
+      undefine p1_buffer;
+      if read_wait > 0 then read_wait := read_wait - 1; endif;
+    endif;
+    queued := (queued | arrive) & !take;
+
+    -- skip interval counter
+    if skip_sent then
+      skip_due_q := false;
+      skip_beats := 0;
+    elsif flit_beat then
+      if skip_beats < SKIP_GAP then skip_beats := skip_beats + 1; endif;
+      if interval then skip_due_q := true; endif;
     endif;
 
-    -- launch into the output pipeline
-    if !launch.valid then
-      if staged.valid then
-        launch.valid := true;
-        launch.kind := UNIT_FLIT;
-        launch.seq := staged.seq;
-        launch.ready_in := LAUNCH_CYCLES;
-        staged.valid := false;
-        undefine staged.seq;
-      elsif boundary_in <= LAUNCH_CYCLES & !replay_busy() then
-        launch.valid := true;
-        launch.ready_in := LAUNCH_CYCLES;
-        if offer = OFFER_BYPASS & unacked() < WINDOW & !fetch.valid then
-          launch.kind := UNIT_FLIT;
-          launch.seq := next_seq;
-          next_seq := inc(next_seq);
-          send_seq := next_seq;
-        else
-          launch.kind := UNIT_NOP;
-          undefine launch.seq;
-        endif;
-      endif;
+    -- replay ring registers
+    oldest := oldest_next;
+    next_seq := next_next;
+    send_seq := send_next;
+    replay_start := new_start;
+
+    -- checkers
+    if nak then
+      wire_expected := oldest_next;
+      waiting := new_start;
+      waited := 0;
+    elsif waiting & oldest_next = next_next then
+      waiting := false;
+      waited := 0;
     endif;
 
-    -- slot decision and RAM read issue
-    if !fetch.valid & !staged.valid & !rewind_pending then
-      if send_seq != next_seq then
-        assert diff(send_seq, oldest) < unacked() "freed entry chosen";
-        fetch.valid := true;
-        fetch.seq := send_seq;
-        fetch.age := READ_CYCLES;
-        fetch.replay := true;
-        send_seq := inc(send_seq);
-      elsif offer = OFFER_QUEUED & unacked() < WINDOW then
-        fetch.valid := true;
-        fetch.seq := next_seq;
-        fetch.age := READ_CYCLES;
-        fetch.replay := false;
-        next_seq := inc(next_seq);
-        send_seq := next_seq;
-      endif;
-    endif;
+    odd := !odd;
+    rebase(head_next = 1);
   endrule;
 endruleset;
 
+-- waited counts the cycles since the NAK in which the replay did not start
 invariant "replay within the bound"
-  waiting -> waited <= REPLAY_BOUND;
+  waiting -> waited + wire_cycles() < REPLAY_BOUND;
 
 invariant "receiver never ahead of the sender"
   diff(rx_expected, oldest) <= unacked();
