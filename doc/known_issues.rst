@@ -339,16 +339,24 @@ failing.
        ones against mrt_lpc alone in tb_lpc and at the top level in tb_fwd
        lp_order_a, lp_order_b and lp_flit_at_grant, the last in a changed
        form (next row). The replay worst cases run at the unit as tb_txs
-       replay_worst8, replay_worst8_read, replay_worst16 and
-       replay_worst16_busy, which place NAKs at every cycle offset against a
-       flit on the wire and against the skip sets of a read. All hold the
-       12-cycle bound. With a flit on the wire the replay takes 11 cycles at
-       8 lanes, counted to the word that completes the replayed flit's first
-       beat, and 10 at 16 lanes, 1 and 2 more than the transmit pipeline
-       model's worst case, which still takes three mrt_ftx cycles at 8 lanes.
-       The model's own traces do not occur in the RTL. At the ports the bound
-       is walked over every cycle of the transmit slot by tb_fwd replay_phase
-       and replay_phase_width8 (row on the replay bound at the ports).
+       replay_worst8, replay_worst8_odd, replay_worst8_read, replay_worst16
+       and replay_worst16_busy, which place NAKs at every cycle offset
+       against a flit on the wire and against the skip sets of a read. All
+       hold the 12-cycle bound. The transmit pipeline model has the timing
+       of mrt_txs, mrt_rply and mrt_ftx and follows them cycle for cycle on
+       the random traces of make model (run txpipe_trace). Its worst case is
+       11 cycles at 8 lanes, counted to the word that completes the replayed
+       flit's first beat, and 10 at 16 lanes (run txpipe). The tb_txs runs
+       with a flit on the wire reach both, replay_worst16_busy at 16 lanes
+       and replay_worst8 and replay_worst8_odd at 8 lanes in the two phases
+       of the ready cycles. The model also shows that the RTL departs from two of its decisions in
+       doc/models.rst, which the specification took over. At 16 lanes a
+       first beat that mrt_ftx took one or two cycles before the NAK is not
+       taken back, the first replay read can come up to 3 cycles after the
+       cycle following the NAK, and an ACK in the cycle of a replay read
+       does not stop it. At the ports the bound is walked over every cycle
+       of the transmit slot by tb_fwd replay_phase and replay_phase_width8
+       (row on the replay bound at the ports).
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit

@@ -1,11 +1,12 @@
 Protocol models
 ===============
 
-We check the hop protocol and the transmit pipeline with two Murphi models
-before the link-layer RTL is written. Both run in rumur and are built by
-``make model``, outside CI. What they found, and what we had to decide to
-write them, is listed at the end, so it can go into the specification and
-the directed tests.
+We check the hop protocol and the transmit pipeline of a port with two
+Murphi models. Both run in rumur and are built by ``make model``, outside
+CI. The hop model was written before the link-layer RTL, and the transmit
+pipeline model follows the RTL cycle for cycle. What they found, and what we
+had to decide to write them, is listed at the end, so it can go into the
+specification and the directed tests.
 
 Hop protocol model
 ------------------
@@ -164,42 +165,118 @@ The model leaves out the following.
 Transmit pipeline model
 -----------------------
 
-``dv/model/mrt_txpipe.m`` is a cycle-level model of one transmit port. Each
-rule firing is one clock cycle, and its parameters are that cycle's inputs
-(ACK or NAK and its value, a queued flit or a bypass flit on offer, the skip
-interval expiring, and whether the receiver loses the flit that starts). The
-pipeline is modelled as it is planned.
+``dv/model/mrt_txpipe.m`` is a cycle-level model of one transmit port with
+the timing of ``mrt_txs``, ``mrt_rply`` and ``mrt_ftx``. Each rule firing is
+one clock cycle, and its parameters are that cycle's inputs: an ACK or NAK
+and its value, a flit with credit showing in a stack queue, the skip interval
+falling due, and the receiver losing the flit that starts. The model keeps
+every register that decides when ``mrt_ftx`` takes a beat, and it leaves out
+flit data, headers, stacks and credits.
 
-- A slot decision issues a RAM read of the flit's sfb entry. The data is
-  staged three cycles later and then enters the three-cycle output pipeline,
-  so a flit chosen in cycle t can start on the wire in cycle t + 6.
-- An unclaimed slot stays a NOP candidate until three cycles before its
-  boundary. A bypass flit from landing storage can claim it up to that point.
-- A flit takes 4 cycles at 16 lanes and 8 cycles at 8 lanes. A skip set takes
-  1 and 2 cycles. Skip sets go only at flit boundaries, and a due interval
-  skip goes ahead of the launched flit.
-- A NAK accepted in cycle t takes back every slot whose first beat has not
-  reached the wire (the launched unit, the staged flit and the RAM read in
-  flight). The ring is rewound in cycle t + 1 and the first replay read
-  issues in the same cycle.
-- A boundary that finds nothing ready sends an extra skip set. While a replay
-  read is in flight no NOP is launched, so the gap is filled with skip sets.
-- ACKs free entries while new flits are chosen. An ACK in cycle t is applied
-  before the slot decision of cycle t, and a replay pointer behind the
-  oldest unacknowledged flit moves up to it.
+The port works as in the RTL.
 
-Sequence numbers are 3 bits with at most 3 flits unacknowledged, and both
-lane modes are start states. The skip interval may expire at most once in 16
-cycles, which is far shorter than the real interval of 256 beats or more. The model checks three properties. The first
-beat of the replayed flit reaches the wire within 12 cycles of the cycle the
-NAK is accepted, for a NAK at every cycle offset. Within one pass (from one
-NAK to the next) the wire never repeats a flit and skips only flits that are
-already acknowledged. A slot decision never picks an entry that is already
-freed.
+- The sfb takes a read only in odd cycles of its RAM phase, and ``mrt_txs``
+  issues reads at least 4 cycles apart. A flit is chosen (the replay head
+  first, else a new flit) when a buffer is free and a read can go, and its
+  read issues in the same cycle.
+- Beat 0 of a read reaches ``mrt_txs`` 2 cycles after the read. When the
+  head buffer waits for it, it goes straight into the beat register and is
+  on offer in the next cycle.
+- Until ``mrt_ftx`` takes a first beat, the beat register decides again in
+  every cycle what starts: a skip set if the interval is due, else the head
+  flit if its beat 0 is there, else a NOP if no flit is chosen, read or
+  queued and no replay is pending, else a skip set.
+- ``mrt_ftx`` takes a beat in every cycle at 16 lanes and in every second
+  cycle at 8 lanes. A flit is 4 beats and a skip set is one. A beat taken in
+  cycle t is complete on x_tx_data in t + 3 at 16 lanes and in t + 2 at 8
+  lanes, the cycle of its second word.
+- At 8 lanes a NOP whose first beat is on offer is held back, and a skip set
+  goes instead, once a flit is chosen or a replay is pending.
 
-The worst case is 8 cycles at 16 lanes and 10 cycles at 8 lanes, both found
-by lowering the bound until the model fails. The 12-cycle bound holds at both
-widths with the pipeline as planned. The run visits 501,882 states.
+A NAK accepted in cycle t holds back a first beat on offer in t or t + 1, and
+a skip set goes instead. In t + 1 the replay starts. Both flit buffers are
+cleared and reads in flight are dropped, except for a flit whose beats 1 and
+2 are going out, which finishes. Beats that ``mrt_ftx`` has already taken go
+out too. The first replay read issues in t + 1, or later if the read port is
+not free. An ACK that passes the replay position pulls it up, but a flit that
+was read before its ACK still goes out, and the receiver drops it. The ring
+is full at 3 unacknowledged flits, as ``mrt_rply`` is at a SEQ_W of 3, and
+takes an ACK into that flag one cycle late.
+
+At 8 lanes the cycles in which ``mrt_ftx`` takes a beat are either the read
+cycles or the cycles between them, depending on the cycle in which training
+started, so the model has a start state for each besides the one at 16 lanes.
+The skip interval may fall due at any flit beat 8 or more beats after the
+last skip set (SKIP_GAP), which takes in every interval the specification
+allows. Every skip set restarts the count, one sent while a read is awaited
+as well. To keep the state count down, buffer 0 is always the head and
+sequence numbers count from the oldest unacknowledged flit.
+
+The model checks these properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - The first beat of the replayed flit is complete on x_tx_data within 12
+       cycles of the cycle in which the NAK is accepted.
+     - assertion, invariant
+   * - The worst replay is exactly ``WORST_16`` (10) cycles at 16 lanes and
+       ``WORST_8`` (11) at 8 lanes, in both 8-lane phases.
+     - assertion, cover
+   * - Within one pass (from one NAK to the next) no unacknowledged flit goes
+       out twice or is skipped.
+     - assertion
+   * - A replay read never picks an entry acknowledged before its cycle, and
+       beat 0 never lands in a free buffer.
+     - assertion
+   * - The receiver never holds a flit that the sender has not sent.
+     - invariant
+
+The worst case is checked from both sides, so ``make model`` fails when a
+change to the RTL and the model moves it, and the figures here then need
+updating. Run ``txpipe`` gives 10 cycles at 16 lanes and 11 at 8 lanes and
+visits 91,937 states. We also ran it with the interval falling due 1, 4 and
+16 beats after a skip set, and with 4-bit sequence numbers and 7 flits
+unacknowledged (986,368 states in 208 s), and the worst cases stayed the
+same.
+
+At 8 lanes the worst case comes in both phases from a flit whose first beat
+``mrt_ftx`` took in the cycle before the NAK. Counted from the NAK's cycle
+(0), the flit is on the wire from 1 to 9. The replay read issues in cycle 1
+or 2, and the replayed flit is in the beat register before that flit ends.
+The interval falls due with the flit's last beat, though, so the register
+puts the interval skip set in its place, complete at 9, and the replayed
+flit follows, complete at 11. The model also reaches 11 with a NOP on the
+wire and a new flit read in cycle 0, which holds the replay read back to
+cycle 4.
+
+At 16 lanes the worst case comes when the read of a new flit issues in the
+NAK's cycle. The read port takes no read before cycle 4, beat 0 of the
+replayed flit arrives in cycle 6 and goes straight into the beat register,
+and ``mrt_ftx`` takes it in 7, so it is complete in 10. The new flit was
+already pushed to the ring, so it goes out within the replay.
+
+Trace check against the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run ``txpipe_trace`` of ``make model`` checks that the model follows the RTL
+cycle for cycle. ``dv/model/tb_txpipe_trace.sv`` runs ``mrt_txs`` and
+``mrt_rply`` at a SEQ_W of 3 with one stack. A stub of the sfb read port
+(reads in odd cycles, beat 0 two cycles later) and the ready pattern of
+``mrt_ftx`` stand in for those units, and arrivals, ACKs, NAKs and losses
+are random. It writes one line per cycle with the
+model's inputs and what ``mrt_ftx`` took (nothing, a skip set, a NOP, a new
+flit, a replay or a later beat) and which read issued.
+``dv/model/replay_trace.py`` turns the trace into a copy of the model whose
+rule fires only with those inputs. The copy asserts the same take and read
+in every cycle, and a cover fails it if the model cannot follow the whole
+trace. Six traces of 3,000 cycles run, two per start state, with skip
+intervals of 11 and 20 beats. Together they hold 1,788 first beats of
+payload flits and 754 NAKs. We took the landing bypass, the 8-lane NOP
+hold-back and the read phase out of copies of the model in turn, and the
+check failed each time.
 
 Running the models
 ------------------
@@ -208,7 +285,9 @@ Running the models
 ``-O2 -mcx16`` and runs it. A run fails on any assertion, invariant,
 liveness or cover error. Deadlock detection is off, because the end state
 with all traffic delivered has no enabled rule, and the liveness property
-takes its place.
+takes its place. The trace check builds its testbench with Verilator and
+compiles each copy of the model at ``-O1``, because the trace tables make
+the C large.
 
 .. list-table::
    :header-rows: 1
@@ -216,15 +295,17 @@ takes its place.
    * - run
      - time on 8 shared cores
    * - ``txpipe``
-     - 22 s
+     - 6 s
    * - ``hop_faults``
-     - 60 s
+     - 68 s
    * - ``hop_reset``
-     - 13 s
+     - 16 s
    * - ``hop_power``
-     - 12 s
+     - 21 s
    * - ``hop_stacks``
-     - 4 s
+     - 14 s
+   * - ``txpipe_trace``
+     - 76 s, the Verilator build included
 
 Decisions
 ---------
@@ -285,6 +366,16 @@ specification.
 #. An ACK or NAK accepted in cycle t is applied before the slot decision of
    cycle t.
 
+The transmit pipeline model now has the RTL's timing, and it shows three
+places where the RTL departs from rules 13 and 14. At 16 lanes a first beat
+that ``mrt_ftx`` took one or two cycles before the NAK still goes out,
+although it reaches x_tx_data only after the NAK. The first replay read
+issues in cycle t + 1 only when the read port is free, and otherwise up to 3
+cycles later. An ACK accepted in the cycle of a replay read does not stop
+that read, so the flit it acknowledges goes out once more and the receiver
+drops it. None of these breaks the replay bound or delivery, but the
+specification and the RTL should be brought into line.
+
 Counterexamples as directed tests
 ---------------------------------
 
@@ -297,19 +388,19 @@ a bound or after one rule was taken out to see that the model catches it.
    * - case
      - stimulus
      - expected
-   * - Replay worst case at 8 lanes
-     - A flit started on the wire 2 cycles before the NAK is accepted, and
-       the skip interval expires so that a skip set is due at the boundary
-       8 cycles after the NAK.
-     - The boundary 6 cycles after the NAK sends an extra skip set, the
-       interval skip goes at 8, and the first beat of the replayed flit is on
-       the wire 10 cycles after the NAK.
+   * - Replay worst case at 8 lanes, in both phases of the ready cycles
+     - ``mrt_ftx`` takes the first beat of a payload flit one cycle before
+       the NAK (naming the flit before the oldest) is accepted, and the skip
+       interval falls due with the flit's last beat.
+     - The flit goes out whole, the interval skip set takes the place of the
+       replayed flit in the beat register, and the first beat of the
+       replayed flit is complete on the wire 11 cycles after the NAK.
    * - Replay worst case at 16 lanes
-     - The NAK (naming the flit before the oldest) is accepted while the port
-       sends skip sets waiting for a read, and the skip interval is due at the
-       boundary 7 cycles after the NAK.
-     - The first beat of the replayed flit is on the wire 8 cycles after the
-       NAK.
+     - The NAK (naming the flit before the oldest) is accepted in the cycle
+       in which the read of a new flit issues.
+     - The replay read waits for the read port until 4 cycles after the NAK,
+       and the first beat of the replayed flit is complete on the wire 10
+       cycles after the NAK.
    * - ACK during a replay (the model fails when the replay pointer is not
        moved up to the oldest unacknowledged flit)
      - Flits n+1 and n+2 are sent back to back, and a late NAK(n) is
@@ -353,14 +444,17 @@ second-last or third-last flit slot before the interval skip set (slot 0, 1
 or 2). The interval is then due at the first or second boundary after the
 NAK, or not at all. In
 replay_worst16 and replay_worst8_read (case 2) one flit is queued into an idle
-port without the bypass, at each cycle offset into a NOP slot in turn, and the
+port, at each cycle offset into a NOP slot in turn, and the
 NAK is accepted 0 to 3 cycles after the first skip set that the port sends
 while the flit is read. Every slot and offset gets at least three NAKs. A run
 fails if a replayed flit reaches the wire more than 12 cycles after the NAK's
 acceptance or if a slot and offset is never reached, and it prints the trace
 of the worst NAK of each. Delays are counted to the cycle in which the
 replayed first beat is complete on the wire, 3 cycles after mrt_ftx takes it
-at 16 lanes and 2 at 8 lanes (its second word).
+at 16 lanes and 2 at 8 lanes (its second word). replay_worst8_odd is
+replay_worst8 with the sfb read phase one cycle later (rd_phase=1), so that
+``mrt_ftx`` takes its beats between the read cycles, the model's second
+8-lane phase. In replay_worst8 it takes them in the read cycles.
 
 .. list-table::
    :header-rows: 1
@@ -374,38 +468,34 @@ at 16 lanes and 2 at 8 lanes (its second word).
      - 8
      - a flit on the wire
      - 11
-     - 10
+     - 11
+   * - ``replay_worst8_odd``
+     - 8
+     - a flit on the wire
+     - 11
+     - 11
    * - ``replay_worst8_read``
      - 8
      - skip sets during a read
      - 9
-     - 10
+     - 11
    * - ``replay_worst16``
      - 16
      - skip sets during a read
      - 8
-     - 8
+     - 10
    * - ``replay_worst16_busy``
      - 16
      - a flit on the wire
      - 10
-     - 8
+     - 10
 
-Every case holds the 12-cycle bound. With a flit on the wire the RTL is 1
-cycle slower than the model at 8 lanes and 2 at 16 lanes. In the worst trace
-at 8 lanes (slot 1, offset 7) a flit whose first beat reaches the wire a cycle
-after the NAK still goes out, where the model takes back a unit in its output
-pipeline (decision 13). It runs from 1 to 9, the interval skip set follows at
-9 and the replay at 11. The model keeps 3 cycles of mrt_ftx at both widths,
-one more than the RTL takes at 8 lanes. The worst trace at 16 lanes (slot 0, offset 2) has no such flit. The
-interval skip set goes at 2 and skip sets follow until the replay at 10, so
-there the replay read itself comes later than in the model, which issues it
-in the cycle after the NAK. The sfb stub of tb_txs takes a read at most every
-4 cycles, and we have not checked whether that is the cause.
-
-The exact traces of the model do not occur in the RTL. There the interval does
-not fall due while the port sends skip sets, so an extra skip set is never
-followed by an interval one. With the model's 8-lane stimulus (slot 1, offset
-2) the port sends one skip set at 6 and the replayed flit at 8. At the ports
-of mrt_top the replay bound of 26 and 32 cycles is still held only by the NAK
-checks of the tb_fwd runs.
+Every case holds the 12-cycle bound. replay_worst8 and replay_worst8_odd
+reach the model's worst case at 8 lanes in both phases with the model's
+trace (slot 1, offset 7). The flit is on the wire from 1 to 9, the interval
+skip set is complete at 9 and the replay at 11. replay_worst16_busy reaches
+the worst case at 16 lanes at offset 2 of every slot. There the replay
+completes at 10, which puts its read at 4, and the read port can be held up
+that long only by a read that issued in the NAK's cycle, as in the model's
+trace. At the ports of mrt_top the replay bound of 26 and 32 cycles is still
+held only by the NAK checks of the tb_fwd runs.
