@@ -36,8 +36,8 @@ known-issues list carries the feature it waits for.
      - medium
      - Unclaimed slots stay NOP candidates until three cycles before the
        wire, so a bypass flit or a replay can claim them.
-     - transmit pipeline model, tb_fwd latency_skew0 and latency_skew_max
-       (every slot phase through a 300 ppm drift)
+     - tb_fwd latency_skew0 and latency_skew_max (every slot phase through a
+       300 ppm drift)
 
    * - DR-3
      - The 12-cycle replay bound fails at 8 lanes and has no margin at 16.
@@ -157,8 +157,8 @@ known-issues list carries the feature it waits for.
      - medium
      - A transmitter may send extra skip sets between flits, and fills the
        gap with them instead of a NOP.
-     - transmit pipeline model (10 cycles at 8 lanes), tb_txs at 8 lanes,
-       tb_fwd errors_width8
+     - transmit pipeline model (11 cycles at 8 lanes), tb_txs
+       replay_worst8 and replay_worst8_odd, tb_fwd errors_width8
 
    * - EB-1
      - The fill estimate changes only at whole periods from the read edge, so

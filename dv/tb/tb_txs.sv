@@ -932,7 +932,7 @@ module tb_txs;
     int worst;
     int model;
     worst = 0;
-    model = (lanes == 16) ? 8 : 10;
+    model = (lanes == 16) ? 10 : 11;
     $display(
         "interval skip set every %0d flit slots, %0d NAKs placed, %0d abandoned, %0d reads without a wait",
         skip_gap, case_round, case_abandoned, case_no_wait);

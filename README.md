@@ -148,9 +148,12 @@ flit's first beat is complete on every lane to its first beat on x_tx_data.
 | Forwarding latency, clean flit, EB_DEPTH 4 and 16, all 4 slot phases | 24 | 19 to 21 at both | tb_fwd/latency_eb4, latency_eb16 |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.1 % of branches | make coverage |
 
-`make model` passes both protocol models (five configurations, each under a
-minute). The transmit pipeline model gives a worst replay of 8 cycles at 16
-lanes and 10 at 8 lanes from the NAK's acceptance.
+`make model` passes six runs: the protocol models in four configurations,
+the transmit pipeline model, and a trace check that replays random traces of
+mrt_txs and mrt_rply in the pipeline model cycle by cycle. Each takes under
+a minute and a half. The transmit pipeline model gives a worst replay of 10
+cycles at 16 lanes and 11 at 8 lanes from the NAK's acceptance, as do tb_txs
+replay_worst16_busy and replay_worst8.
 
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
 `FORMAL_JOBS` at a time (the core count by default), and fails unless each
