@@ -373,8 +373,17 @@ although it reaches x_tx_data only after the NAK. The first replay read
 issues in cycle t + 1 only when the read port is free, and otherwise up to 3
 cycles later. An ACK accepted in the cycle of a replay read does not stop
 that read, so the flit it acknowledges goes out once more and the receiver
-drops it. None of these breaks the replay bound or delivery, but the
-specification and the RTL should be brought into line.
+drops it. None of these breaks the replay bound or delivery.
+
+The third one cannot simply be fixed by stopping the read. We tried that,
+with a flag from ``mrt_rply`` that gates the read request of ``mrt_txs``,
+and the model then had to end the wait for a NAK when the flit the NAK asked
+for is acknowledged, or the next flit broke the bound. With that change the
+model kept its worst cases of 10 and 11 cycles and followed the RTL on the
+random traces, but tb_txs, which measures to the first flit offered after
+the NAK, saw 10 and 11 cycles against its limit of 9 in nine runs. Rules 13
+and 14 together ask that the next unacknowledged flit be read in the ACK's
+own cycle. The known issues give the cost of each departure.
 
 Counterexamples as directed tests
 ---------------------------------
@@ -429,7 +438,11 @@ The ACK during a replay runs as tb_txs ack_in_replay16 and ack_in_replay8. A
 late NAK there names the sender's oldest flit while the receiver model
 already holds newer ones, and the ACK follows 3 or 4 cycles later. The run
 fails if no ACK passes the replay position, and the testbench fails any read
-of a freed entry. The corrupted NOP on an idle hop runs as tb_lrx idle_nak at
+of a freed entry. In ack_at_read16 and ack_at_read8 the ACK follows in the
+next cycle, where it meets the replay read of the oldest flit. These runs
+fail any replay read of a flit that an ACK of the same cycle covers, and
+each must see at least 20 such ACKs in a read phase. Both fail on the
+current RTL. The corrupted NOP on an idle hop runs as tb_lrx idle_nak at
 the unit and, with the low-power step and the lost flit after the wake, as
 tb_fwd lp_nop. The flit in flight at the grant runs as tb_fwd
 lp_flit_at_grant, in the changed form given in the known issues.

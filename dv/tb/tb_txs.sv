@@ -41,6 +41,8 @@ module tb_txs;
   int ack_hold_len = 0;
   int ack_in_replay = 0;
   int ack_in_replay_seen = 0;
+  int min_acked_heads = 0;
+  int acked_heads = 0;
   int worst_case = 0;
   int worst_rounds = 3;
 
@@ -1331,6 +1333,21 @@ module tb_txs;
   int nak_rcvd;
   int nak_expected;
 
+  // An ACK accepted in a cycle applies before the read decision of that
+  // cycle, so the replay head it covers is not read. A covered head met in a
+  // read phase counts toward the run's minimum.
+  task automatic check_acked_head();
+    logic [7:0] ahead;
+    logic [7:0] left;
+    ahead = seq_diff(lrx_rxack_seq, rply_replay_seq);
+    left  = seq_diff(rply_next_seq, rply_replay_seq);
+    if (lrx_rxack_valid && rply_replay_valid && !rply_clear && !rply_flush && ahead < left) begin
+      if (txs_replay_pop) fail($sformatf("replay read of seq %0d, acknowledged in the same cycle",
+                                         rply_replay_seq));
+      if (sfb_rd_ready) acked_heads++;
+    end
+  endtask
+
   task automatic step_events();
     for (int s = 0; s < NS; s++) begin
       cr_limit[s] = cr_limit_next[s];
@@ -1355,6 +1372,7 @@ module tb_txs;
   always @(posedge clk) begin
     if (rst_n && cyc > 2) begin
       if (u_rply.rply_send_behind && rply_replay_valid) ack_in_replay_seen++;
+      if (min_acked_heads > 0) check_acked_head();
       step_events();
       step_ftx();
       step_sfb();
@@ -1393,6 +1411,7 @@ module tb_txs;
     void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
     void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
     void'($value$plusargs("ack_in_replay=%d", ack_in_replay));
+    void'($value$plusargs("min_acked_heads=%d", min_acked_heads));
     void'($value$plusargs("worst_case=%d", worst_case));
     void'($value$plusargs("worst_rounds=%d", worst_rounds));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
@@ -1497,6 +1516,8 @@ module tb_txs;
       $display("ACKs that passed the replay position: %0d", ack_in_replay_seen);
       if (ack_in_replay_seen == 0) fail("no ACK passed the replay position");
     end
+    $display("replay heads covered by an ACK in a read phase: %0d", acked_heads);
+    if (acked_heads < min_acked_heads) fail("too few replay heads met an ACK in a read phase");
     $display("reads: %0d from landing, %0d from RAM, %0d in the first cycle the queue showed the entry",
              land_reads, ram_reads, fresh_reads);
     if (worst_case != 0) report_cases();
