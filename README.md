@@ -261,73 +261,71 @@ and prints the cells and area of every unit instance (helper modules count
 with the unit that holds them) and the worst slack per clock. It fails on a
 missing report or section and on any line it cannot parse.
 
-The table below is the output of make synth on the present RTL except for
-the pause catch-up of mrt_rxeb, which came after the run and adds a counter
-of three flops per port. The instances are named from mrt_top, so u_port_a
-holds the units of port A and u_sfb_ab the store-and-forward buffer from
-port A to port B. mrt_lpc and the port wrapper mrt_port fall below the
-flow's keep size and are flattened into mrt_top, so their cells count as its
-own logic.
+The table below is the output of make synth on the present RTL. The
+instances are named from mrt_top, so u_port_a holds the units of port A and
+u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
+port wrapper mrt_port fall below the flow's keep size and are flattened into
+mrt_top, so their cells count as its own logic.
 
 | Module | Instance | Cells | Area (um2) | Share of cells |
 |---|---|---|---|---|
 | mrt_sb | u_port_a.u_sb | 3,015 | 438 | 0.6 % |
 | mrt_sb | u_port_b.u_sb | 3,006 | 437 | 0.6 % |
-| mrt_trn | u_port_a.u_trn | 10,364 | 1,365 | 2.0 % |
-| mrt_trn | u_port_b.u_trn | 10,353 | 1,363 | 2.0 % |
-| mrt_fdec | u_port_a.u_fdec | 17,170 | 2,162 | 3.3 % |
-| mrt_fdec | u_port_b.u_fdec | 17,230 | 2,169 | 3.3 % |
+| mrt_trn | u_port_a.u_trn | 10,439 | 1,373 | 2.0 % |
+| mrt_trn | u_port_b.u_trn | 10,428 | 1,371 | 2.0 % |
+| mrt_fdec | u_port_a.u_fdec | 17,230 | 2,166 | 3.3 % |
+| mrt_fdec | u_port_b.u_fdec | 17,231 | 2,168 | 3.3 % |
 | mrt_txs | u_port_a.u_txs | 25,258 | 3,618 | 4.9 % |
 | mrt_txs | u_port_b.u_txs | 25,337 | 3,631 | 4.9 % |
-| mrt_ftx | u_port_a.u_ftx | 25,566 | 3,668 | 4.9 % |
-| mrt_ftx | u_port_b.u_ftx | 24,916 | 3,607 | 4.8 % |
-| mrt_rxeb | u_port_a.u_rxeb | 25,924 | 3,687 | 5.0 % |
-| mrt_rxeb | u_port_b.u_rxeb | 25,174 | 3,617 | 4.9 % |
+| mrt_ftx | u_port_a.u_ftx | 25,532 | 3,664 | 4.9 % |
+| mrt_ftx | u_port_b.u_ftx | 24,882 | 3,604 | 4.8 % |
+| mrt_rxeb | u_port_a.u_rxeb | 26,449 | 3,732 | 5.1 % |
+| mrt_rxeb | u_port_b.u_rxeb | 26,449 | 3,732 | 5.1 % |
 | mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.6 % |
 | mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.6 % |
-| mrt_rxln | u_port_a.u_rxln | 47,976 | 6,936 | 9.3 % |
-| mrt_rxln | u_port_b.u_rxln | 47,327 | 6,887 | 9.2 % |
-| mrt_csr | u_csr | 25,188 | 3,278 | 4.9 % |
-| mrt_lrx | u_port_a.u_lrx | 23,572 | 3,149 | 4.6 % |
+| mrt_rxln | u_port_a.u_rxln | 47,286 | 6,875 | 9.1 % |
+| mrt_rxln | u_port_b.u_rxln | 47,304 | 6,873 | 9.1 % |
+| mrt_csr | u_csr | 24,933 | 3,246 | 4.8 % |
+| mrt_lrx | u_port_a.u_lrx | 23,572 | 3,149 | 4.5 % |
 | mrt_lrx | u_port_b.u_lrx | 23,621 | 3,152 | 4.6 % |
 | mrt_sfb | u_sfb_ab | 58,957 | 23,608 | 11.4 % |
-| mrt_sfb | u_sfb_ba | 59,749 | 23,705 | 11.6 % |
+| mrt_sfb | u_sfb_ba | 59,749 | 23,705 | 11.5 % |
 | mrt_top | mrt_top (own logic) | 1,203 | 138 | 0.2 % |
 | mrt_lpc | flattened into its parent | - | - | - |
-| mrt_top | total | 517,161 | 102,670 | 100 % |
+| mrt_top | total | 518,136 | 102,736 | 100 % |
 
 | Check | Corner | Clock | Slack (ps) |
 |---|---|---|---|
-| setup | WC | a_rx_clk | +1,066 |
+| setup | WC | a_rx_clk | +968 |
 | hold | BC | a_rx_clk | +31 |
-| setup | WC | b_rx_clk | +1,064 |
+| setup | WC | b_rx_clk | +1,036 |
 | hold | BC | b_rx_clk | +31 |
-| setup | WC | clk | +129 |
+| setup | WC | clk | +149 |
 | hold | BC | clk | +31 |
 | setup total | WC | all | 0 |
 | hold total | BC | all | 0 |
 
 The landing storage (mrt_sfb_land, inside mrt_sfb) took 45,395 and 45,211
-cells (9,750 and 9,700 um2) in the two directions in the make synth run
-before this one, and its RTL has not changed since. Before it was rebuilt it
-took 184,274 and 186,371 cells (about 21,800 um2 each), and mrt_sfb as a
-whole 197,855 and 199,897 cells (35,639 and 35,771 um2), out of 873,444
-cells and 135,239 um2 for the whole design. With the deskew ahead of the
-remap, mrt_rxln went from 67,117 and 67,202 cells (9,411 and 9,414 um2) in
-that run to 47,976 and 47,327 (6,936 and 6,887 um2), and the whole design
-from 551,967 cells and 107,088 um2 to 517,161 and 102,670.
+cells (9,750 and 9,700 um2) in the two directions in an earlier make synth
+run, and its RTL has not changed since. Before it was rebuilt it took
+184,274 and 186,371 cells (about 21,800 um2 each), and the whole design
+873,444 cells and 135,239 um2. With the deskew ahead of the remap, mrt_rxln
+went from 67,117 and 67,202 cells (9,411 and 9,414 um2) to about 47,300 per
+port, and the whole design from 551,967 cells to the 518,136 above.
 
-The worst setup slack on clk, +129 ps, is the bound of 900 ps on the path
-from the elastic buffer storage to its read registers (syn/constraints.sdc).
-The worst path timed against the clk period ends at the write data of a
-store-and-forward RAM with +514 ps. It starts at the active flag of mrt_trn
-and runs through the round robin of mrt_txs, the read entry, the landing
-lookup, the beat-pair select and its patch. That path carries no wire delay
-yet. In the mrt_sfb layout its part inside the unit has +2 ps after the
-clock tree step (doc/known_issues.rst), so it is the first to watch.
+The worst setup slack on clk, +149 ps, is the bound of 300 ps on the gray
+write pointer of the elastic buffer into its first synchronizer stage
+(syn/constraints.sdc). The worst path timed against the clk period ends at
+the write data of a store-and-forward RAM with +518 ps. It starts at the
+active flag of mrt_trn and runs through the round robin of mrt_txs, the read
+entry, the landing lookup, the beat-pair select and its patch. That path
+carries no wire delay yet. In the mrt_sfb layout its part inside the unit
+has +2 ps after the clock tree step (doc/known_issues.rst), so it is the
+first to watch. Reset recovery is not timed here, because the resets are not
+buffered before placement.
 
-Synthesis took about an hour and the floorplan and timing step about 30
-minutes on this machine, beside other jobs.
+make synth took 70 minutes on this machine beside a layout run and other
+jobs, synthesis about 55 of them.
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
