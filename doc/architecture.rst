@@ -149,14 +149,24 @@ the Receive elastic buffer section of ``interface.rst``.
 
 The read register takes the head, or on a deletion the beat behind it, straight
 from the storage flops, so those paths and the pointer path to the first
-synchronizer stages are bounded in ``syn/constraints.sdc``. While
-``rxeb_rd_enable`` (``trn_active``) is low the read side follows the write side
-at the set distance and delivers nothing. Once the rising-edge pointer sample
-has stood still for four cycles, the writer has stopped (low power or a
-retrain), and the read side drops the beats at the head until the fill is
-below the band. Otherwise a head parked in the band could start on a beat
-from before the pause when ``trn_active`` rises ahead of the first new write.
-The output is registered.
+synchronizer stages are bounded in ``syn/constraints.sdc``. The select between
+the two drives all 512 data bits, so its control must not wait on a storage
+read. At every edge the read side copies the skip tags of the head and of
+the two beats behind it into flops, and at the next edge the pointer step
+taken with the copy picks the one that belongs to the new head. A deletion
+needs a fill of 5 or more, so that head was written at least 1.5 cycles (4
+cycles at 8 lanes) before the copy. An insertion can come at a fill of 1,
+when the head may not be written yet a cycle ahead, so it reads the head's
+tag from the storage at the read. That tag sets only the pointer step and
+the held flag. Neither tag adds a cycle to the read.
+
+While ``rxeb_rd_enable`` (``trn_active``) is low the read side follows the
+write side at the set distance and delivers nothing. Once the rising-edge
+pointer sample has stood still for four cycles, the writer has stopped (low
+power or a retrain), and the read side drops the beats at the head until the
+fill is below the band. Otherwise a head parked in the band could start on a
+beat from before the pause when ``trn_active`` rises ahead of the first new
+write. The output is registered.
 
 mrt_fdec
 ~~~~~~~~

@@ -141,18 +141,34 @@ failing.
    * - Elastic buffer crossing timing checked on one unit only
      - The bounds of syn/constraints.sdc on the write pointer path (300 ps)
        and the storage to read register paths (900 ps) were read by OpenSTA
-       on a plain Yosys synthesis of mrt_rxeb (ABC with a
-       buffer load model, no sizing or placement). At EB_DEPTH 4 the pointer
-       path takes 111 ps and the worst storage path 809 ps, from the head tag
-       through the deletion select of all 512 data bits, with 63 ps to spare.
-       At EB_DEPTH 16 the pointer path takes 120 ps and the same storage path
-       misses by 2 ps (879 ps against 876 ps after setup). Taking the skip
-       decision from registered head and next tags a cycle early would take
-       the tag off this path. make synth at the default EB_DEPTH of 8 times
-       the storage path at 751 ps against the 900 ps bound after floorplan,
-       without wires, and make pnr has not laid out mrt_rxeb. The false paths of the other crossings
-       match cells by name (sync_first, cdc_src_data_q) and asynchronous
-       reset pins by RESET*, which suits the ASAP7 flops only.
+       on a plain Yosys synthesis of mrt_rxeb alone (synth -flatten,
+       dfflibmap and abc -D 2222 with a BUFx2 driver and a 3.9 fF load on
+       the ASAP7 RVT cells at the slow corner, no sizing or placement). The
+       worst storage path used to run from the head's skip tag through the
+       deletion select of all 512 data bits. The deletion now takes that tag
+       from flops loaded a cycle ahead, so the select into the read data
+       register is controlled from flops alone, and the worst storage path
+       is the head's tag through the insertion into the read pointer. The
+       table gives the data arrival on each path before and after that change,
+       with the slack after setup.
+
+       ======== ================== ================== ==================
+       EB_DEPTH Before (read data) After (read data)  After (worst path)
+       ======== ================== ================== ==================
+       4        620 ps (+272 ps)   191 ps (+690 ps)   445 ps (+420 ps)
+       8        719 ps (+172 ps)   250 ps (+642 ps)   505 ps (+361 ps)
+       16       906 ps (-30 ps)    312 ps (+579 ps)   562 ps (+302 ps)
+       ======== ================== ================== ==================
+
+       The pointer path takes 120 to 130 ps at every depth, with either
+       design. An earlier synthesis of the same kind with the tag in the
+       select gave 809 ps at EB_DEPTH 4 and 879 ps at 16 on the deletion
+       path, against 876 ps left after setup. make synth at the default
+       EB_DEPTH of 8 timed the storage path at 751 ps after floorplan,
+       without wires, with the tag in the select, and has not been run
+       since. make pnr has not laid out mrt_rxeb. The false paths of the
+       other crossings match cells by name (sync_first, cdc_src_data_q) and
+       asynchronous reset pins by RESET*, which suits the ASAP7 flops only.
    * - Lower bound of the elastic buffer pointer delay
      - The fill reads the age less a pointer delay of at least 0, which
        holds only while the clock-to-output and wire delay of the gray write

@@ -62,7 +62,9 @@ module mrt_rxeb #(
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_0 = 0;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_1 = 1;
   localparam [RXEB_PTR_W-1:0] RXEB_STEP_2 = 2;
+  localparam RXEB_AHEAD = 3;
   localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_1 = 1;
+  localparam [RXEB_ADDR_W-1:0] RXEB_ADDR_STEP_2 = 2;
   localparam [MRT_TAG_W-1:0] RXEB_TAG_MARK = 1 << MRT_TAG_SKIP;
 
   // write side, rx_clk
@@ -243,13 +245,29 @@ module mrt_rxeb #(
   // head of the buffer
   wire [RXEB_ADDR_W-1:0] rxeb_rd_head_addr_s0;
   wire [RXEB_ADDR_W-1:0] rxeb_rd_next_addr_s0;
+  wire [RXEB_ADDR_W-1:0] rxeb_rd_after_addr_s0;
   wire                   rxeb_rd_head_skip_s0;
+  reg  [ RXEB_AHEAD-1:0] rxeb_rd_ahead_skip;
+  reg  [ RXEB_PTR_W-1:0] rxeb_rd_last_step;
+  wire                   rxeb_rd_early_skip_s0;
   wire                   rxeb_rd_slot_s0;
   wire                   rxeb_rd_start_s0;
 
   assign rxeb_rd_head_addr_s0 = rxeb_rd_ptr[RXEB_ADDR_W-1:0];
   assign rxeb_rd_next_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_1;
+  assign rxeb_rd_after_addr_s0 = rxeb_rd_head_addr_s0 + RXEB_ADDR_STEP_2;
   assign rxeb_rd_head_skip_s0 = rxeb_mem_tag[rxeb_rd_head_addr_s0][MRT_TAG_SKIP];
+
+  // The deletion select steers all 512 data bits, so its skip tag comes from
+  // flops and not from the storage. Each edge loads the tags of the head and
+  // the two slots behind it, and the step taken at that edge picks the new
+  // head's. A deletion needs a fill of 5, so that head was written at least
+  // 1.5 cycles (4 at 8 lanes) before the load, and a tag loaded during its
+  // write is never picked for one. Insertion runs down to a fill of 1, where
+  // the head may not be written a cycle ahead, so it keeps the tag read at
+  // the read. That tag steers only the pointer step.
+  assign rxeb_rd_early_skip_s0 = (rxeb_rd_last_step == RXEB_STEP_2) ? rxeb_rd_ahead_skip[2] :
+      (rxeb_rd_last_step == RXEB_STEP_1) ? rxeb_rd_ahead_skip[1] : rxeb_rd_ahead_skip[0];
   assign rxeb_rd_slot_s0 = rxeb_rd_run ? ~rxeb_rd_wait : 1'b1;
   assign rxeb_rd_start_s0 = ~rxeb_rd_below_low_s0 & ~rxeb_rd_above_high_s0;
 
@@ -289,7 +307,7 @@ module mrt_rxeb #(
         rxeb_rd_underflow_s0 = 1'b1;
       end else if (rxeb_rd_over_s0) begin
         rxeb_rd_overflow_s0 = 1'b1;
-      end else if (rxeb_rd_head_skip_s0 && !rxeb_rd_held && rxeb_rd_above_high_s0) begin
+      end else if (rxeb_rd_early_skip_s0 && !rxeb_rd_held && rxeb_rd_above_high_s0) begin
         rxeb_rd_take_s0   = 1'b1;
         rxeb_rd_delete_s0 = 1'b1;
         rxeb_rd_step_s0   = RXEB_STEP_2;
@@ -317,8 +335,16 @@ module mrt_rxeb #(
       rxeb_rd_half_q <= 1'b0;
       rxeb_rd_settle <= {RXEB_SETTLE_W{1'b0}};
       rxeb_rd_quiet <= {RXEB_QUIET_W{1'b0}};
+      rxeb_rd_ahead_skip <= {RXEB_AHEAD{1'b0}};
+      rxeb_rd_last_step <= RXEB_STEP_0;
     end else begin
       rxeb_rd_settle <= {rxeb_rd_settle[RXEB_SETTLE_W-2:0], 1'b1};
+      rxeb_rd_ahead_skip <= {
+        rxeb_mem_tag[rxeb_rd_after_addr_s0][MRT_TAG_SKIP],
+        rxeb_mem_tag[rxeb_rd_next_addr_s0][MRT_TAG_SKIP],
+        rxeb_rd_head_skip_s0
+      };
+      rxeb_rd_last_step <= rxeb_rd_step_s0;
       rxeb_rd_rise_prev <= rxeb_rd_rise_s0;
       if (rxeb_rd_rise_s0 != rxeb_rd_rise_prev) begin
         rxeb_rd_quiet <= {RXEB_QUIET_W{1'b0}};

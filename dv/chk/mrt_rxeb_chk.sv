@@ -27,6 +27,8 @@ module mrt_rxeb_chk #(
     input logic              rxeb_rd_underflow_s0,
     input logic              rxeb_rd_overflow_s0,
     input logic              rxeb_rd_head_skip_s0,
+    input logic              rxeb_rd_early_skip_s0,
+    input logic              rxeb_rd_slot_s0,
     input logic              rxeb_rd_held,
     input logic              rxeb_rd_run,
     input logic              rxeb_rd_settled,
@@ -158,8 +160,11 @@ module mrt_rxeb_chk #(
   // age of every read
   // ---------------------------------------------------------------------
   // A slot is read at the clk edge that ends a cycle with take set, the
-  // head always and the next slot too on a deletion.
-  task automatic check_read(input logic [PTR_W-1:0] index, input string what);
+  // head always and the next slot too on a deletion. The skip tag that
+  // decides a deletion was taken a cycle earlier, so on a deletion the head
+  // must also have been in the window one clk period before the read.
+  task automatic check_read(input logic [PTR_W-1:0] index, input string what,
+                            input real lead = 0.0);
     logic    [ADDR_W-1:0] slot;
     realtime              age;
     real                  age_clk;
@@ -172,7 +177,7 @@ module mrt_rxeb_chk #(
       return;
     end
     if (clk_period == 0.0 || rx_period == 0.0) return;
-    age = $realtime - slot_written[slot];
+    age = $realtime - lead * clk_period - slot_written[slot];
     age_clk = age / clk_period;
     age_rx = age / rx_period;
     // the slot is written again after EB_DEPTH beats, 1 or 2 write periods each
@@ -215,7 +220,10 @@ module mrt_rxeb_chk #(
     if (rxeb_rd_rst_n && rxeb_wr_rst_n && rxeb_rd_take_s0) begin
       check_read(rxeb_rd_ptr, "head");
       check_fill(rxeb_rd_ptr);
-      if (rxeb_rd_delete_s0) check_read(PTR_W'(rxeb_rd_ptr + 1'b1), "next");
+      if (rxeb_rd_delete_s0) begin
+        check_read(PTR_W'(rxeb_rd_ptr + 1'b1), "next");
+        check_read(rxeb_rd_ptr, "early head tag", 1.0);
+      end
     end
   end
 
@@ -273,6 +281,14 @@ module mrt_rxeb_chk #(
   a_delete_above_high :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
       rxeb_rd_delete_s0 |-> (rxeb_rd_head_skip_s0 && !rxeb_rd_held && est >= HIGH && est < OVER));
+
+  // The early tag must agree with the head's tag at every read that could
+  // delete, so that the deletions fall on the same reads as with the tag
+  // read at the read.
+  a_early_skip_matches_head :
+  assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
+      (rxeb_rd_run && rxeb_rd_enable && rxeb_rd_slot_s0 && !rxeb_rd_held && est >= HIGH &&
+       est < OVER) |-> rxeb_rd_early_skip_s0 == rxeb_rd_head_skip_s0);
 
   a_insert_below_low :
   assert property (@(posedge clk) disable iff (!rxeb_rd_rst_n)
@@ -394,32 +410,34 @@ bind mrt_rxeb mrt_rxeb_chk #(
     .HIGH    (int'(RXEB_HIGH)),
     .OVER    (int'(RXEB_OVER))
 ) u_mrt_rxeb_chk (
-    .rx_clk              (rx_clk),
-    .clk                 (clk),
-    .rxeb_wr_rst_n       (rxeb_wr_rst_n),
-    .rxeb_rd_rst_n       (rxeb_rd_rst_n),
-    .rxeb_wr_valid       (rxeb_wr_valid),
-    .rxeb_wr_ptr         (rxeb_wr_ptr),
-    .rxeb_wr_gray        (rxeb_wr_gray),
-    .rxeb_rd_ptr         (rxeb_rd_ptr),
-    .rxeb_rd_est_s0      (rxeb_rd_est_s0),
-    .rxeb_rd_take_s0     (rxeb_rd_take_s0),
-    .rxeb_rd_delete_s0   (rxeb_rd_delete_s0),
-    .rxeb_rd_insert_s0   (rxeb_rd_insert_s0),
-    .rxeb_rd_underflow_s0(rxeb_rd_underflow_s0),
-    .rxeb_rd_overflow_s0 (rxeb_rd_overflow_s0),
-    .rxeb_rd_head_skip_s0(rxeb_rd_head_skip_s0),
-    .rxeb_rd_held        (rxeb_rd_held),
-    .rxeb_rd_run         (rxeb_rd_run),
-    .rxeb_rd_settled     (rxeb_rd_settled),
-    .rxeb_rd_enable      (rxeb_rd_enable),
-    .rxeb_rd_half_q      (rxeb_rd_half_q),
-    .rxeb_rd_valid       (rxeb_rd_valid),
-    .rxeb_rd_tag         (rxeb_rd_tag),
-    .rxeb_rd_data        (rxeb_rd_data),
-    .rxeb_underflow      (rxeb_underflow),
-    .rxeb_overflow       (rxeb_overflow),
-    .rxeb_skip_deleted   (rxeb_skip_deleted),
-    .rxeb_skip_inserted  (rxeb_skip_inserted),
-    .rxeb_fill           (rxeb_fill)
+    .rx_clk               (rx_clk),
+    .clk                  (clk),
+    .rxeb_wr_rst_n        (rxeb_wr_rst_n),
+    .rxeb_rd_rst_n        (rxeb_rd_rst_n),
+    .rxeb_wr_valid        (rxeb_wr_valid),
+    .rxeb_wr_ptr          (rxeb_wr_ptr),
+    .rxeb_wr_gray         (rxeb_wr_gray),
+    .rxeb_rd_ptr          (rxeb_rd_ptr),
+    .rxeb_rd_est_s0       (rxeb_rd_est_s0),
+    .rxeb_rd_take_s0      (rxeb_rd_take_s0),
+    .rxeb_rd_delete_s0    (rxeb_rd_delete_s0),
+    .rxeb_rd_insert_s0    (rxeb_rd_insert_s0),
+    .rxeb_rd_underflow_s0 (rxeb_rd_underflow_s0),
+    .rxeb_rd_overflow_s0  (rxeb_rd_overflow_s0),
+    .rxeb_rd_head_skip_s0 (rxeb_rd_head_skip_s0),
+    .rxeb_rd_early_skip_s0(rxeb_rd_early_skip_s0),
+    .rxeb_rd_slot_s0      (rxeb_rd_slot_s0),
+    .rxeb_rd_held         (rxeb_rd_held),
+    .rxeb_rd_run          (rxeb_rd_run),
+    .rxeb_rd_settled      (rxeb_rd_settled),
+    .rxeb_rd_enable       (rxeb_rd_enable),
+    .rxeb_rd_half_q       (rxeb_rd_half_q),
+    .rxeb_rd_valid        (rxeb_rd_valid),
+    .rxeb_rd_tag          (rxeb_rd_tag),
+    .rxeb_rd_data         (rxeb_rd_data),
+    .rxeb_underflow       (rxeb_underflow),
+    .rxeb_overflow        (rxeb_overflow),
+    .rxeb_skip_deleted    (rxeb_skip_deleted),
+    .rxeb_skip_inserted   (rxeb_skip_inserted),
+    .rxeb_fill            (rxeb_fill)
 );
