@@ -183,17 +183,21 @@ known-issues list carries the feature it waits for.
        with set_max_delay -ignore_clock_latency. Every other crossing has a
        false path of its own and the clock groups are gone. Both bounds are
        in the margin arithmetic.
-     - syn/constraints.sdc read by OpenSTA on a synthesized mrt_rxeb at depth
-       4 (pointer path 111 ps, storage path 809 ps); not yet in make synth
+     - syn/constraints.sdc read by OpenSTA on a plain synthesis of mrt_rxeb
+       (pointer path 120 to 130 ps, storage path 445 to 562 ps at depths 4
+       to 16); make synth at depth 8 (pointer path 112 ps against 300)
 
    * - EB-3
      - The skip decision reads the head's tag, which crosses from x_rx_clk
        with no timing on the read side.
      - medium
      - The tag flops are timed like the data flops to every read-side flop
-       they reach, and the head is read only inside the safe window.
+       they reach. The deletion takes the head's tag from flops loaded a
+       cycle ahead, which a deletion's fill of 5 or more places inside the
+       safe window, and the insertion reads the head only inside it.
      - mrt_rxeb_chk read age window for the head and, on a deletion, the
-       beat behind it; the same sta check as EB-2
+       beat behind it, and the age of the head a cycle before a deletion
+       (a_early_skip_matches_head); the same sta check as EB-2
 
    * - EB-4
      - At depth 4 one beat of estimate resolution can't flag an overflow or
