@@ -170,6 +170,11 @@ failing.
        since. make pnr has not laid out mrt_rxeb. The false paths of the
        other crossings match cells by name (sync_first, cdc_src_data_q) and
        asynchronous reset pins by RESET*, which suits the ASAP7 flops only.
+       A deletion right after a deletion, where the early tag is picked by a
+       step of 2, needs two skip sets in a row at a fill of 7 or more. Only
+       tb_rxeb d16_ppmp300_int4096 and d16_past_ppmp1500 reach it, and the
+       mrt_rxeb proof does not. A copy with the step ignored in that pick
+       fails at 8 lanes in many runs and at 16 lanes only in those two.
    * - Lower bound of the elastic buffer pointer delay
      - The fill reads the age less a pointer delay of at least 0, which
        holds only while the clock-to-output and wire delay of the gray write
