@@ -5,6 +5,12 @@
 # half a period at most every 9 cycles, which is half a beat per skip
 # interval at both rates. The cover tasks reach a deletion, an insertion and
 # both edges of the band. The eight tasks take about 12 minutes of CPU together.
+#
+# The pause tasks (PAUSE=1, EB_DEPTH 4 only) let reading stop and start and
+# the writer stop for 12 cycles or more while reading is stopped, without
+# slips. They add the catch-up check and the writer run of every delivered
+# beat, and their covers reach a read after a wake that followed a drop,
+# with reading resumed before and after the first new write.
 [tasks]
 d4_full bmc
 d4_half bmc
@@ -14,6 +20,10 @@ d4_full_cover cover
 d4_half_cover cover
 d8_full_cover cover
 d8_half_cover cover
+d4_full_pause bmc
+d4_half_pause bmc
+d4_full_pause_cover cover
+d4_half_pause_cover cover
 
 [options]
 bmc: mode bmc
@@ -35,6 +45,10 @@ d4_full_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=0 mrt_sync.v mrt_rst_sync.v
 d4_half_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
 d8_full_cover: read_slang -I . -G EB_DEPTH=8 -G HALF=0 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
 d8_half_cover: read_slang -I . -G EB_DEPTH=8 -G HALF=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_full_pause: read_slang -I . -G EB_DEPTH=4 -G HALF=0 -G PAUSE=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_half_pause: read_slang -I . -G EB_DEPTH=4 -G HALF=1 -G PAUSE=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_full_pause_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=0 -G PAUSE=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
+d4_half_pause_cover: read_slang -I . -G EB_DEPTH=4 -G HALF=1 -G PAUSE=1 mrt_sync.v mrt_rst_sync.v mrt_rxeb.v mrt_rxeb_fv.sv --top mrt_rxeb_fv
 prep -flatten -top mrt_rxeb_fv
 # the harness clock generator steps on the global formal clock
 formalff -clk2ff w:fclk %co:+[CLK] w:fclk %d

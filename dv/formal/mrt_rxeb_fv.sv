@@ -1,12 +1,16 @@
 // Formal harness for mrt_rxeb: two drifting clocks stepped by one formal clock.
 module mrt_rxeb_fv #(
     parameter EB_DEPTH = 8,
-    parameter HALF = 0
+    parameter HALF = 0,
+    parameter PAUSE = 0
 ) (
     input wire fclk,
     input wire fast_choice,
     input wire slip_now,
-    input wire skip_choice
+    input wire skip_choice,
+    input wire enable_choice,
+    input wire writer_choice,
+    input wire hold_choice
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,6 +32,11 @@ module mrt_rxeb_fv #(
   localparam [IDX_W-1:0] LAST_INDEX = IDX_W'(MRT_BEATS - 1);
   localparam [4:0] LOW = 3;
   localparam [4:0] HIGH = 5;
+  localparam signed [ADDR_W+3:0] EST_LOW = (ADDR_W + 4)'(LOW);
+  localparam signed [ADDR_W+3:0] EST_HIGH = (ADDR_W + 4)'(HIGH);
+  localparam QUIET_CYCLES = 12;
+  localparam QUIET_W = 4;
+  localparam RUN_W = 2;
 
   // ---------------------------------------------------------------------
   // clocks and resets, stepped by fclk
@@ -35,7 +44,10 @@ module mrt_rxeb_fv #(
   // Both clocks toggle on every formal step, so their edges fall together
   // or half a cycle apart. A slip holds one of them, always the same one,
   // for a step. Slips are SLIP_GAP steps apart at least, which keeps the
-  // drift between two skip beats to half a beat.
+  // drift between two skip beats to half a beat. With PAUSE set there are
+  // no slips, since drift made those tasks several times slower. Instead
+  // rx_clk may stand still while the writer is stopped, so the writer comes
+  // back at either phase.
   reg                clk_q;
   reg                rx_clk_q;
   reg                drift_fast;
@@ -44,6 +56,7 @@ module mrt_rxeb_fv #(
   reg  [RESET_W-1:0] reset_count;
   /* verilator lint_on SYNCASYNCNET */
   wire               slip;
+  wire               rx_hold;
   wire               clk;
   wire               rx_clk;
   wire               rst_n;
@@ -57,11 +70,11 @@ module mrt_rxeb_fv #(
     reset_count = 0;
   end
 
-  assign slip = slip_now && (slip_wait == SLIP_GAP[GAP_W-1:0]);
+  assign slip = (PAUSE == 0) && slip_now && (slip_wait == SLIP_GAP[GAP_W-1:0]);
 
   always @(posedge fclk) begin
     clk_q <= (slip && drift_fast) ? clk_q : ~clk_q;
-    rx_clk_q <= (slip && !drift_fast) ? rx_clk_q : ~rx_clk_q;
+    rx_clk_q <= ((slip && !drift_fast) || rx_hold) ? rx_clk_q : ~rx_clk_q;
     if (reset_count == 0) begin
       drift_fast <= fast_choice;
     end
@@ -81,8 +94,70 @@ module mrt_rxeb_fv #(
   assign rx_rst_n = rst_n;
 
   // ---------------------------------------------------------------------
+  // pauses: the read side is enabled and disabled at will, and the writer
+  // stops only while reading is disabled
+  // ---------------------------------------------------------------------
+  // A pause lasts at least QUIET_CYCLES from the last write before either
+  // the writer or reading starts again, the time the specification gives
+  // the catch-up. Link-up and wake take far longer than that. The enable
+  // may not rise in the step in which the writer stops, which the port
+  // never does and which would leave reading enabled behind a stopped
+  // writer.
+  reg                wr_run;
+  reg                wr_fresh;
+  reg                wr_paused;
+  reg  [  RUN_W-1:0] wr_run_count;
+  reg                rd_enable_q;
+  reg  [  PTR_W-1:0] quiet_ptr;
+  reg  [QUIET_W-1:0] quiet_count;
+  wire               rd_enable;
+  wire               rd_enable_next;
+  wire               wr_stopping;
+  wire               pause_over;
+
+  assign rd_enable = (PAUSE == 0) || rd_enable_q;
+  assign wr_stopping = wr_run && !writer_choice && !rd_enable;
+  assign rd_enable_next = enable_choice && (pause_over || (wr_run && !wr_stopping));
+  assign pause_over = (quiet_count == QUIET_CYCLES[QUIET_W-1:0]) && u_dut.rxeb_wr_ptr == quiet_ptr;
+  assign rx_hold = (PAUSE != 0) && hold_choice && !wr_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_enable_q <= 1'b0;
+    end else begin
+      rd_enable_q <= rd_enable_next;
+    end
+  end
+
+  always @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      wr_run <= 1'b1;
+    end else if (PAUSE != 0 && wr_stopping) begin
+      wr_run <= 1'b0;
+    end else if (PAUSE != 0 && !wr_run && writer_choice && pause_over) begin
+      wr_run <= 1'b1;
+    end
+  end
+
+  // cycles the write pointer has stood still, as the checker counts them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_ptr   <= 0;
+      quiet_count <= 0;
+    end else begin
+      quiet_ptr <= u_dut.rxeb_wr_ptr;
+      if (u_dut.rxeb_wr_ptr != quiet_ptr) begin
+        quiet_count <= 0;
+      end else if (quiet_count != QUIET_CYCLES[QUIET_W-1:0]) begin
+        quiet_count <= quiet_count + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // beat stream: flits of four beats, a skip beat between flits at least
-  // every SKIP_INTERVAL beats, data carries the flit number
+  // every SKIP_INTERVAL beats, data carries the flit number and the writer
+  // run
   // ---------------------------------------------------------------------
   reg  [     SEQ_W-1:0] wr_seq;
   reg  [     IDX_W-1:0] wr_index;
@@ -94,10 +169,13 @@ module mrt_rxeb_fv #(
   wire [MRT_BEAT_W-1:0] wr_data;
   wire                  wr_skip_due;
 
-  assign wr_valid = rx_rst_n && (HALF == 0 || wr_phase);
+  assign wr_valid = rx_rst_n && (PAUSE == 0 || wr_run) && (HALF == 0 || wr_phase);
   assign wr_tag = wr_skip_next ? TAG_SKIP_BEAT : {1'b0, wr_index};
   assign wr_data = {
-    {(MRT_BEAT_W - SEQ_W - PTR_W) {1'b0}}, u_dut.rxeb_wr_ptr, wr_skip_next ? wr_seq - 1'b1 : wr_seq
+    {(MRT_BEAT_W - SEQ_W - PTR_W - RUN_W) {1'b0}},
+    wr_run_count,
+    u_dut.rxeb_wr_ptr,
+    wr_skip_next ? wr_seq - 1'b1 : wr_seq
   };
   assign wr_skip_due = (wr_since_skip >= SKIP_INTERVAL - MRT_BEATS - 1);
 
@@ -126,6 +204,21 @@ module mrt_rxeb_fv #(
     end
   end
 
+  // writer runs, counted at each stop, and the first beat of a run
+  always @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      wr_run_count <= 0;
+      wr_fresh <= 1'b0;
+      wr_paused <= 1'b0;
+    end else if (wr_stopping) begin
+      wr_run_count <= wr_run_count + 1'b1;
+      wr_fresh <= 1'b1;
+    end else if (wr_valid && wr_fresh) begin
+      wr_fresh  <= 1'b0;
+      wr_paused <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // design
   // ---------------------------------------------------------------------
@@ -150,7 +243,7 @@ module mrt_rxeb_fv #(
       .rxeb_wr_data      (wr_data),
       .clk               (clk),
       .rst_n             (rst_n),
-      .rxeb_rd_enable    (1'b1),
+      .rxeb_rd_enable    (rd_enable),
       .rxeb_rd_half      (HALF != 0),
       .rxeb_rd_valid     (rxeb_rd_valid),
       .rxeb_rd_tag       (rxeb_rd_tag),
@@ -288,15 +381,87 @@ module mrt_rxeb_fv #(
       if (started && stall == STALL_LIMIT[2:0]) begin
         bad_stall <= 1'b1;
       end
+
+      // a new active period starts a new stream
+      if (!rd_enable) begin
+        started <= 1'b0;
+        last_skip <= 1'b0;
+        last_inserted <= 1'b0;
+        last_repeat <= 1'b0;
+        stall <= 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // writer run of every delivered beat, and the catch-up in a pause
+  // ---------------------------------------------------------------------
+  // Within one writer run a beat is written in every write cycle, so the
+  // window checks above keep the age of a beat of the present run inside
+  // the safe window. A beat of an earlier run is older than the pause and
+  // is caught here. The read register loads the beat and read_run at the
+  // same clk edge. Two bits are enough, since no more than three stops fit
+  // in the depth.
+  wire signed [ADDR_W+3:0] est;
+  reg         [ RUN_W-1:0] read_run;
+  reg                      reading;
+  reg                      catchup_due;
+  reg         [ PTR_W-1:0] catchup_ptr;
+  reg                      dropped;
+  reg                      resumed_early;
+  reg                      read_before;
+  reg                      late_catchup;
+  wire        [ RUN_W-1:0] out_run;
+  wire                     delivered;
+
+  assign est = u_dut.rxeb_rd_est_s0;
+  assign out_run = rxeb_rd_data[SEQ_W+PTR_W+:RUN_W];
+  assign delivered = rxeb_rd_valid && !read_error;
+
+  // reading mirrors the run state of the read side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_run <= 0;
+      reading <= 1'b0;
+      catchup_due <= 1'b0;
+      catchup_ptr <= 0;
+      dropped <= 1'b0;
+      resumed_early <= 1'b0;
+      read_before <= 1'b0;
+      late_catchup <= 1'b0;
+    end else begin
+      read_run <= wr_run_count;
+      if (!rd_enable || u_dut.rxeb_rd_underflow_s0 || u_dut.rxeb_rd_overflow_s0) begin
+        reading <= 1'b0;
+      end else if (u_dut.rxeb_rd_take_s0) begin
+        reading <= 1'b1;
+      end
+
+      // Disabled, with the fill inside the band, the head moves only on
+      // the drop of the catch-up. A stopped writer makes it a beat from
+      // before the pause.
+      catchup_due <= !rd_enable && !wr_run && est >= EST_LOW && est < EST_HIGH;
+      catchup_ptr <= u_dut.rxeb_rd_ptr;
+      if (catchup_due && u_dut.rxeb_rd_ptr == catchup_ptr + 1'b1) begin
+        dropped <= 1'b1;
+      end
+      if (!rd_enable_q && rd_enable_next) begin
+        resumed_early <= wr_fresh;
+      end
+      if (delivered && !wr_paused) begin
+        read_before <= 1'b1;
+      end
+
+      // a stopped read side is below the band once the pointer stands still
+      if (quiet_count == QUIET_CYCLES[QUIET_W-1:0] && (!rd_enable || !reading) && est >= EST_LOW) begin
+        late_catchup <= 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------
   // properties
   // ---------------------------------------------------------------------
-  wire signed [ADDR_W+3:0] est;
-
-  assign est = u_dut.rxeb_rd_est_s0;
 
   always @* begin
     if (rst_n) begin
@@ -313,13 +478,32 @@ module mrt_rxeb_fv #(
     end
   end
 
+  // no beat from an earlier writer run, and the head at the pointer in a
+  // pause
+  always @* begin
+    if (PAUSE != 0 && rst_n) begin
+      assert (!delivered || out_run == read_run);
+      assert (!late_catchup);
+    end
+  end
+
   // the skip decisions and both edges of the band are reached
   always @* begin
-    if (rst_n) begin
+    if (PAUSE == 0 && rst_n) begin
       cover (started && rxeb_skip_deleted);
       cover (started && rxeb_skip_inserted);
       cover (started && u_dut.rxeb_rd_take_s0 && est == LOW - 1);
       cover (started && u_dut.rxeb_rd_take_s0 && est == HIGH);
+    end
+  end
+
+  // a read after a wake that followed a drop, with reading resumed before
+  // and after the first new write, and with reads before the pause
+  always @* begin
+    if (PAUSE != 0 && rst_n) begin
+      cover (dropped && wr_paused && delivered && resumed_early);
+      cover (dropped && wr_paused && delivered && !resumed_early);
+      cover (read_before && dropped && wr_paused && delivered);
     end
   end
 
