@@ -171,13 +171,21 @@ failing.
        age window are still checked.
    * - Scope of the mrt_rxeb proof
      - make formal checks mrt_rxeb as a bounded proof of depth 80 (40 core
-       cycles) at depths 4 and 8. A formal step is half a clock period, so
-       the clock edges coincide or lie half a period apart, and a
-       synchronizer samples the old pointer at a coincident edge instead of
-       resolving at random. The harness has one reset at the start and keeps
-       the read side enabled, so resets, pauses (the drop of stale beats
-       while the writer has stopped among them) and the flags themselves are
-       covered only in simulation.
+       cycles). A formal step is half a clock period, so the clock edges
+       coincide or lie half a period apart, and a synchronizer samples the old
+       pointer at a coincident edge instead of resolving at random. The tasks
+       without pauses, at depths 4 and 8, have one reset at the start and keep
+       the read side enabled. The pause tasks let reading stop and start and
+       the writer stop and restart, but only at depth 4 and without drift,
+       because with drift they took far more CPU than a task may use. Skip
+       decisions therefore never meet a pause in the proof (a trial cover run
+       of the pause harness reached no deletion, insertion or read at a fill
+       of 2 or 5 to depth 80), and at most about 18 cycles of reading after a
+       wake fit in the depth. The writer stops only while reading is stopped,
+       and a pause lasts at least 12 cycles from the last write. A writer that
+       stops while reading is enabled is left out, since the underflow it
+       causes is covered only in simulation, as are resets and the flags
+       themselves.
    * - Gaps in the write stream
      - The read side counts on a beat in every write cycle once the port is
        active, as mrt_rxln delivers them. A missing beat makes every later

@@ -162,7 +162,11 @@ FORMAL_JOBS=4`, which passed all 20 tasks in 17 minutes of wall time and
 1,628 s of process time in all. The machine was shared with other jobs at a
 load average of 13 to 25 on 8 cores, so the wall times are about twice what
 a free core would take. The process time is the one sby reports in its
-summary, and the steps are those at which each cover was reached.
+summary, and the steps are those at which each cover was reached. The four
+mrt_rxeb pause tasks came after that run. Their rows are from `make formal
+PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
+which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
+in the pause tasks.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
@@ -184,6 +188,10 @@ summary, and the steps are those at which each cover was reached.
 | mrt_rxeb d4_half_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 25, 31, 64, 70) | 298 s | 140 s |
 | mrt_rxeb d8_full_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 21, 22, 25, 28) | 26 s | 17 s |
 | mrt_rxeb d8_half_cover | smtbmc yices, cover | 80 | 4 covers reached (steps 25, 31, 64, 70) | 447 s | 238 s |
+| mrt_rxeb d4_full_pause | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 33 s | 22 s |
+| mrt_rxeb d4_half_pause | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 55 s | 35 s |
+| mrt_rxeb d4_full_pause_cover | smtbmc yices, cover | 80 | 3 covers reached (steps 43, 43, 49) | 34 s | 26 s |
+| mrt_rxeb d4_half_pause_cover | smtbmc yices, cover | 80 | 3 covers reached (steps 47, 47, 55) | 46 s | 37 s |
 | mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 127 s | 63 s |
 | mrt_sfb cover | smtbmc yices, cover | 16 | 3 covers reached (steps 5, 12, 13) | 27 s | 13 s |
 
@@ -210,8 +218,18 @@ credits of each stack stay within its reserve and cap, that every entry is
 free, queued on exactly one stack or held, and that each stack gives its
 entries back in commit order. That check is bounded, at SFB_DEPTH 10 to
 depth 14, which its cover task shows to reach a full buffer, a stack at its
-reserve and cap with the pool exhausted, and a flush. The known issues are
-listed in doc/known_issues.rst.
+reserve and cap with the pool exhausted, and a flush. The mrt_rxeb harness
+steps clk and rx_clk in half periods of one formal clock and drifts them by
+up to half a beat per skip interval. To depth 80 (40 core cycles), at
+EB_DEPTH 4 and 8 and at 16 and 8 lanes, it shows that every read falls
+inside the safe window, that no overflow or underflow is flagged, that skip
+sets are deleted only at a fill of 5 or more and repeated only below 3, and
+that beats leave once and in order. Its pause tasks, at EB_DEPTH 4 and
+without drift, also let reading stop and start and the writer stop for at
+least 12 cycles while reading is stopped. They show that a stopped read side
+is below the low watermark once the write pointer has stood still for 12
+cycles, and that no beat written before a pause is delivered after it. The
+known issues are listed in doc/known_issues.rst.
 
 ### Synthesis
 
