@@ -520,6 +520,20 @@ induction invariants and have no checker twin.
      - The last descriptor an ACK covers is freed at most RPLY_DEPTH + 1
        cycles after the ACK.
      - mrt_rply_chk a_free_bound
+   * - mrt_rxeb d4_full, d4_half, d8_full, d8_half (bounded)
+     - Under drift within the specification, no overflow or underflow flag,
+       every beat read in write order and inside the safe window, a skip
+       set deleted only at or above the high mark and inserted only below
+       the low one, with the flit beats around it untouched.
+     - mrt_rxeb_chk a_read_age_min, a_read_age_max, a_no_read_outside_marks,
+       a_flit_beats_in_order, a_delete_above_high, a_insert_below_low,
+       a_skip_index_zero, a_insert_repeats_skip
+   * - mrt_rxeb d4_full_pause, d4_half_pause (bounded)
+     - With the read side stopped and the writer paused and restarted, no
+       beat from before the pause is read after it, and the fill of a
+       stopped read side is below the band once the write pointer has stood
+       still.
+     - mrt_rxeb_chk a_read_age_max, a_rd_stopped_below_band_in_pause
    * - mrt_sfb bmc (bounded)
      - Per stack, occupied plus outstanding entries stay within 4 +
        POOL_CAP, the pool used stays within the pool and the sum within
