@@ -119,7 +119,7 @@ failing.
      - In make synth the worst path timed against the clk period runs from the
        mrt_trn active flag through the mrt_txs round robin, the read entry,
        the landing lookup, the beat-pair select and its patch to the write
-       data of a store-and-forward RAM, with +518 ps at floorplan and no wire
+       data of a store-and-forward RAM, with +512 ps at floorplan and no wire
        delay. The select output goes to the RAM write data only in even cycles
        and to the landing read word only in odd ones. In the mrt_sfb layout
        the unit part of this path, from the read entry input (txs_rd_entry,

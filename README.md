@@ -291,26 +291,26 @@ mrt_top, so their cells count as its own logic.
 | mrt_sb | u_port_b.u_sb | 3,006 | 437 | 0.6 % |
 | mrt_trn | u_port_a.u_trn | 10,439 | 1,373 | 2.0 % |
 | mrt_trn | u_port_b.u_trn | 10,428 | 1,371 | 2.0 % |
-| mrt_fdec | u_port_a.u_fdec | 17,230 | 2,166 | 3.3 % |
-| mrt_fdec | u_port_b.u_fdec | 17,231 | 2,168 | 3.3 % |
+| mrt_fdec | u_port_a.u_fdec | 17,257 | 2,174 | 3.3 % |
+| mrt_fdec | u_port_b.u_fdec | 17,173 | 2,159 | 3.3 % |
 | mrt_txs | u_port_a.u_txs | 25,258 | 3,618 | 4.9 % |
 | mrt_txs | u_port_b.u_txs | 25,337 | 3,631 | 4.9 % |
-| mrt_ftx | u_port_a.u_ftx | 25,532 | 3,664 | 4.9 % |
-| mrt_ftx | u_port_b.u_ftx | 24,882 | 3,604 | 4.8 % |
-| mrt_rxeb | u_port_a.u_rxeb | 26,449 | 3,732 | 5.1 % |
-| mrt_rxeb | u_port_b.u_rxeb | 26,449 | 3,732 | 5.1 % |
+| mrt_ftx | u_port_a.u_ftx | 25,545 | 3,668 | 4.9 % |
+| mrt_ftx | u_port_b.u_ftx | 24,895 | 3,607 | 4.8 % |
+| mrt_rxeb | u_port_a.u_rxeb | 26,482 | 3,889 | 5.1 % |
+| mrt_rxeb | u_port_b.u_rxeb | 26,482 | 3,889 | 5.1 % |
 | mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.6 % |
 | mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.6 % |
 | mrt_rxln | u_port_a.u_rxln | 47,286 | 6,875 | 9.1 % |
 | mrt_rxln | u_port_b.u_rxln | 47,304 | 6,873 | 9.1 % |
-| mrt_csr | u_csr | 24,933 | 3,246 | 4.8 % |
+| mrt_csr | u_csr | 24,998 | 3,253 | 4.8 % |
 | mrt_lrx | u_port_a.u_lrx | 23,572 | 3,149 | 4.5 % |
 | mrt_lrx | u_port_b.u_lrx | 23,621 | 3,152 | 4.6 % |
 | mrt_sfb | u_sfb_ab | 58,957 | 23,608 | 11.4 % |
-| mrt_sfb | u_sfb_ba | 59,749 | 23,705 | 11.5 % |
+| mrt_sfb | u_sfb_ba | 59,762 | 23,705 | 11.5 % |
 | mrt_top | mrt_top (own logic) | 1,203 | 138 | 0.2 % |
 | mrt_lpc | flattened into its parent | - | - | - |
-| mrt_top | total | 518,136 | 102,736 | 100 % |
+| mrt_top | total | 518,275 | 103,062 | 100 % |
 
 | Check | Corner | Clock | Slack (ps) |
 |---|---|---|---|
@@ -329,12 +329,12 @@ run, and its RTL has not changed since. Before it was rebuilt it took
 184,274 and 186,371 cells (about 21,800 um2 each), and the whole design
 873,444 cells and 135,239 um2. With the deskew ahead of the remap, mrt_rxln
 went from 67,117 and 67,202 cells (9,411 and 9,414 um2) to about 47,300 per
-port, and the whole design from 551,967 cells to the 518,136 above.
+port, and the whole design from 551,967 cells to about 518,000.
 
 The worst setup slack on clk, +149 ps, is the bound of 300 ps on the gray
 write pointer of the elastic buffer into its first synchronizer stage
 (syn/constraints.sdc). The worst path timed against the clk period ends at
-the write data of a store-and-forward RAM with +518 ps. It starts at the
+the write data of a store-and-forward RAM with +512 ps. It starts at the
 active flag of mrt_trn and runs through the round robin of mrt_txs, the read
 entry, the landing lookup, the beat-pair select and its patch. That path
 carries no wire delay yet. In the mrt_sfb layout its part inside the unit
@@ -342,8 +342,8 @@ has +2 ps after the clock tree step (doc/known_issues.rst), so it is the
 first to watch. Reset recovery is not timed here, because the resets are not
 buffered before placement.
 
-make synth took 70 minutes on this machine beside a layout run and other
-jobs, synthesis about 55 of them.
+make synth took about 70 minutes on this machine beside a layout run and
+other jobs, synthesis about 55 of them.
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
@@ -370,14 +370,14 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-The netlist of the make synth table above (517,161 cells, the present RTL
-except for the pause catch-up of mrt_rxeb) passes both runs of make gate, in
-35 minutes on a machine at a load average of 3 to 10. The netlist before the
-deskew and 8-lane changes of mrt_rxln, mrt_txs and mrt_ftx (551,995 cells)
-passed them too, in 33 minutes at a load average of about 35 on 8 cores. The
-Icarus run goes on while Verilator builds. The table gives the times of
-the older netlist, and the present one gave the same results (the same cycle of link-up, the
-same flit counts and ID).
+make gate has not been run on the netlist of the table above. It passed both
+runs on the netlist of the make synth run just before it (518,136 cells), whose
+RTL differs only in the deletion select of mrt_rxeb, which now takes the skip
+tag from flops (tb_rxeb gives the same port values in every cycle of its 127
+runs with either RTL). That took 38 minutes beside a layout run and a synthesis.
+Earlier netlists (517,161 and 551,995 cells) passed as well, with the same
+cycle of link-up, flit counts and ID. The table gives the times of the
+551,995-cell netlist. The Icarus run goes on while Verilator builds.
 
 | Run | Simulator | clk cycles | Result | Time |
 |---|---|---|---|---|
