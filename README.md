@@ -374,7 +374,7 @@ make gate has not been run on the netlist of the table above. It passed both
 runs on the netlist of the make synth run just before it (518,136 cells), whose
 RTL differs only in the deletion select of mrt_rxeb, which now takes the skip
 tag from flops (tb_rxeb gives the same port values in every cycle of its 127
-runs with either RTL). That took 38 minutes beside a layout run and a synthesis.
+runs with either RTL). That took 28 minutes beside a layout run and a synthesis.
 Earlier netlists (517,161 and 551,995 cells) passed as well, with the same
 cycle of link-up, flit counts and ID. The table gives the times of the
 551,995-cell netlist. The Icarus run goes on while Verilator builds.
