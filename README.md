@@ -422,8 +422,12 @@ inputs were timed from the ideal clock edge. With the present constraints it
 reached global route. That run took its synthesis and placement from the
 first one and the constraint from the clock tree step on, which changes
 nothing before that step except 50 ps of input setup (doc/known_issues.rst),
-so its row is not of one fresh make pnr. The other units have not been laid
-out yet.
+so its row is not of one fresh make pnr. mrt_txs is of the present RTL and
+the present constraints. Its detailed route was killed once by the kernel
+when the machine ran out of memory beside a gate-level build, and was
+restarted from its global route result. The second detailed route took 44
+minutes and ended with no violation. mrt_rxeb, mrt_csr, mrt_lrx and mrt_rxln
+have not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -433,6 +437,7 @@ out yet.
 | mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
 | mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
 | mrt_ftx | global route | 27,408 | 3,710 | 44 % | +1,042 | 0 | +33 | not routed | 34 min |
+| mrt_txs | routed | 24,828 | 3,884 | 41 % | +94 | 0 | +32 | 0 | 36 min to global route, 51 min from there |
 | mrt_sfb | global route | 66,489 (8 macros) | 25,445 | 43 % | +2 | 0 | +15 | not routed | about 2 h 30 min in three pieces |
 
 Utilization counts the standard cells and macros without tap cells against
