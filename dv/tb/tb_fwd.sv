@@ -240,137 +240,140 @@ module tb_fwd #(
     return (mon_in[port].width == 8) ? REPLAY_BOUND_8 : REPLAY_BOUND_16;
   endfunction
 
-  function automatic void take_in(int port, tb_port_mon::flit_rec_t rec);
-    nak_check_t entry;
-    bit good;
-    good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
-    if (!good) return;
-    if (rec.flit[1:0] == TYPE_PAYLOAD) begin
-      arrive_time[tag_key(rec.flit)] = rec.time_first;
-      arrive_skip[tag_key(rec.flit)] = rec.skip_near;
-    end
-    if (rec.flit[20]) begin
-      entry.at = rec.time_first;
-      entry.named = rec.flit[19:12];
-      entry.required = out_high_valid[port] && 8'(out_high[port] - entry.named) != 0 &&
-          8'(out_high[port] - entry.named) < 8'd128;
-      nak_pending[port].push_back(entry);
-    end
-  endfunction
-
-  function automatic void take_out(int port, tb_port_mon::flit_rec_t rec);
-    longint key;
-    int latency;
-    int kind;
-    bit [7:0] seq;
-    rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
-    if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
-      out_bad[port]++;
-      if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
-        check(1'b0, $sformatf(
-              "port %s sent a flit with wrong %s (header %h)",
-              port_name(
-                  port
-              ),
-              flit_crc_ok(
-                  rec.flit
-              ) ? "RS parity" : "CRC",
-              rec.flit[31:0]
-              ));
-      return;
-    end
-    if (measuring) meas_slots[port]++;
-    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
-    seq = rec.flit[11:4];
-    if (measuring) meas_payload[port]++;
-
-    // replay after NAK
-    for (int k = 0; k < nak_pending[port].size(); k++) begin
-      if (rec.time_first > nak_pending[port][k].at && seq == nak_pending[port][k].named + 8'd1)
-      begin
-        latency = cycles_between(nak_pending[port][k].at, rec.time_first);
-        if (nak_pending[port][k].required && down_time[port] < nak_pending[port][k].at) begin
-          rply_note(port, nak_pending[port][k].at, slot_begin(rec, mon_out[port].width), latency);
-          replay_checked[port]++;
-          if (replay_last[port] > nak_pending[port][k].at) replay_restarts[port]++;
-          if (latency > replay_worst[port]) replay_worst[port] = latency;
-          if (latency > replay_bound(port)) begin
-            replay_bad[port]++;
-            if (replay_bad[port] <= 4)
-              check(1'b0, $sformatf(
-                    "port %s: seq %0d replayed %0d cycles after the NAK flit arrived (bound %0d)",
-                    port_name(
-                        port
-                    ),
-                    seq,
-                    latency,
-                    replay_bound(
-                        port
-                    )
-                    ));
-          end
-        end
-        nak_pending[port].delete(k);
-        k--;
+  // The flit checks are class methods, so that Verilator emits them once and not once per port.
+  class port_checks;
+    static function automatic void take_in(int port, tb_port_mon::flit_rec_t rec);
+      nak_check_t entry;
+      bit good;
+      good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
+      if (!good) return;
+      if (rec.flit[1:0] == TYPE_PAYLOAD) begin
+        arrive_time[tag_key(rec.flit)] = rec.time_first;
+        arrive_skip[tag_key(rec.flit)] = rec.skip_near;
       end
-    end
-    if (!out_high_valid[port] || (8'(seq - out_high[port]) != 0 && 8'(seq - out_high[port]) < 8'd128))
-    begin
-      out_high[port] = seq;
-      out_high_valid[port] = 1'b1;
-    end else begin
-      replay_last[port] = rec.time_first;
-      if (measuring) meas_replay[port]++;
-    end
+      if (rec.flit[20]) begin
+        entry.at = rec.time_first;
+        entry.named = rec.flit[19:12];
+        entry.required = out_high_valid[port] && 8'(out_high[port] - entry.named) != 0 &&
+            8'(out_high[port] - entry.named) < 8'd128;
+        nak_pending[port].push_back(entry);
+      end
+    endfunction
 
-    // latency of the first transmission
-    key = tag_key(rec.flit);
-    if (forwarded.exists(key)) return;
-    forwarded[key] = 1'b1;
-    if (!arrive_time.exists(key)) return;
-    latency = cycles_between(arrive_time[key], rec.time_first);
-    kind = 0;
-    if (arrive_skip[key] || interval_skip[4+port] >= arrive_time[key]) kind = 1;
-    arrive_time.delete(key);
-    arrive_skip.delete(key);
-    lat_count[kind]++;
-    if (latency > lat_worst[kind]) lat_worst[kind] = latency;
-    lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
-    if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
-      lat_over++;
-      if (lat_over <= LATENCY_LISTED)
-        check(1'b0, $sformatf(
-              "forwarding latency %0d cycles %0s port %s (limit %0d)",
-              latency,
-              (kind == 0) ? "to" : "with a skip set to",
-              port_name(
-                  port
-              ),
-              (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
-              ));
-    end
-  endfunction
-
-  // pending NAKs whose replay never came
-  function automatic void expire_naks(int port);
-    while (nak_pending[port].size() > 0 && $realtime - nak_pending[port][0].at > real'(replay_bound(
-        port
-    ) + 16) * PERIOD) begin
-      if (nak_pending[port][0].required && down_time[port] < nak_pending[port][0].at) begin
-        replay_checked[port]++;
-        replay_bad[port]++;
-        if (replay_bad[port] <= 4)
+    static function automatic void take_out(int port, tb_port_mon::flit_rec_t rec);
+      longint key;
+      int latency;
+      int kind;
+      bit [7:0] seq;
+      rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
+      if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
+        out_bad[port]++;
+        if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
           check(1'b0, $sformatf(
-                "port %s: no replay after the NAK naming %0d",
+                "port %s sent a flit with wrong %s (header %h)",
                 port_name(
                     port
                 ),
-                nak_pending[port][0].named
+                flit_crc_ok(
+                    rec.flit
+                ) ? "RS parity" : "CRC",
+                rec.flit[31:0]
+                ));
+        return;
+      end
+      if (measuring) meas_slots[port]++;
+      if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+      seq = rec.flit[11:4];
+      if (measuring) meas_payload[port]++;
+
+      // replay after NAK
+      for (int k = 0; k < nak_pending[port].size(); k++) begin
+        if (rec.time_first > nak_pending[port][k].at && seq == nak_pending[port][k].named + 8'd1)
+        begin
+          latency = cycles_between(nak_pending[port][k].at, rec.time_first);
+          if (nak_pending[port][k].required && down_time[port] < nak_pending[port][k].at) begin
+            rply_note(port, nak_pending[port][k].at, slot_begin(rec, mon_out[port].width), latency);
+            replay_checked[port]++;
+            if (replay_last[port] > nak_pending[port][k].at) replay_restarts[port]++;
+            if (latency > replay_worst[port]) replay_worst[port] = latency;
+            if (latency > replay_bound(port)) begin
+              replay_bad[port]++;
+              if (replay_bad[port] <= 4)
+                check(1'b0, $sformatf(
+                      "port %s: seq %0d replayed %0d cycles after the NAK flit arrived (bound %0d)",
+                      port_name(
+                          port
+                      ),
+                      seq,
+                      latency,
+                      replay_bound(
+                          port
+                      )
+                      ));
+            end
+          end
+          nak_pending[port].delete(k);
+          k--;
+        end
+      end
+      if (!out_high_valid[port] || (8'(seq - out_high[port]) != 0 && 8'(seq - out_high[port]) < 8'd128))
+      begin
+        out_high[port] = seq;
+        out_high_valid[port] = 1'b1;
+      end else begin
+        replay_last[port] = rec.time_first;
+        if (measuring) meas_replay[port]++;
+      end
+
+      // latency of the first transmission
+      key = tag_key(rec.flit);
+      if (forwarded.exists(key)) return;
+      forwarded[key] = 1'b1;
+      if (!arrive_time.exists(key)) return;
+      latency = cycles_between(arrive_time[key], rec.time_first);
+      kind = 0;
+      if (arrive_skip[key] || interval_skip[4+port] >= arrive_time[key]) kind = 1;
+      arrive_time.delete(key);
+      arrive_skip.delete(key);
+      lat_count[kind]++;
+      if (latency > lat_worst[kind]) lat_worst[kind] = latency;
+      lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
+      if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
+        lat_over++;
+        if (lat_over <= LATENCY_LISTED)
+          check(1'b0, $sformatf(
+                "forwarding latency %0d cycles %0s port %s (limit %0d)",
+                latency,
+                (kind == 0) ? "to" : "with a skip set to",
+                port_name(
+                    port
+                ),
+                (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
                 ));
       end
-      void'(nak_pending[port].pop_front());
-    end
-  endfunction
+    endfunction
+
+    // pending NAKs whose replay never came
+    static function automatic void expire_naks(int port);
+      while (nak_pending[port].size() > 0 && $realtime - nak_pending[port][0].at > real'(replay_bound(
+          port
+      ) + 16) * PERIOD) begin
+        if (nak_pending[port][0].required && down_time[port] < nak_pending[port][0].at) begin
+          replay_checked[port]++;
+          replay_bad[port]++;
+          if (replay_bad[port] <= 4)
+            check(1'b0, $sformatf(
+                  "port %s: no replay after the NAK naming %0d",
+                  port_name(
+                      port
+                  ),
+                  nak_pending[port][0].named
+                  ));
+        end
+        void'(nak_pending[port].pop_front());
+      end
+    endfunction
+  endclass
 
   /* verilator lint_off BLKSEQ */  // measurement state, read by the tests
   always @(posedge clk) begin
@@ -378,9 +381,9 @@ module tb_fwd #(
       if (u_nbr_a.state != ST_ACTIVE) down_time[0] = $realtime;
       if (u_nbr_b.state != ST_ACTIVE) down_time[1] = $realtime;
       for (int p = 0; p < 2; p++) begin
-        while (mon_in[p].flits.size() > 0) take_in(p, mon_in[p].flits.pop_front());
-        while (mon_out[p].flits.size() > 0) take_out(p, mon_out[p].flits.pop_front());
-        expire_naks(p);
+        while (mon_in[p].flits.size() > 0) port_checks::take_in(p, mon_in[p].flits.pop_front());
+        while (mon_out[p].flits.size() > 0) port_checks::take_out(p, mon_out[p].flits.pop_front());
+        port_checks::expire_naks(p);
       end
     end
   end
@@ -452,283 +455,314 @@ module tb_fwd #(
     set_saturate(1'b0);
   endtask
 
+  // Steps that most tests take run in one copy here, behind module tasks of the same names.
+  class test_steps;
+    static task automatic drain();
+      stop_traffic();
+      for (int s = 0; s < 4; s++) begin
+        la.stall[s] = 1'b0;
+        lb.stall[s] = 1'b0;
+      end
+      while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
+      repeat (400) @(posedge clk);
+      sb.final_check("drain");
+    endtask
+
+    static task automatic measure_throughput(input int count);
+      real share[2];
+      measuring = 1'b1;
+      while (meas_slots[0] < longint'(count) || meas_slots[1] < longint'(count)) @(posedge clk);
+      measuring = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        share[p] = real'(meas_payload[p]) / real'(meas_slots[p]);
+        $display(
+            "throughput port %s: %0d of %0d transmit flit slots carry payload (%0.2f %%), %0d replayed",
+            port_name(p), meas_payload[p], meas_slots[p], 100.0 * share[p], meas_replay[p]);
+      end
+      if (u_nbr_a.width8 || u_nbr_b.width8) return;
+      check(share[0] >= THROUGHPUT_MIN && share[1] >= THROUGHPUT_MIN, $sformatf(
+            "throughput %0.2f %% and %0.2f %%, target %0.0f %%",
+            100.0 * share[0],
+            100.0 * share[1],
+            100.0 * THROUGHPUT_MIN
+            ));
+    endtask
+  endclass
+
   task automatic drain();
-    stop_traffic();
-    for (int s = 0; s < 4; s++) begin
-      la.stall[s] = 1'b0;
-      lb.stall[s] = 1'b0;
-    end
-    while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
-    repeat (400) @(posedge clk);
-    sb.final_check("drain");
+    test_steps::drain();
   endtask
 
   task automatic measure_throughput(input int count);
-    real share[2];
-    measuring = 1'b1;
-    while (meas_slots[0] < longint'(count) || meas_slots[1] < longint'(count)) @(posedge clk);
-    measuring = 1'b0;
-    for (int p = 0; p < 2; p++) begin
-      share[p] = real'(meas_payload[p]) / real'(meas_slots[p]);
-      $display(
-          "throughput port %s: %0d of %0d transmit flit slots carry payload (%0.2f %%), %0d replayed",
-          port_name(p), meas_payload[p], meas_slots[p], 100.0 * share[p], meas_replay[p]);
-    end
-    if (u_nbr_a.width8 || u_nbr_b.width8) return;
-    check(share[0] >= THROUGHPUT_MIN && share[1] >= THROUGHPUT_MIN, $sformatf(
-          "throughput %0.2f %% and %0.2f %%, target %0.0f %%",
-          100.0 * share[0],
-          100.0 * share[1],
-          100.0 * THROUGHPUT_MIN
-          ));
+    test_steps::measure_throughput(count);
   endtask
 
   // ------------------------------------------------------------------------------------------
   // scenarios
   // ------------------------------------------------------------------------------------------
+  class forwarding_tests;
+    // four stacks both ways, saturating
+    static task automatic run_flow();
+      set_saturate(1'b1);
+      wait_delivered(flits / 8);
+      measure_throughput(measure);
+      wait_delivered(flits);
+      drain();
+      for (int p = 0; p < 2; p++)
+        for (int s = 0; s < NUM_STACKS; s++)
+          check(sb.delivered[p][s] > 0, $sformatf("nothing delivered from port %0d stack %0d", p, s));
+    endtask
 
-  // four stacks both ways, saturating
-  task automatic run_flow();
-    set_saturate(1'b1);
-    wait_delivered(flits / 8);
-    measure_throughput(measure);
-    wait_delivered(flits);
-    drain();
-    for (int p = 0; p < 2; p++)
+    // neighbor B grants nothing more on stack 1, the other stacks must keep flowing
+    static task automatic run_stall();
+      longint held;
+      int share;
+      int allowed;
+      lb.stall[1] = 1'b1;
+      set_saturate(1'b1);
+      wait_delivered_from(0, flits / 2);
+      held = sb.delivered[0][1];
+      repeat (2000) @(posedge clk);
+      check(sb.delivered[0][1] == held, "stack 1 kept arriving without credit");
+      check(held <= longint'(lb.buffer_size[1]), $sformatf(
+            "stack 1 delivered %0d with %0d credits", held, lb.buffer_size[1]));
+      share   = flits / (4 * NUM_STACKS);
+      allowed = lb.buffer_size[1] + 4 + sb.pool_cap[1];
       for (int s = 0; s < NUM_STACKS; s++)
-        check(sb.delivered[p][s] > 0, $sformatf("nothing delivered from port %0d stack %0d", p, s));
-  endtask
+        if (s != 1)
+          check(sb.delivered[0][s] > longint'(share), $sformatf(
+                "stack %0d held up behind the stalled stack (%0d delivered)", s, sb.delivered[0][s]));
+      check(la.credit_used[1] <= longint'(allowed), $sformatf(
+            "neighbor A could send %0d on the stalled stack", la.credit_used[1]));
+      $display("stall: stack 1 held at %0d delivered, %0d sent by A; others %0d %0d %0d", held,
+               la.tag_index[1], sb.delivered[0][0], sb.delivered[0][2], sb.delivered[0][3]);
+      lb.stall[1] = 1'b0;
+      wait_delivered(flits);
+      drain();
+    endtask
 
-  // neighbor B grants nothing more on stack 1, the other stacks must keep flowing
-  task automatic run_stall();
-    longint held;
-    int share;
-    int allowed;
-    lb.stall[1] = 1'b1;
-    set_saturate(1'b1);
-    wait_delivered_from(0, flits / 2);
-    held = sb.delivered[0][1];
-    repeat (2000) @(posedge clk);
-    check(sb.delivered[0][1] == held, "stack 1 kept arriving without credit");
-    check(held <= longint'(lb.buffer_size[1]), $sformatf(
-          "stack 1 delivered %0d with %0d credits", held, lb.buffer_size[1]));
-    share   = flits / (4 * NUM_STACKS);
-    allowed = lb.buffer_size[1] + 4 + sb.pool_cap[1];
-    for (int s = 0; s < NUM_STACKS; s++)
-      if (s != 1)
-        check(sb.delivered[0][s] > longint'(share), $sformatf(
-              "stack %0d held up behind the stalled stack (%0d delivered)", s, sb.delivered[0][s]));
-    check(la.credit_used[1] <= longint'(allowed), $sformatf(
-          "neighbor A could send %0d on the stalled stack", la.credit_used[1]));
-    $display("stall: stack 1 held at %0d delivered, %0d sent by A; others %0d %0d %0d", held,
-             la.tag_index[1], sb.delivered[0][0], sb.delivered[0][2], sb.delivered[0][3]);
-    lb.stall[1] = 1'b0;
-    wait_delivered(flits);
-    drain();
-  endtask
+    // B loses seq 250 and the flit carrying its NAK, so the retimer replays on its timer from 250
+    // across the wrap, and B then loses the replayed 253, whose NAK restarts the replay
+    static task automatic run_nak_wrap();
+      lb.drop_arrival_of(250, 1);
+      lb.drop_arrival_of(253, 2);
+      lb.lose_naks = 1;
+      set_saturate(1'b1);
+      while (lb.expect_seq < 300) @(posedge clk);
+      wait_delivered(flits);
+      drain();
+      check(lb.arrivals[250] >= 2 && lb.arrivals[253] >= 3, $sformatf(
+            "arrivals at B of 250 and 253: %0d and %0d", lb.arrivals[250], lb.arrivals[253]));
+      check(lb.arrivals[258] >= 2, "the replay did not reach past the wrap");
+      check(replay_checked[1] >= 1, "no NAK with a replay measured at port B");
+      check(replay_restarts[1] >= 1, "no NAK arrived while port B was replaying");
+    endtask
 
-  // B loses seq 250 and the flit carrying its NAK, so the retimer replays on its timer from 250
-  // across the wrap, and B then loses the replayed 253, whose NAK restarts the replay
-  task automatic run_nak_wrap();
-    lb.drop_arrival_of(250, 1);
-    lb.drop_arrival_of(253, 2);
-    lb.lose_naks = 1;
-    set_saturate(1'b1);
-    while (lb.expect_seq < 300) @(posedge clk);
-    wait_delivered(flits);
-    drain();
-    check(lb.arrivals[250] >= 2 && lb.arrivals[253] >= 3, $sformatf(
-          "arrivals at B of 250 and 253: %0d and %0d", lb.arrivals[250], lb.arrivals[253]));
-    check(lb.arrivals[258] >= 2, "the replay did not reach past the wrap");
-    check(replay_checked[1] >= 1, "no NAK with a replay measured at port B");
-    check(replay_restarts[1] >= 1, "no NAK arrived while port B was replaying");
-  endtask
+    // B's acknowledgments stop, so the retimer replays on its timer
+    static task automatic run_timeout();
+      set_saturate(1'b1);
+      wait_delivered(flits / 4);
+      lb.ack_freeze = 1'b1;
+      repeat (3 * REPLAY_TIMEOUT_DEFAULT) @(posedge clk);
+      lb.ack_freeze = 1'b0;
+      wait_delivered(flits);
+      drain();
+      check(lb.duplicates > 0, "no duplicate at B, so no replay on the timer");
+    endtask
 
-  // B's acknowledgments stop, so the retimer replays on its timer
-  task automatic run_timeout();
-    set_saturate(1'b1);
-    wait_delivered(flits / 4);
-    lb.ack_freeze = 1'b1;
-    repeat (3 * REPLAY_TIMEOUT_DEFAULT) @(posedge clk);
-    lb.ack_freeze = 1'b0;
-    wait_delivered(flits);
-    drain();
-    check(lb.duplicates > 0, "no duplicate at B, so no replay on the timer");
-  endtask
+    // a bad NOP on an idle hop, a little traffic, then a bad payload flit: the second error must
+    // get its own NAK, because the good NOPs in between cleared the NAK state
+    static task automatic run_fresh_nak();
+      longint naks_start;
+      repeat (1000) @(posedge clk);
+      naks_start  = la.naks_received;
+      la.bad_nops = 1;
+      repeat (1000) @(posedge clk);
+      check(la.naks_received == naks_start + 1, $sformatf(
+            "NAKs after the bad NOP: %0d", la.naks_received - naks_start));
+      la.min_gap = 20;
+      la.add_payloads(2, 10);
+      repeat (2000) @(posedge clk);
+      la.bad_payloads = 1;
+      la.add_payloads(0, 5);
+      repeat (2000) @(posedge clk);
+      check(la.naks_received == naks_start + 2, $sformatf(
+            "NAKs after the bad payload flit: %0d", la.naks_received - naks_start));
+      drain();
+      check(sb.delivered[0][2] == 10 && sb.delivered[0][0] == 5, "low traffic delivered");
+    endtask
 
-  // a bad NOP on an idle hop, a little traffic, then a bad payload flit: the second error must
-  // get its own NAK, because the good NOPs in between cleared the NAK state
-  task automatic run_fresh_nak();
-    longint naks_start;
-    repeat (1000) @(posedge clk);
-    naks_start  = la.naks_received;
-    la.bad_nops = 1;
-    repeat (1000) @(posedge clk);
-    check(la.naks_received == naks_start + 1, $sformatf(
-          "NAKs after the bad NOP: %0d", la.naks_received - naks_start));
-    la.min_gap = 20;
-    la.add_payloads(2, 10);
-    repeat (2000) @(posedge clk);
-    la.bad_payloads = 1;
-    la.add_payloads(0, 5);
-    repeat (2000) @(posedge clk);
-    check(la.naks_received == naks_start + 2, $sformatf(
-          "NAKs after the bad payload flit: %0d", la.naks_received - naks_start));
-    drain();
-    check(sb.delivered[0][2] == 10 && sb.delivered[0][0] == 5, "low traffic delivered");
-  endtask
+    // both neighbors limit themselves to 48 unacknowledged flits
+    static task automatic run_window48();
+      la.window  = 48;
+      lb.window  = 48;
+      la.ack_lag = 60;
+      lb.ack_lag = 60;
+      set_saturate(1'b1);
+      wait_delivered(flits);
+      drain();
+      check(la.next_seq > 4 * 256 && lb.next_seq > 4 * 256, "fewer than four sequence wraps");
+      check(la.most_unacked == 48 && lb.most_unacked == 48, "the window of 48 never filled");
+      $display("window48: largest unacknowledged %0d at A and %0d at B", la.most_unacked,
+               lb.most_unacked);
+    endtask
 
-  // both neighbors limit themselves to 48 unacknowledged flits
-  task automatic run_window48();
-    la.window  = 48;
-    lb.window  = 48;
-    la.ack_lag = 60;
-    lb.ack_lag = 60;
-    set_saturate(1'b1);
-    wait_delivered(flits);
-    drain();
-    check(la.next_seq > 4 * 256 && lb.next_seq > 4 * 256, "fewer than four sequence wraps");
-    check(la.most_unacked == 48 && lb.most_unacked == 48, "the window of 48 never filled");
-    $display("window48: largest unacknowledged %0d at A and %0d at B", la.most_unacked,
-             lb.most_unacked);
-  endtask
+    // A hears no acknowledgment, runs to 127 unacknowledged and replays all of them on its timer,
+    // so the retimer must see every one of them as a duplicate
+    static task automatic run_deaf127();
+      la.replay_timeout = 400;
+      set_saturate(1'b1);
+      wait_delivered(flits / 4);
+      la.ack_deaf = 1'b1;
+      while (la.timeouts < 2) @(posedge clk);
+      la.ack_deaf = 1'b0;
+      wait_delivered(flits);
+      drain();
+      check(la.most_unacked == 127, $sformatf("largest unacknowledged at A %0d", la.most_unacked));
+    endtask
 
-  // A hears no acknowledgment, runs to 127 unacknowledged and replays all of them on its timer,
-  // so the retimer must see every one of them as a duplicate
-  task automatic run_deaf127();
-    la.replay_timeout = 400;
-    set_saturate(1'b1);
-    wait_delivered(flits / 4);
-    la.ack_deaf = 1'b1;
-    while (la.timeouts < 2) @(posedge clk);
-    la.ack_deaf = 1'b0;
-    wait_delivered(flits);
-    drain();
-    check(la.most_unacked == 127, $sformatf("largest unacknowledged at A %0d", la.most_unacked));
-  endtask
+    // a burst wipes a skip set from neighbor A on an idle hop, and the hop must come back
+    static task automatic run_skip_burst();
+      longint skips;
+      int retrains;
+      repeat (2000) @(posedge clk);
+      retrains = u_nbr_a.retrains;
+      skips = u_nbr_a.tx_skips;
+      @(negedge nclk_a);
+      while (u_nbr_a.tx_skips == skips) @(negedge nclk_a);
+      u_ch_a_rx.burst(0, 18, 32 + 96);
+      $display("%0t burst over the skip set from neighbor A", $realtime);
+      repeat (200) @(posedge clk);
+      while (u_nbr_a.state == ST_ACTIVE && cycles < watchdog - 100000) @(posedge clk);
+      $display("%0t neighbor A left ACTIVE", $realtime);
+      wait_active();
+      $display("%0t hop A ACTIVE again", $realtime);
+      check(u_nbr_a.retrains > retrains, "hop A did not retrain");
+      check(la.clears == 1, "hop A lost its link-layer state");
+      set_saturate(1'b1);
+      wait_delivered(flits);
+      drain();
+    endtask
 
-  // a burst wipes a skip set from neighbor A on an idle hop, and the hop must come back
-  task automatic run_skip_burst();
-    longint skips;
-    int retrains;
-    repeat (2000) @(posedge clk);
-    retrains = u_nbr_a.retrains;
-    skips = u_nbr_a.tx_skips;
-    @(negedge nclk_a);
-    while (u_nbr_a.tx_skips == skips) @(negedge nclk_a);
-    u_ch_a_rx.burst(0, 18, 32 + 96);
-    $display("%0t burst over the skip set from neighbor A", $realtime);
-    repeat (200) @(posedge clk);
-    while (u_nbr_a.state == ST_ACTIVE && cycles < watchdog - 100000) @(posedge clk);
-    $display("%0t neighbor A left ACTIVE", $realtime);
-    wait_active();
-    $display("%0t hop A ACTIVE again", $realtime);
-    check(u_nbr_a.retrains > retrains, "hop A did not retrain");
-    check(la.clears == 1, "hop A lost its link-layer state");
-    set_saturate(1'b1);
-    wait_delivered(flits);
-    drain();
-  endtask
-
-  // rst_n under traffic, then an APB access whose setup phase is the first cycle after it.
-  // The neighbors restart their sideband sequence numbers with the reset, as the retimer does.
-  task automatic run_reset();
-    int completed;
-    set_saturate(1'b1);
-    wait_delivered(flits / 4);
-    @(negedge clk);
-    rst_n = 1'b0;
-    u_nbr_a.sb_restart();
-    u_nbr_b.sb_restart();
-    repeat (20) @(negedge clk);
-    #(PERIOD / 4.0);
-    rst_n = 1'b1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = REG_ID;
-    @(posedge clk);
-    #(PERIOD / 4.0);
-    penable = 1'b1;
-    @(negedge clk);
-    check(!pready, "APB access would complete on the second edge after reset");
-    @(negedge clk);
-    completed = 3;
-    while (!pready && completed < 100) begin
+    // rst_n under traffic, then an APB access whose setup phase is the first cycle after it.
+    // The neighbors restart their sideband sequence numbers with the reset, as the retimer does.
+    static task automatic run_reset();
+      int completed;
+      set_saturate(1'b1);
+      wait_delivered(flits / 4);
       @(negedge clk);
-      completed++;
-    end
-    check(completed == 4, $sformatf(
-          "APB access completed on edge %0d after reset, not the fourth", completed));
-    check(prdata == ID_VALUE && !pslverr, $sformatf("ID read as 0x%08h after reset", prdata));
-    @(posedge clk);
-    #(PERIOD / 4.0);
-    psel = 1'b0;
-    penable = 1'b0;
-    while (la.clears < 2 || lb.clears < 2) @(posedge clk);
-    wait_active();
-    $display("%0t both hops ACTIVE again after reset", $realtime);
-    wait_delivered(int'(sb.delivered_all()) + flits);
-    drain();
-    $display("reset: %0d flits lost with the reset, %0d delivered", sb.lost_all(),
-             sb.delivered_all());
-  endtask
-
-  // random rates, stalls and delays with credit backpressure
-  task automatic run_random();
-    longint target;
-    for (int s = 0; s < NUM_STACKS; s++) begin
-      la.rate[s] = 50 + prng_below(rng, 300);
-      lb.rate[s] = 50 + prng_below(rng, 300);
-      la.buffer_size[s] = 2 + prng_below(rng, 30);
-      lb.buffer_size[s] = 2 + prng_below(rng, 30);
-    end
-    la.drain_delay = prng_below(rng, 20);
-    lb.drain_delay = prng_below(rng, 60);
-    target = longint'(flits);
-    while (sb.delivered_all() < target) begin
-      repeat (200 + prng_below(rng, 2000)) @(posedge clk);
-      for (int s = 0; s < NUM_STACKS; s++) begin
-        la.stall[s] = prng_below(rng, 4) == 0;
-        lb.stall[s] = prng_below(rng, 4) == 0;
+      rst_n = 1'b0;
+      u_nbr_a.sb_restart();
+      u_nbr_b.sb_restart();
+      repeat (20) @(negedge clk);
+      #(PERIOD / 4.0);
+      rst_n = 1'b1;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = REG_ID;
+      @(posedge clk);
+      #(PERIOD / 4.0);
+      penable = 1'b1;
+      @(negedge clk);
+      check(!pready, "APB access would complete on the second edge after reset");
+      @(negedge clk);
+      completed = 3;
+      while (!pready && completed < 100) begin
+        @(negedge clk);
+        completed++;
       end
-      la.saturate = prng_below(rng, 3) == 0;
-      lb.saturate = prng_below(rng, 3) == 0;
-    end
-    drain();
-  endtask
+      check(completed == 4, $sformatf(
+            "APB access completed on edge %0d after reset, not the fourth", completed));
+      check(prdata == ID_VALUE && !pslverr, $sformatf("ID read as 0x%08h after reset", prdata));
+      @(posedge clk);
+      #(PERIOD / 4.0);
+      psel = 1'b0;
+      penable = 1'b0;
+      while (la.clears < 2 || lb.clears < 2) @(posedge clk);
+      wait_active();
+      $display("%0t both hops ACTIVE again after reset", $realtime);
+      wait_delivered(int'(sb.delivered_all()) + flits);
+      drain();
+      $display("reset: %0d flits lost with the reset, %0d delivered", sb.lost_all(),
+               sb.delivered_all());
+    endtask
 
-  // latency at low load, every flit alone in the queues
-  task automatic run_latency();
-    // credits and acknowledgments settle naks_start the first flit, so every queue is empty
-    repeat (1000) @(posedge clk);
-    check_latency = 1'b1;
-    land_check_latency = 1'b1;
-    gap_skips_on(1'b1);
-    la.min_gap = 9;
-    lb.min_gap = 9;
-    for (int s = 0; s < NUM_STACKS; s++) begin
-      la.rate[s] = 25;
-      lb.rate[s] = 25;
-    end
-    wait_delivered(flits);
-    drain();
-    report_land_latency();
-    check(land_over == 0, $sformatf(
-          "%0d flits over their limit by slot phase, the first %0d listed above", land_over,
-          (land_over < LATENCY_LISTED) ? land_over : LATENCY_LISTED));
-    check(lat_count[0] > flits / 2, "too few clean flits measured");
-  endtask
+    // random rates, stalls and delays with credit backpressure
+    static task automatic run_random();
+      longint target;
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        la.rate[s] = 50 + prng_below(rng, 300);
+        lb.rate[s] = 50 + prng_below(rng, 300);
+        la.buffer_size[s] = 2 + prng_below(rng, 30);
+        lb.buffer_size[s] = 2 + prng_below(rng, 30);
+      end
+      la.drain_delay = prng_below(rng, 20);
+      lb.drain_delay = prng_below(rng, 60);
+      target = longint'(flits);
+      while (sb.delivered_all() < target) begin
+        repeat (200 + prng_below(rng, 2000)) @(posedge clk);
+        for (int s = 0; s < NUM_STACKS; s++) begin
+          la.stall[s] = prng_below(rng, 4) == 0;
+          lb.stall[s] = prng_below(rng, 4) == 0;
+        end
+        la.saturate = prng_below(rng, 3) == 0;
+        lb.saturate = prng_below(rng, 3) == 0;
+      end
+      drain();
+    endtask
 
-  // bit errors and bursts on hop A
-  task automatic run_errors();
-    watch_corrections();
-    set_saturate(1'b1);
-    wait_delivered(flits);
-    drain();
-    check_corrections();
-    check(u_ch_a_rx.bit_errors + u_ch_a_tx.bit_errors > 0, "no bit error was injected");
-  endtask
+    // latency at low load, every flit alone in the queues
+    static task automatic run_latency();
+      // credits and acknowledgments settle naks_start the first flit, so every queue is empty
+      repeat (1000) @(posedge clk);
+      check_latency = 1'b1;
+      land_check_latency = 1'b1;
+      gap_skips_on(1'b1);
+      la.min_gap = 9;
+      lb.min_gap = 9;
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        la.rate[s] = 25;
+        lb.rate[s] = 25;
+      end
+      wait_delivered(flits);
+      drain();
+      report_land_latency();
+      check(land_over == 0, $sformatf(
+            "%0d flits over their limit by slot phase, the first %0d listed above", land_over,
+            (land_over < LATENCY_LISTED) ? land_over : LATENCY_LISTED));
+      check(lat_count[0] > flits / 2, "too few clean flits measured");
+    endtask
+
+    // bit errors and bursts on hop A
+    static task automatic run_errors();
+      watch_corrections();
+      set_saturate(1'b1);
+      wait_delivered(flits);
+      drain();
+      check_corrections();
+      check(u_ch_a_rx.bit_errors + u_ch_a_tx.bit_errors > 0, "no bit error was injected");
+    endtask
+
+    static task automatic run_forwarding_group(input string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "flow": run_flow();
+        "stall": run_stall();
+        "nak_wrap": run_nak_wrap();
+        "timeout": run_timeout();
+        "fresh_nak": run_fresh_nak();
+        "window48": run_window48();
+        "deaf127": run_deaf127();
+        "skip_burst": run_skip_burst();
+        "reset": run_reset();
+        "random": run_random();
+        "latency": run_latency();
+        "errors": run_errors();
+        default: found = 1'b0;
+      endcase
+    endtask
+  endclass
 
   // ------------------------------------------------------------------------------------------
   // main
@@ -744,9 +778,11 @@ module tb_fwd #(
   // ------------------------------------------------------------------------------------------
   // test dispatch
   // ------------------------------------------------------------------------------------------
-  // Each group of tests runs from its own initial block, started once setup is done, so
-  // that Verilator makes one coroutine per group. A single coroutine holding every test
-  // is too large for gcc to optimize.
+  // The tests of a group are static methods of its class (forwarding_tests, fix_tests and so
+  // on), because Verilator inlines a module task at every call but emits a class method once.
+  // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
+  // the methods of the *_tests classes without optimization. Each group runs from its own
+  // initial block, started once setup is done.
   localparam int TEST_GROUPS = 8;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
@@ -760,64 +796,49 @@ module tb_fwd #(
   initial begin
     bit found;
     wait (test_start);
-    found = 1'b1;
-    case (test)
-      "flow": run_flow();
-      "stall": run_stall();
-      "nak_wrap": run_nak_wrap();
-      "timeout": run_timeout();
-      "fresh_nak": run_fresh_nak();
-      "window48": run_window48();
-      "deaf127": run_deaf127();
-      "skip_burst": run_skip_burst();
-      "reset": run_reset();
-      "random": run_random();
-      "latency": run_latency();
-      "errors": run_errors();
-      default: found = 1'b0;
-    endcase
+    forwarding_tests::run_forwarding_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_fix_group(test, found);
+    fix_tests::run_fix_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_retrain_group(test, found);
+    retrain_tests::run_retrain_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_lp_group(test, found);
+    lp_tests::run_lp_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_land_group(test, found);
+    land_tests::run_land_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_proto_group(test, found);
+    proto_tests::run_proto_group(test, found);
     end_test_group(found);
   end
 
   initial begin
     bit found;
     wait (test_start);
-    run_frame_group(test, found);
+    frame_tests::run_frame_group(test, found);
     end_test_group(found);
   end
 

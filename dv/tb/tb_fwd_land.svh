@@ -99,101 +99,104 @@
     return (width == 8) ? rec.time_first - PERIOD : rec.time_first;
   endfunction
 
-  function automatic void land_take_in(int port, tb_port_mon::flit_rec_t rec);
-    bit [2047:0] change;
-    bit [2047:0] fixed;
-    int symbols;
-    int verdict;
-    longint key;
-    verdict = rs_clean(rec.flit) ? RS_CLEAN : flit_decode(rec.flit, change, symbols);
-    fixed = (verdict == RS_FIXED) ? rec.flit ^ change : rec.flit;
-    if (verdict == RS_FAILED || !flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
-    key = tag_key(fixed);
-    if (verdict == RS_FIXED) land_fixed[key] = 1'b1;
-    if (land_left.exists(key) || land_arrive[port].exists(key)) return;
-    land_arrive[port][key] = rec.time_first;
-    land_arrive_class[port][key] = (verdict == RS_FIXED) ? LAND_FIXED :
-        (rec.skip_near ? LAND_SKIP : LAND_CLEAN);
-  endfunction
+  // landing checks of each flit
+  class land_checks;
+    static function automatic void land_take_in(int port, tb_port_mon::flit_rec_t rec);
+      bit [2047:0] change;
+      bit [2047:0] fixed;
+      int symbols;
+      int verdict;
+      longint key;
+      verdict = rs_clean(rec.flit) ? RS_CLEAN : flit_decode(rec.flit, change, symbols);
+      fixed = (verdict == RS_FIXED) ? rec.flit ^ change : rec.flit;
+      if (verdict == RS_FAILED || !flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
+      key = tag_key(fixed);
+      if (verdict == RS_FIXED) land_fixed[key] = 1'b1;
+      if (land_left.exists(key) || land_arrive[port].exists(key)) return;
+      land_arrive[port][key] = rec.time_first;
+      land_arrive_class[port][key] = (verdict == RS_FIXED) ? LAND_FIXED :
+          (rec.skip_near ? LAND_SKIP : LAND_CLEAN);
+    endfunction
 
-  // Stack and payload of every copy must be those of its tag. A wrong CRC or parity is
-  // reported by the harness for every flit, so here it is only counted.
-  function automatic void land_check_copy(int port, bit [2047:0] flit);
-    bit [7:0] mark;
-    int source;
-    int stack;
-    int index;
-    bit same;
-    bit sealed;
-    mark = flit[8*tb_refmodel::TAG_PORT_BYTE+:8];
-    source = int'(mark[1:0]);
-    stack = int'(flit[8*tb_refmodel::TAG_STACK_BYTE+:8]);
-    index = int'(flit[8*tb_refmodel::TAG_INDEX_BYTE+:32]);
-    same = (mark & 8'hFC) == tb_refmodel::TAG_MARK && source == 1 - port &&
-        stack < NUM_STACKS && int'(flit[3:2]) == stack &&
-        tb_refmodel::payload_equal(flit, tb_refmodel::make_payload(source, stack, index));
-    sealed = flit_crc_ok(flit) && rs_fill(flit) == flit;
-    land_copies[port]++;
-    if (land_fixed.exists(tag_key(flit))) begin
-      land_fixed_copies[port]++;
-      if (!same || !sealed) land_fixed_bad[port]++;
-    end
-    if (same) return;
-    land_copies_bad[port]++;
-    if (land_copies_bad[port] <= 4)
-      check(1'b0, $sformatf(
-            "port %s sent stack %0d index %0d of port %0d on stack %0d with a changed payload or tag (header %h)",
-            port_name(port), stack, index, source, flit[3:2], flit[31:0]));
-  endfunction
-
-  function automatic void land_take_out(int port, tb_port_mon::flit_rec_t rec);
-    longint key;
-    int from;
-    int latency;
-    int kind;
-    int phase;
-    real arrive;
-
-    slot_start(port, slot_begin(rec, land_out[port].width));
-    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
-    land_check_copy(port, rec.flit);
-
-    // first transmissions
-    key  = tag_key(rec.flit);
-    from = 1 - port;
-    if (land_left.exists(key) || !land_arrive[from].exists(key)) return;
-    land_left[key] = 1'b1;
-    arrive = land_arrive[from][key];
-    kind = land_arrive_class[from][key];
-    land_arrive[from].delete(key);
-    land_arrive_class[from].delete(key);
-    if (kind == LAND_FIXED) return;
-    if (interval_skip[port] >= arrive) kind = LAND_SKIP;
-    latency = cycles_between(arrive, rec.time_first);
-    if (kind == LAND_SKIP) begin
-      if (land_skip_count[port] == 0 || latency < land_skip_min[port]) land_skip_min[port] = latency;
-      if (latency > land_skip_max[port]) land_skip_max[port] = latency;
-      land_skip_count[port]++;
-    end else begin
-      phase = slot_phase(port, arrive, land_out[port].width);
-      if (land_count[port][phase] == 0 || latency < land_min[port][phase])
-        land_min[port][phase] = latency;
-      if (latency > land_max[port][phase]) land_max[port][phase] = latency;
-      land_count[port][phase]++;
-    end
-    if (!land_check_latency) return;
-    if ((kind == LAND_CLEAN && latency > LATENCY_CLEAN) ||
-        (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
-      land_over++;
-      if (land_over <= LATENCY_LISTED)
+    // Stack and payload of every copy must be those of its tag. A wrong CRC or parity is
+    // reported by the harness for every flit, so here it is only counted.
+    static function automatic void land_check_copy(int port, bit [2047:0] flit);
+      bit [7:0] mark;
+      int source;
+      int stack;
+      int index;
+      bit same;
+      bit sealed;
+      mark = flit[8*tb_refmodel::TAG_PORT_BYTE+:8];
+      source = int'(mark[1:0]);
+      stack = int'(flit[8*tb_refmodel::TAG_STACK_BYTE+:8]);
+      index = int'(flit[8*tb_refmodel::TAG_INDEX_BYTE+:32]);
+      same = (mark & 8'hFC) == tb_refmodel::TAG_MARK && source == 1 - port &&
+          stack < NUM_STACKS && int'(flit[3:2]) == stack &&
+          tb_refmodel::payload_equal(flit, tb_refmodel::make_payload(source, stack, index));
+      sealed = flit_crc_ok(flit) && rs_fill(flit) == flit;
+      land_copies[port]++;
+      if (land_fixed.exists(tag_key(flit))) begin
+        land_fixed_copies[port]++;
+        if (!same || !sealed) land_fixed_bad[port]++;
+      end
+      if (same) return;
+      land_copies_bad[port]++;
+      if (land_copies_bad[port] <= 4)
         check(1'b0, $sformatf(
-              "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d)%0s",
-              (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),
-              land_out[port].width, latency,
-              (kind == LAND_SKIP) ? LATENCY_SKIP : LATENCY_CLEAN,
-              (kind == LAND_SKIP) ? "" : $sformatf(", slot phase %0d", phase)));
-    end
-  endfunction
+              "port %s sent stack %0d index %0d of port %0d on stack %0d with a changed payload or tag (header %h)",
+              port_name(port), stack, index, source, flit[3:2], flit[31:0]));
+    endfunction
+
+    static function automatic void land_take_out(int port, tb_port_mon::flit_rec_t rec);
+      longint key;
+      int from;
+      int latency;
+      int kind;
+      int phase;
+      real arrive;
+
+      slot_start(port, slot_begin(rec, land_out[port].width));
+      if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+      land_check_copy(port, rec.flit);
+
+      // first transmissions
+      key  = tag_key(rec.flit);
+      from = 1 - port;
+      if (land_left.exists(key) || !land_arrive[from].exists(key)) return;
+      land_left[key] = 1'b1;
+      arrive = land_arrive[from][key];
+      kind = land_arrive_class[from][key];
+      land_arrive[from].delete(key);
+      land_arrive_class[from].delete(key);
+      if (kind == LAND_FIXED) return;
+      if (interval_skip[port] >= arrive) kind = LAND_SKIP;
+      latency = cycles_between(arrive, rec.time_first);
+      if (kind == LAND_SKIP) begin
+        if (land_skip_count[port] == 0 || latency < land_skip_min[port]) land_skip_min[port] = latency;
+        if (latency > land_skip_max[port]) land_skip_max[port] = latency;
+        land_skip_count[port]++;
+      end else begin
+        phase = slot_phase(port, arrive, land_out[port].width);
+        if (land_count[port][phase] == 0 || latency < land_min[port][phase])
+          land_min[port][phase] = latency;
+        if (latency > land_max[port][phase]) land_max[port][phase] = latency;
+        land_count[port][phase]++;
+      end
+      if (!land_check_latency) return;
+      if ((kind == LAND_CLEAN && latency > LATENCY_CLEAN) ||
+          (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
+        land_over++;
+        if (land_over <= LATENCY_LISTED)
+          check(1'b0, $sformatf(
+                "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d)%0s",
+                (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),
+                land_out[port].width, latency,
+                (kind == LAND_SKIP) ? LATENCY_SKIP : LATENCY_CLEAN,
+                (kind == LAND_SKIP) ? "" : $sformatf(", slot phase %0d", phase)));
+      end
+    endfunction
+  endclass
 
   always @(posedge a_rx_clk) begin
     if (land_watch) begin
@@ -219,10 +222,12 @@
           land_skip_seen[p] = land_out[p].last_skip_time;
           tx_skip(p, land_skip_seen[p], land_out[p].flit_count);
         end
-        while (land_in[p].flits.size() > 0) land_take_in(p, land_in[p].flits.pop_front());
+        while (land_in[p].flits.size() > 0)
+          land_checks::land_take_in(p, land_in[p].flits.pop_front());
       end
       for (int p = 0; p < 2; p++)
-      while (land_out[p].flits.size() > 0) land_take_out(p, land_out[p].flits.pop_front());
+      while (land_out[p].flits.size() > 0)
+        land_checks::land_take_out(p, land_out[p].flits.pop_front());
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -283,219 +288,6 @@
     end
   endfunction
 
-  // ------------------------------------------------------------------------------------------
-  // stimulus
-  // ------------------------------------------------------------------------------------------
-  // Symbol errors at the header. Byte 2 always hits the ACK bits it carries (19:16).
-  function automatic bit [2047:0] header_errors(int kind);
-    bit [2047:0] mask;
-    case (kind)
-      0: mask = symbol_errors(0, 1, 0, 0) | symbol_errors(0, 1, 2, 2);
-      1: mask = symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, 3, 3);
-      2: mask = symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, 4, 255);
-      3: mask = symbol_errors(1, 1, 3, 3) | symbol_errors(1, 1, 4, 255) | symbol_errors(0, 1, 2, 2);
-      4:
-      mask = symbol_errors(0, 1, 0, 0) | symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 1, 1) |
-          symbol_errors(1, 1, 3, 3);
-      default:
-      mask = symbol_errors(0, 1, 2, 2) | symbol_errors(0, 1, CRC_BYTE, CRC_BYTE + 3) |
-          symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, CRC_BYTE, CRC_BYTE + 3);
-    endcase
-    if (mask[23:16] != 0 && mask[19:16] == 0) mask[16] = 1'b1;
-    return mask;
-  endfunction
-
-  function automatic int land_slot();
-    return (u_nbr_a.width8 || u_nbr_b.width8) ? 8 : 4;
-  endfunction
-
-  function automatic string land_state(int stack);
-    return $sformatf(
-        "stack %0d: A has %0d pending and %0d unacknowledged, B committed %0d of %0d granted, %0d outstanding",
-        stack, la.pending[stack], la.unacked(), lb.committed[stack], lb.granted[stack],
-        sb.outstanding(0, stack));
-  endfunction
-
-  // everything delivered, and B's acknowledgment back at the retimer
-  task automatic land_quiet();
-    for (int t = 0; t < LAND_WAIT && !(la.idle() && lb.idle() && sb.outstanding_all() == 0); t++)
-      @(posedge clk);
-    check(la.idle() && lb.idle() && sb.outstanding_all() == 0, $sformatf(
-          "traffic still under way after %0d cycles, %0d flits outstanding", LAND_WAIT,
-          sb.outstanding_all()));
-    repeat (2 * rtt_b * land_slot()) @(posedge clk);
-  endtask
-
-  // A has sent every flit of the stack and the retimer has acknowledged them
-  task automatic land_taken(input int stack);
-    for (int t = 0; t < LAND_WAIT && !(la.pending[stack] == 0 && la.unacked() == 0); t++)
-      @(posedge clk);
-    check(la.pending[stack] == 0 && la.unacked() == 0, {"A's flits not taken, ", land_state(stack)});
-  endtask
-
-  // payload flits of one stack from A, each with its own symbol errors or none
-  task automatic land_send(input int stack, input bit [2047:0] masks[$], inout int symbols);
-    foreach (masks[k]) begin
-      u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, masks[k]);
-      symbols += mask_symbols(masks[k]);
-    end
-    la.add_payloads(stack, longint'(masks.size()));
-  endtask
-
-  // ------------------------------------------------------------------------------------------
-  // tests
-  // ------------------------------------------------------------------------------------------
-
-  // Corrected headers from A forwarded to B from the landing slot, from the RAM behind a
-  // backlog of their stack, and again from the buffer after B lost them.
-  task automatic run_land_header();
-    bit [2047:0] masks[$];
-    bit [2047:0] clean;
-    bit [31:0] value;
-    bit [31:0] nak_rcvd;
-    bit [31:0] replays;
-    bit [31:0] timeouts;
-    longint start;
-    longint held;
-    longint rx_bad_start;
-    longint copies[3];
-    int symbols;
-    int stack;
-    int other;
-
-    read_counter(0, CNT_REPLAYS, value);
-    read_counter(1, CNT_NAK_RCVD, value);
-    read_counter(1, CNT_REPLAYS, value);
-    read_counter(1, CNT_TIMEOUTS, value);
-    baseline_counts();
-    set_rates(0);
-    rx_bad_start = u_nbr_b.rx_bad;
-    symbols = 0;
-    clean = '0;
-    repeat (500) @(posedge clk);
-
-    // alone, every queue empty
-    for (int k = 0; k < 2 * LAND_KINDS; k++) begin
-      masks = {header_errors(k % LAND_KINDS)};
-      land_send(k % NUM_STACKS, masks, symbols);
-      land_quiet();
-    end
-    copies[0] = land_fixed_copies[1];
-    $display("%0t land_header: %0d corrected flits sent alone", $realtime, 2 * LAND_KINDS);
-
-    // Behind a backlog of their own stack, which B grants no more. A clean flit waits at the
-    // head and three corrected ones behind it, which the reserve of the stack always admits.
-    stack = 1 % NUM_STACKS;
-    other = 2 % NUM_STACKS;
-    for (int round = 0; round < 2; round++) begin
-      lb.stall[stack] = 1'b1;
-      la.add_payloads(stack, lb.granted[stack] - lb.committed[stack] + 1);
-      land_taken(stack);
-      for (int t = 0; t < LAND_WAIT && lb.committed[stack] < lb.granted[stack]; t++)
-        @(posedge clk);
-      repeat (20 * land_slot()) @(posedge clk);
-      held = lb.committed[stack];
-      check(held == lb.granted[stack] && sb.outstanding(0, stack) == 1, {
-            "no clean flit alone at the head, ", land_state(stack)});
-      masks.delete();
-      for (int k = 0; k < LAND_RESERVE - 1; k++) masks.push_back(header_errors(3 * round + k));
-      land_send(stack, masks, symbols);
-      land_taken(stack);
-
-      // another stack passes alone meanwhile
-      if (other != stack) begin
-        masks = {header_errors(prng_below(rng, LAND_KINDS))};
-        land_send(other, masks, symbols);
-        for (int t = 0; t < LAND_WAIT && sb.outstanding(0, other) > 0; t++) @(posedge clk);
-        check(sb.outstanding(0, other) == 0, {"stack passing alone held, ", land_state(other)});
-      end
-      check(lb.committed[stack] == held && sb.outstanding(0, stack) == LAND_RESERVE, {
-            "backlog not held as planned, ", land_state(stack)});
-      repeat (100 * land_slot()) @(posedge clk);
-      lb.stall[stack] = 1'b0;
-      land_quiet();
-    end
-    copies[1] = land_fixed_copies[1] - copies[0];
-    $display("%0t land_header: %0d corrected flits behind a backlog on stack %0d", $realtime,
-             2 * (LAND_RESERVE - 1), stack);
-
-    // B drops the first copy of a corrected flit and NAKs it
-    stack = 0;
-    start = lb.expect_seq;
-    lb.drop_arrival_of(start, 1);
-    masks = {header_errors(prng_below(rng, LAND_KINDS))};
-    land_send(stack, masks, symbols);
-    land_quiet();
-    check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
-                                             start, lb.arrivals[start]));
-
-    // the same, with three clean flits behind it, all replayed
-    stack = 3 % NUM_STACKS;
-    start = lb.expect_seq;
-    lb.drop_arrival_of(start, 1);
-    masks = {header_errors(prng_below(rng, LAND_KINDS)), clean, clean, clean};
-    land_send(stack, masks, symbols);
-    land_quiet();
-    check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
-                                             start, lb.arrivals[start]));
-
-    // B drops the clean flit ahead once and the corrected one at its replay, so the corrected
-    // flit goes out three times
-    stack = 1 % NUM_STACKS;
-    start = lb.expect_seq;
-    lb.drop_arrival_of(start, 1);
-    lb.drop_arrival_of(start + 1, 2);
-    masks = {clean, header_errors(prng_below(rng, LAND_KINDS)), clean};
-    land_send(stack, masks, symbols);
-    land_quiet();
-    check(lb.arrivals[start+1] == 3, $sformatf(
-          "corrected seq %0d reached B %0d times, 3 expected", start + 1, lb.arrivals[start+1]));
-
-    // B drops it and its NAK is lost on the way, so the retimer replays on its timer
-    stack = 2 % NUM_STACKS;
-    start = lb.expect_seq;
-    lb.drop_arrival_of(start, 1);
-    lb.lose_naks = 1;
-    masks = {header_errors(prng_below(rng, LAND_KINDS))};
-    land_send(stack, masks, symbols);
-    land_quiet();
-    check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
-                                             start, lb.arrivals[start]));
-    copies[2] = land_fixed_copies[1] - copies[0] - copies[1];
-    $display("%0t land_header: 4 replay cases done", $realtime);
-
-    // counts at both ports
-    check(exp_corrected[0] == longint'(symbols), $sformatf(
-          "%0d symbols injected at neighbor A, decoder expects %0d corrected", symbols,
-          exp_corrected[0]));
-    check_counts(0, 1'b1);
-    check_counts(1, 1'b1);
-    read_counter(1, CNT_NAK_RCVD, nak_rcvd);
-    read_counter(1, CNT_REPLAYS, replays);
-    read_counter(1, CNT_TIMEOUTS, timeouts);
-    check(nak_rcvd <= LAND_NAKS, $sformatf("NAK_RCVD of port B is %0d, B was made to NAK %0d times",
-                                           nak_rcvd, LAND_NAKS));
-    check(replays <= LAND_NAKS + LAND_TIMEOUTS && timeouts <= LAND_TIMEOUTS, $sformatf(
-          "port B started %0d replays with %0d timeouts, at most %0d and %0d caused", replays,
-          timeouts, LAND_NAKS + LAND_TIMEOUTS, LAND_TIMEOUTS));
-    check(u_nbr_b.rx_bad == rx_bad_start, $sformatf(
-          "neighbor B received %0d flits failing its RS or CRC check", u_nbr_b.rx_bad - rx_bad_start));
-    read_counter(0, CNT_REPLAYS, value);
-    check(value == 0 && naks_out[0] == 0 && la.naks_received == 0, $sformatf(
-          "retimer NAKed A: %0d NAKs on the wire, %0d at A, %0d replays of port A", naks_out[0],
-          la.naks_received, value));
-    check(corrected_payload_out[0] == corrected_payload_in[0], $sformatf(
-          "%0d payload flits corrected at port A, %0d forwarded", corrected_payload_in[0],
-          corrected_payload_out[0]));
-    check(land_fixed_bad[1] == 0, $sformatf("%0d copies of corrected flits went out wrong on port B",
-                                            land_fixed_bad[1]));
-    $display("land_header: %0d symbols corrected at port A, %0d copies of corrected flits on port B (%0d alone, %0d after a backlog, %0d in the replay cases), %0d payload copies checked",
-             symbols, land_fixed_copies[1], copies[0], copies[1], copies[2], land_copies[1]);
-    $display("land_header: port B NAK_RCVD %0d, REPLAYS %0d, TIMEOUTS %0d, and B sent %0d NAKs and saw %0d duplicates",
-             nak_rcvd, replays, timeouts, lb.naks_sent, lb.duplicates);
-    drain();
-  endtask
-
   // After each payload flit the neighbors send 0 to 3 skip sets, which the next flit at least
   // min_gap slots behind never meets. Without them every flit arrives at the slot phase that
   // the latency of the flit before left, and some phases are never reached.
@@ -504,40 +296,256 @@
     u_nbr_b.gap_skips = on ? LAND_PHASES - 1 : 0;
   endtask
 
-  // clean flits at low load, each slot phase, at the width the neighbors force
-  task automatic run_land_phase();
-    bit [31:0] value;
-    repeat (1000) @(posedge clk);
-    land_check_latency = 1'b1;
-    gap_skips_on(1'b1);
-    la.min_gap = 9;
-    lb.min_gap = 9;
-    for (int s = 0; s < NUM_STACKS; s++) begin
-      la.rate[s] = 25;
-      lb.rate[s] = 25;
-    end
-    wait_delivered(flits);
-    drain();
-    report_land_latency();
-    check(land_over == 0, $sformatf("%0d flits over their latency limit", land_over));
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < LAND_PHASES; k++)
-      check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
-            "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
-            port_name(p)));
-      foreach (QUIET_INDEX[i]) begin
-        read_counter(p, QUIET_INDEX[i], value);
-        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-      end
-    end
-  endtask
+  // landing tests
+  class land_tests;
+    // ------------------------------------------------------------------------------------------
+    // stimulus
+    // ------------------------------------------------------------------------------------------
+    // Symbol errors at the header. Byte 2 always hits the ACK bits it carries (19:16).
+    static function automatic bit [2047:0] header_errors(int kind);
+      bit [2047:0] mask;
+      case (kind)
+        0: mask = symbol_errors(0, 1, 0, 0) | symbol_errors(0, 1, 2, 2);
+        1: mask = symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, 3, 3);
+        2: mask = symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, 4, 255);
+        3: mask = symbol_errors(1, 1, 3, 3) | symbol_errors(1, 1, 4, 255) | symbol_errors(0, 1, 2, 2);
+        4:
+        mask = symbol_errors(0, 1, 0, 0) | symbol_errors(0, 1, 2, 2) | symbol_errors(1, 1, 1, 1) |
+            symbol_errors(1, 1, 3, 3);
+        default:
+        mask = symbol_errors(0, 1, 2, 2) | symbol_errors(0, 1, CRC_BYTE, CRC_BYTE + 3) |
+            symbol_errors(1, 1, 1, 1) | symbol_errors(1, 1, CRC_BYTE, CRC_BYTE + 3);
+      endcase
+      if (mask[23:16] != 0 && mask[19:16] == 0) mask[16] = 1'b1;
+      return mask;
+    endfunction
 
-  task automatic run_land_group(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "land_header": run_land_header();
-      "land_phase": run_land_phase();
-      default: found = 1'b0;
-    endcase
-  endtask
+    static function automatic int land_slot();
+      return (u_nbr_a.width8 || u_nbr_b.width8) ? 8 : 4;
+    endfunction
+
+    static function automatic string land_state(int stack);
+      return $sformatf(
+          "stack %0d: A has %0d pending and %0d unacknowledged, B committed %0d of %0d granted, %0d outstanding",
+          stack, la.pending[stack], la.unacked(), lb.committed[stack], lb.granted[stack],
+          sb.outstanding(0, stack));
+    endfunction
+
+    // everything delivered, and B's acknowledgment back at the retimer
+    static task automatic land_quiet();
+      for (int t = 0; t < LAND_WAIT && !(la.idle() && lb.idle() && sb.outstanding_all() == 0); t++)
+        @(posedge clk);
+      check(la.idle() && lb.idle() && sb.outstanding_all() == 0, $sformatf(
+            "traffic still under way after %0d cycles, %0d flits outstanding", LAND_WAIT,
+            sb.outstanding_all()));
+      repeat (2 * rtt_b * land_slot()) @(posedge clk);
+    endtask
+
+    // A has sent every flit of the stack and the retimer has acknowledged them
+    static task automatic land_taken(input int stack);
+      for (int t = 0; t < LAND_WAIT && !(la.pending[stack] == 0 && la.unacked() == 0); t++)
+        @(posedge clk);
+      check(la.pending[stack] == 0 && la.unacked() == 0, {"A's flits not taken, ", land_state(stack)});
+    endtask
+
+    // payload flits of one stack from A, each with its own symbol errors or none
+    static task automatic land_send(input int stack, input bit [2047:0] masks[$],
+                                    inout int symbols);
+      foreach (masks[k]) begin
+        u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, masks[k]);
+        symbols += mask_symbols(masks[k]);
+      end
+      la.add_payloads(stack, longint'(masks.size()));
+    endtask
+
+    // ------------------------------------------------------------------------------------------
+    // tests
+    // ------------------------------------------------------------------------------------------
+    // Corrected headers from A forwarded to B from the landing slot, from the RAM behind a
+    // backlog of their stack, and again from the buffer after B lost them.
+    static task automatic run_land_header();
+      bit [2047:0] masks[$];
+      bit [2047:0] clean;
+      bit [31:0] value;
+      bit [31:0] nak_rcvd;
+      bit [31:0] replays;
+      bit [31:0] timeouts;
+      longint start;
+      longint held;
+      longint rx_bad_start;
+      longint copies[3];
+      int symbols;
+      int stack;
+      int other;
+
+      read_counter(0, CNT_REPLAYS, value);
+      read_counter(1, CNT_NAK_RCVD, value);
+      read_counter(1, CNT_REPLAYS, value);
+      read_counter(1, CNT_TIMEOUTS, value);
+      baseline_counts();
+      set_rates(0);
+      rx_bad_start = u_nbr_b.rx_bad;
+      symbols = 0;
+      clean = '0;
+      repeat (500) @(posedge clk);
+
+      // alone, every queue empty
+      for (int k = 0; k < 2 * LAND_KINDS; k++) begin
+        masks = {header_errors(k % LAND_KINDS)};
+        land_send(k % NUM_STACKS, masks, symbols);
+        land_quiet();
+      end
+      copies[0] = land_fixed_copies[1];
+      $display("%0t land_header: %0d corrected flits sent alone", $realtime, 2 * LAND_KINDS);
+
+      // Behind a backlog of their own stack, which B grants no more. A clean flit waits at the
+      // head and three corrected ones behind it, which the reserve of the stack always admits.
+      stack = 1 % NUM_STACKS;
+      other = 2 % NUM_STACKS;
+      for (int round = 0; round < 2; round++) begin
+        lb.stall[stack] = 1'b1;
+        la.add_payloads(stack, lb.granted[stack] - lb.committed[stack] + 1);
+        land_taken(stack);
+        for (int t = 0; t < LAND_WAIT && lb.committed[stack] < lb.granted[stack]; t++)
+          @(posedge clk);
+        repeat (20 * land_slot()) @(posedge clk);
+        held = lb.committed[stack];
+        check(held == lb.granted[stack] && sb.outstanding(0, stack) == 1, {
+              "no clean flit alone at the head, ", land_state(stack)});
+        masks.delete();
+        for (int k = 0; k < LAND_RESERVE - 1; k++) masks.push_back(header_errors(3 * round + k));
+        land_send(stack, masks, symbols);
+        land_taken(stack);
+
+        // another stack passes alone meanwhile
+        if (other != stack) begin
+          masks = {header_errors(prng_below(rng, LAND_KINDS))};
+          land_send(other, masks, symbols);
+          for (int t = 0; t < LAND_WAIT && sb.outstanding(0, other) > 0; t++) @(posedge clk);
+          check(sb.outstanding(0, other) == 0, {"stack passing alone held, ", land_state(other)});
+        end
+        check(lb.committed[stack] == held && sb.outstanding(0, stack) == LAND_RESERVE, {
+              "backlog not held as planned, ", land_state(stack)});
+        repeat (100 * land_slot()) @(posedge clk);
+        lb.stall[stack] = 1'b0;
+        land_quiet();
+      end
+      copies[1] = land_fixed_copies[1] - copies[0];
+      $display("%0t land_header: %0d corrected flits behind a backlog on stack %0d", $realtime,
+               2 * (LAND_RESERVE - 1), stack);
+
+      // B drops the first copy of a corrected flit and NAKs it
+      stack = 0;
+      start = lb.expect_seq;
+      lb.drop_arrival_of(start, 1);
+      masks = {header_errors(prng_below(rng, LAND_KINDS))};
+      land_send(stack, masks, symbols);
+      land_quiet();
+      check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
+                                               start, lb.arrivals[start]));
+
+      // the same, with three clean flits behind it, all replayed
+      stack = 3 % NUM_STACKS;
+      start = lb.expect_seq;
+      lb.drop_arrival_of(start, 1);
+      masks = {header_errors(prng_below(rng, LAND_KINDS)), clean, clean, clean};
+      land_send(stack, masks, symbols);
+      land_quiet();
+      check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
+                                               start, lb.arrivals[start]));
+
+      // B drops the clean flit ahead once and the corrected one at its replay, so the corrected
+      // flit goes out three times
+      stack = 1 % NUM_STACKS;
+      start = lb.expect_seq;
+      lb.drop_arrival_of(start, 1);
+      lb.drop_arrival_of(start + 1, 2);
+      masks = {clean, header_errors(prng_below(rng, LAND_KINDS)), clean};
+      land_send(stack, masks, symbols);
+      land_quiet();
+      check(lb.arrivals[start+1] == 3, $sformatf(
+            "corrected seq %0d reached B %0d times, 3 expected", start + 1, lb.arrivals[start+1]));
+
+      // B drops it and its NAK is lost on the way, so the retimer replays on its timer
+      stack = 2 % NUM_STACKS;
+      start = lb.expect_seq;
+      lb.drop_arrival_of(start, 1);
+      lb.lose_naks = 1;
+      masks = {header_errors(prng_below(rng, LAND_KINDS))};
+      land_send(stack, masks, symbols);
+      land_quiet();
+      check(lb.arrivals[start] == 2, $sformatf("corrected seq %0d reached B %0d times, 2 expected",
+                                               start, lb.arrivals[start]));
+      copies[2] = land_fixed_copies[1] - copies[0] - copies[1];
+      $display("%0t land_header: 4 replay cases done", $realtime);
+
+      // counts at both ports
+      check(exp_corrected[0] == longint'(symbols), $sformatf(
+            "%0d symbols injected at neighbor A, decoder expects %0d corrected", symbols,
+            exp_corrected[0]));
+      check_counts(0, 1'b1);
+      check_counts(1, 1'b1);
+      read_counter(1, CNT_NAK_RCVD, nak_rcvd);
+      read_counter(1, CNT_REPLAYS, replays);
+      read_counter(1, CNT_TIMEOUTS, timeouts);
+      check(nak_rcvd <= LAND_NAKS, $sformatf("NAK_RCVD of port B is %0d, B was made to NAK %0d times",
+                                             nak_rcvd, LAND_NAKS));
+      check(replays <= LAND_NAKS + LAND_TIMEOUTS && timeouts <= LAND_TIMEOUTS, $sformatf(
+            "port B started %0d replays with %0d timeouts, at most %0d and %0d caused", replays,
+            timeouts, LAND_NAKS + LAND_TIMEOUTS, LAND_TIMEOUTS));
+      check(u_nbr_b.rx_bad == rx_bad_start, $sformatf(
+            "neighbor B received %0d flits failing its RS or CRC check", u_nbr_b.rx_bad - rx_bad_start));
+      read_counter(0, CNT_REPLAYS, value);
+      check(value == 0 && naks_out[0] == 0 && la.naks_received == 0, $sformatf(
+            "retimer NAKed A: %0d NAKs on the wire, %0d at A, %0d replays of port A", naks_out[0],
+            la.naks_received, value));
+      check(corrected_payload_out[0] == corrected_payload_in[0], $sformatf(
+            "%0d payload flits corrected at port A, %0d forwarded", corrected_payload_in[0],
+            corrected_payload_out[0]));
+      check(land_fixed_bad[1] == 0, $sformatf("%0d copies of corrected flits went out wrong on port B",
+                                              land_fixed_bad[1]));
+      $display("land_header: %0d symbols corrected at port A, %0d copies of corrected flits on port B (%0d alone, %0d after a backlog, %0d in the replay cases), %0d payload copies checked",
+               symbols, land_fixed_copies[1], copies[0], copies[1], copies[2], land_copies[1]);
+      $display("land_header: port B NAK_RCVD %0d, REPLAYS %0d, TIMEOUTS %0d, and B sent %0d NAKs and saw %0d duplicates",
+               nak_rcvd, replays, timeouts, lb.naks_sent, lb.duplicates);
+      drain();
+    endtask
+
+    // clean flits at low load, each slot phase, at the width the neighbors force
+    static task automatic run_land_phase();
+      bit [31:0] value;
+      repeat (1000) @(posedge clk);
+      land_check_latency = 1'b1;
+      gap_skips_on(1'b1);
+      la.min_gap = 9;
+      lb.min_gap = 9;
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        la.rate[s] = 25;
+        lb.rate[s] = 25;
+      end
+      wait_delivered(flits);
+      drain();
+      report_land_latency();
+      check(land_over == 0, $sformatf("%0d flits over their latency limit", land_over));
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 0; k < LAND_PHASES; k++)
+        check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
+              "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
+              port_name(p)));
+        foreach (QUIET_INDEX[i]) begin
+          read_counter(p, QUIET_INDEX[i], value);
+          check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                      COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+        end
+      end
+    endtask
+
+    static task automatic run_land_group(input string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "land_header": run_land_header();
+        "land_phase": run_land_phase();
+        default: found = 1'b0;
+      endcase
+    endtask
+  endclass

@@ -229,35 +229,52 @@ end
 /* verilator lint_on ZERODLY */
 
 // APB
+// The accesses run in one copy in this class. Verilator inlines a module task at every call,
+// and the tests make hundreds of register accesses.
+class apb_bus;
+  static task access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                     output bit [31:0] rdata, output bit err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  static task read(input bit [11:0] addr, output bit [31:0] rdata);
+    bit err;
+    access(1'b0, addr, 32'd0, rdata, err);
+    check(!err, $sformatf("APB read of 0x%03h answered with PSLVERR", addr));
+  endtask
+
+  static task write(input bit [11:0] addr, input bit [31:0] wdata);
+    bit [31:0] unused_data;
+    bit err;
+    access(1'b1, addr, wdata, unused_data, err);
+    check(!err, $sformatf("APB write of 0x%03h answered with PSLVERR", addr));
+  endtask
+endclass
+
 task automatic apb_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           output bit [31:0] rdata, output bit err);
-  @(negedge clk);
-  psel = 1'b1;
-  penable = 1'b0;
-  pwrite = write;
-  paddr = addr;
-  pwdata = wdata;
-  pstrb = 4'hF;
-  @(negedge clk);
-  penable = 1'b1;
-  while (!pready) @(negedge clk);
-  rdata = prdata;
-  err   = pslverr;
-  @(negedge clk);
-  psel = 1'b0;
-  penable = 1'b0;
-  pwrite = 1'b0;
+  apb_bus::access(write, addr, wdata, rdata, err);
 endtask
 
 task automatic apb_read(input bit [11:0] addr, output bit [31:0] rdata);
-  bit err;
-  apb_access(1'b0, addr, 32'd0, rdata, err);
-  check(!err, $sformatf("APB read of 0x%03h answered with PSLVERR", addr));
+  apb_bus::read(addr, rdata);
 endtask
 
 task automatic apb_write(input bit [11:0] addr, input bit [31:0] wdata);
-  bit [31:0] unused_data;
-  bit err;
-  apb_access(1'b1, addr, wdata, unused_data, err);
-  check(!err, $sformatf("APB write of 0x%03h answered with PSLVERR", addr));
+  apb_bus::write(addr, wdata);
 endtask
