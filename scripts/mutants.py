@@ -497,7 +497,7 @@ def recorded_baseline(test, results):
 
 def fresh(results):
     """True when the results file is newer than every source it was made from."""
-    sources = [ROOT / "scripts/run_tests.sh"]
+    sources = [ROOT / "scripts/run_tests.sh", ROOT / "scripts/model_bundles.py"]
     for folder in ("rtl", "dv"):
         sources += [path for path in (ROOT / folder).rglob("*") if path.is_file()]
     return results.exists() and results.stat().st_mtime > max(path.stat().st_mtime for path in sources)

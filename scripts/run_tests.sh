@@ -95,27 +95,23 @@ build_one() {
   dir="$out/$key"
   mkdir -p "$dir"
   # Test code takes little of the run time, but gcc takes minutes to optimize the large
-  # coroutines that Verilator makes of initial blocks. Files that hold mostly initial-block code,
-  # and any file over 8 MB, are compiled without optimization first. The rest takes
-  # the flags of build_flags(). The makes take their slots from the jobserver of the make
-  # that runs this.
+  # coroutines that Verilator makes of it. scripts/model_bundles.py names the files that hold
+  # only test code, and any file over 8 MB, which are compiled without optimization first, and
+  # it bundles the small files. The rest takes the flags of build_flags(). The makes take
+  # their slots from the jobserver of the make that runs this.
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
     $coverage_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
-    test_objects=$(for file in $(ls "$dir"/*.cpp | grep -v __Slow); do
-      if [ "$(stat -c %s "$file")" -gt 8388608 ] || awk '
-        /^[A-Za-z].*\(.*\{$/ { initial = /eval_initial/ }
-        { total++; in_initial += initial }
-        END { exit !(in_initial * 4 >= total * 3) }' "$file"; then
-        basename "$file" .cpp
-      fi
-    done | sed 's/$/.o/') &&
-    make -s -C "$dir" -f "V$tb.mk" "V${tb}__pch.h.slow.gch" >>"$dir/build.log" 2>&1 &&
+    groups=$(scripts/model_bundles.py "$dir" "V$tb" 2>>"$dir/build.log") &&
+    classes=("VM_CLASSES_FAST=$(sed -n 1p <<<"$groups")" "VM_CLASSES_SLOW=$(sed -n 2p <<<"$groups")") &&
+    test_objects=$(sed -n 3p <<<"$groups") &&
+    make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" "V${tb}__pch.h.slow.gch" >>"$dir/build.log" 2>&1 &&
     { [ -z "$test_objects" ] ||
-      make -s -C "$dir" -f "V$tb.mk" $test_objects $unoptimized -o "V${tb}__pch.h.fast.gch" \
-        >>"$dir/build.log" 2>&1; } &&
-    make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) \
+      make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" $test_objects $unoptimized \
+        -o "V${tb}__pch.h.fast.gch" >>"$dir/build.log" 2>&1; } &&
+    make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" \
+      $(for object in $test_objects; do echo "-o $object"; done) \
       $(build_flags "$tb" "$opts") sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
     # CPU time of the compile, for the run-time budget
