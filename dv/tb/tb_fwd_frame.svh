@@ -718,6 +718,7 @@
       longint values[2][16];
       bit [31:0] status;
       string names[9];
+      string name;
       names = '{"none", "header beat", "closing word", "word ahead of a skip set",
                 "word behind a skip set", "quarter of a skip set", "header lane word",
                 "beats 2, 3 and 0", "lost word"};
@@ -746,13 +747,15 @@
                  $realtime, names[kinds[k]], port_name(port), bad,
                  frame_corrected[port] - corrected_before);
 
-        // the first bad flit is logged, with its header as the check that failed saw it
+        // The first bad flit is logged, with its header as the check that failed saw it. The
+        // name goes through a variable. Passed straight from the array to this coroutine call,
+        // its string temporary made the run abort in free() as the call returned (gcc 12).
+        name = names[kinds[k]];
         if (bad > 0) begin
           nak_events++;
-          check_log(names[kinds[k]], log_word(port, frame_first_code[port]),
-                    frame_first_header[port]);
+          check_log(name, log_word(port, frame_first_code[port]), frame_first_header[port]);
         end else begin
-          check_log(names[kinds[k]], 32'd0, 32'd0);
+          check_log(name, 32'd0, 32'd0);
         end
 
         // A skip set is still recognised on 12 of 16 lanes (6 of 8), and a lane word holds two
