@@ -71,9 +71,11 @@ done
 
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
-# So is the one-run tb_fwd build with NUM_STACKS=1. The other tb_fwd parameter builds
-# stay at -O1, since their three to five runs take as much extra time as the 150 to 200
-# CPU-s saved on the compile, or more.
+# So are the one-run tb_fwd build with NUM_STACKS=1 and the one-run tb_csr parameter
+# builds. The other tb_fwd parameter builds stay at -O1, since their three to five runs take
+# as much extra time as the 150 to 200 CPU-s saved on the compile, or more. So does the
+# default tb_csr build, whose lane_saturation run takes 100 CPU-s at -O0 and 13 at -O1, for
+# 20 CPU-s more on the compile.
 # Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
 # took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
 # Files compiled without optimization take the precompiled header of the slow files, which
@@ -82,8 +84,8 @@ done
 unoptimized='OPT_FAST=-O0 VK_PCH_I_FAST=$(VK_PCH_I_SLOW)'
 build_flags() {
   case "$1 $2" in
-    "tb_csr "* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | "tb_trn "* | \
-      "tb_wrappers "* | "tb_fwd "*"-GNUM_STACKS=1 "*)
+    "tb_csr "*-G* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | \
+      "tb_trn "* | "tb_wrappers "* | "tb_fwd "*"-GNUM_STACKS=1 "*)
       echo "$unoptimized -o V${1}__pch.h.fast.gch" ;;
     *) echo "OPT_FAST=-O1" ;;
   esac
