@@ -19,6 +19,10 @@ if [ "$coverage" = 1 ]; then
   coverage_opts="--coverage-line --coverage-user $out/coverage.vlt"
 fi
 
+# Verilator inlines both mrt_sfb of mrt_top into the testbench, which doubles their code and
+# took 60 CPU-s more per tb_fwd build at -O1, so they stay one class in the builds of mrt_top.
+printf '`verilator_config\nno_inline -module "mrt_sfb"\n' >"$out/mrt_top.vlt"
+
 # Every compile goes through ccache, so that the Verilator runtime and the files a mutant
 # build shares with its unit build are compiled once per cache. The cache lies in the
 # build folder, and a missing ccache fails the build rather than leaving it slow.
@@ -96,6 +100,8 @@ build_one() {
   IFS='|' read -r tb key opts <<<"$1"
   dir="$out/$key"
   mkdir -p "$dir"
+  model_opts=""
+  case $tb in tb_fwd | tb_top) model_opts="$out/mrt_top.vlt" ;; esac
   # Test code takes little of the run time, but gcc takes minutes to optimize the large
   # coroutines that Verilator makes of it. scripts/model_bundles.py names the files that hold
   # only test code, and any file over 8 MB, which are compiled without optimization first, and
@@ -104,7 +110,7 @@ build_one() {
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
-    $coverage_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
+    $coverage_opts $model_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
     groups=$(scripts/model_bundles.py "$dir" "V$tb" 2>>"$dir/build.log") &&
     classes=("VM_CLASSES_FAST=$(sed -n 1p <<<"$groups")" "VM_CLASSES_SLOW=$(sed -n 2p <<<"$groups")") &&
     test_objects=$(sed -n 3p <<<"$groups") &&
