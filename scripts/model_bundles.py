@@ -30,7 +30,7 @@ def is_test_code(path):
 
     A file with any other function stays optimized, because Verilator can put a function that
     runs at every time step (eval_sample) beside the test code. At -O0 it made the tb_fwd runs
-    a third slower.
+    take about 60 % longer.
     """
     functions = 0
     with open(path, errors="replace") as source:

@@ -76,7 +76,13 @@ it). The cache is kept in build/ccache (`CACHE_DIR` moves it), so the Verilator
 runtime is compiled once, and a mutant build of `make mutants` compiles again
 only the files that its fault changes. The unit testbenches with short runs
 and the one-run tb_fwd build with `NUM_STACKS=1` are compiled without
-optimization, the other builds at -O1.
+optimization, the other builds at -O1. `scripts/model_bundles.py` compiles the
+small files of a model together, because every compile loads a precompiled
+header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
+files that hold nothing but test code (initial blocks and the methods of the
+`*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
+so that it ends within two hours on 2 cores. doc/known_issues.rst has the last
+figures.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
