@@ -19,6 +19,10 @@ if [ "$coverage" = 1 ]; then
   coverage_opts="--coverage-line --coverage-user $out/coverage.vlt"
 fi
 
+# Verilator inlines both mrt_sfb of mrt_top into the testbench, which doubles their code and
+# took 60 CPU-s more per tb_fwd build at -O1, so they stay one class in the builds of mrt_top.
+printf '`verilator_config\nno_inline -module "mrt_sfb"\n' >"$out/mrt_top.vlt"
+
 # Every compile goes through ccache, so that the Verilator runtime and the files a mutant
 # build shares with its unit build are compiled once per cache. The cache lies in the
 # build folder, and a missing ccache fails the build rather than leaving it slow.
@@ -71,9 +75,11 @@ done
 
 # Unit testbenches whose runs take seconds are compiled without optimization. A tb_sfb
 # build takes 70 CPU-s instead of 180 that way, and its runs about four times as long.
-# So is the one-run tb_fwd build with NUM_STACKS=1. The other tb_fwd parameter builds
-# stay at -O1, since their three to five runs take as much extra time as the 150 to 200
-# CPU-s saved on the compile, or more.
+# So are the one-run tb_fwd build with NUM_STACKS=1 and the one-run tb_csr parameter
+# builds. The other tb_fwd parameter builds stay at -O1, since their three to five runs take
+# as much extra time as the 150 to 200 CPU-s saved on the compile, or more. So does the
+# default tb_csr build, whose lane_saturation run takes 100 CPU-s at -O0 and 13 at -O1, for
+# 20 CPU-s more on the compile.
 # Every other build takes -O1 in place of Verilator's -Os, because with coverage points gcc
 # took over ten minutes on one 1.2 MB file of tb_fwd at -Os and 9 s at -O1.
 # Files compiled without optimization take the precompiled header of the slow files, which
@@ -82,8 +88,8 @@ done
 unoptimized='OPT_FAST=-O0 VK_PCH_I_FAST=$(VK_PCH_I_SLOW)'
 build_flags() {
   case "$1 $2" in
-    "tb_csr "* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | "tb_trn "* | \
-      "tb_wrappers "* | "tb_fwd "*"-GNUM_STACKS=1 "*)
+    "tb_csr "*-G* | "tb_lane "* | "tb_lpc "* | "tb_lrx "* | "tb_sb "* | "tb_sfb "* | \
+      "tb_trn "* | "tb_wrappers "* | "tb_fwd "*"-GNUM_STACKS=1 "*)
       echo "$unoptimized -o V${1}__pch.h.fast.gch" ;;
     *) echo "OPT_FAST=-O1" ;;
   esac
@@ -94,28 +100,26 @@ build_one() {
   IFS='|' read -r tb key opts <<<"$1"
   dir="$out/$key"
   mkdir -p "$dir"
+  model_opts=""
+  case $tb in tb_fwd | tb_top) model_opts="$out/mrt_top.vlt" ;; esac
   # Test code takes little of the run time, but gcc takes minutes to optimize the large
-  # coroutines that Verilator makes of initial blocks. Files that hold mostly initial-block code,
-  # and any file over 8 MB, are compiled without optimization first. The rest takes
-  # the flags of build_flags(). The makes take their slots from the jobserver of the make
-  # that runs this.
+  # coroutines that Verilator makes of it. scripts/model_bundles.py names the files that hold
+  # only test code, and any file over 8 MB, which are compiled without optimization first, and
+  # it bundles the small files. The rest takes the flags of build_flags(). The makes take
+  # their slots from the jobserver of the make that runs this.
   # shellcheck disable=SC2086
   if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module "$tb" \
-    $coverage_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
-    test_objects=$(for file in $(ls "$dir"/*.cpp | grep -v __Slow); do
-      if [ "$(stat -c %s "$file")" -gt 8388608 ] || awk '
-        /^[A-Za-z].*\(.*\{$/ { initial = /eval_initial/ }
-        { total++; in_initial += initial }
-        END { exit !(in_initial * 4 >= total * 3) }' "$file"; then
-        basename "$file" .cpp
-      fi
-    done | sed 's/$/.o/') &&
-    make -s -C "$dir" -f "V$tb.mk" "V${tb}__pch.h.slow.gch" >>"$dir/build.log" 2>&1 &&
+    $coverage_opts $model_opts -f "dv/tb/$tb.f" $opts --Mdir "$dir" -o sim >"$dir/build.log" 2>&1 &&
+    groups=$(scripts/model_bundles.py "$dir" "V$tb" 2>>"$dir/build.log") &&
+    classes=("VM_CLASSES_FAST=$(sed -n 1p <<<"$groups")" "VM_CLASSES_SLOW=$(sed -n 2p <<<"$groups")") &&
+    test_objects=$(sed -n 3p <<<"$groups") &&
+    make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" "V${tb}__pch.h.slow.gch" >>"$dir/build.log" 2>&1 &&
     { [ -z "$test_objects" ] ||
-      make -s -C "$dir" -f "V$tb.mk" $test_objects $unoptimized -o "V${tb}__pch.h.fast.gch" \
-        >>"$dir/build.log" 2>&1; } &&
-    make -s -C "$dir" -f "V$tb.mk" $(for object in $test_objects; do echo "-o $object"; done) \
+      make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" $test_objects $unoptimized \
+        -o "V${tb}__pch.h.fast.gch" >>"$dir/build.log" 2>&1; } &&
+    make -s -C "$dir" -f "V$tb.mk" "${classes[@]}" \
+      $(for object in $test_objects; do echo "-o $object"; done) \
       $(build_flags "$tb" "$opts") sim >>"$dir/build.log" 2>&1; then
     echo "built $key"
     # CPU time of the compile, for the run-time budget
