@@ -21,18 +21,19 @@ Release 1.0 misses two targets. At 8 lanes clean flits take up to 27 cycles
 against the limit of 24, at every elastic buffer depth (make test, tb_fwd
 land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8,
 latency_eb16_width8 and fix_latency_width8, listed as known failing). The
-layout is not complete for every unit. make pnr has routed mrt_sb, mrt_lpc
-and mrt_trn and taken mrt_rply, mrt_fdec, mrt_ftx and mrt_sfb to global
-route, and mrt_txs, mrt_rxeb, mrt_csr, mrt_lrx and mrt_rxln have no layout.
-doc/known_issues.rst gives the reasons for both and lists every other known
-weakness and failing test.
+layout is not complete. make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
+mrt_txs with no DRC violation and no negative slack, and taken mrt_rply,
+mrt_fdec, mrt_ftx and mrt_sfb to global route, and mrt_rxeb, mrt_csr,
+mrt_lrx and mrt_rxln have no layout. The transmit path also departs from
+three same-cycle rules of the specification (a NAK does not take back a
+first beat already inside mrt_ftx at 16 lanes, the first replay read can
+come in t + 4, and an ACK in the cycle of a replay read does not stop it),
+with delivery and the replay bound unaffected. tb_txs ack_at_read16 and
+ack_at_read8 are listed as known failing for the last. doc/known_issues.rst
+gives the reasons and lists every other known weakness and failing test,
+none of them a data corruption or a hang.
 
-The release forwards the flits of up to four protocol stacks between two
-ports of 16 data lanes and 2 spares, with degrade to 8 lanes, an elastic
-buffer of 4, 8 or 16 beats per port, correction of up to two symbol errors
-per codeword in the retimer, go-back-N replay on each hop, training and
-retrain of one hop with state kept, low-power idle across both ports, and
-register access over APB4 and both sidebands. At 16 lanes every latency,
+Everything under Features is in the release. At 16 lanes every latency,
 replay and throughput figure of Measured results meets its limit.
 
 ## Features
