@@ -80,14 +80,14 @@ failing.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb, mrt_lpc, mrt_trn and mrt_txs have been routed, and mrt_rply,
-       mrt_fdec and mrt_ftx taken to global route. The release asks for
+       mrt_fdec, mrt_ftx and mrt_rxeb taken to global route. The release asks for
        every net routed with no DRC violation, which is therefore missed.
        The detailed route of mrt_ftx was stopped after 2 hours 20 minutes on
        a loaded machine with 7,048 violations left in its first pass. The
        first detailed route of mrt_txs was killed when the machine ran out of
        memory beside a gate-level build (9.8 GB for the router), and the
        second, from the same global route, ended with no violation after 44
-       minutes. mrt_rxeb, mrt_csr, mrt_lrx and mrt_rxln have no layout. The
+       minutes. mrt_csr, mrt_lrx and mrt_rxln have no layout. The
        whole design is timed only after floorplan (make synth), with ideal
        clocks and no wire parasitics.
        mrt_sfb first stopped at the clock tree step, where hold repair ran
@@ -171,8 +171,10 @@ failing.
        select gave 809 ps at EB_DEPTH 4 and 879 ps at 16 on the deletion
        path, against 876 ps left after setup. make synth at the default
        EB_DEPTH of 8 timed the storage path at 751 ps after floorplan,
-       without wires, with the tag in the select, and has not been run
-       since. make pnr has not laid out mrt_rxeb. The false paths of the
+       without wires, with the tag in the select. At global route of make
+       pnr (present RTL, EB_DEPTH 8, parasitics estimated from the route)
+       the pointer path meets its bound with +134 ps, and no storage path is
+       among the worst of the unit. mrt_rxeb has not been routed. The false paths of the
        other crossings match cells by name (sync_first, cdc_src_data_q) and
        asynchronous reset pins by RESET*, which suits the ASAP7 flops only.
        A deletion right after a deletion, where the early tag is picked by a
