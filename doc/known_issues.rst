@@ -173,8 +173,9 @@ failing.
        EB_DEPTH of 8 timed the storage path at 751 ps after floorplan,
        without wires, with the tag in the select. At global route of make
        pnr (present RTL, EB_DEPTH 8, parasitics estimated from the route)
-       the pointer path meets its bound with +134 ps, and no storage path is
-       among the worst of the unit. mrt_rxeb has not been routed. The false paths of the
+       the pointer path meets its bound with +134 ps, and the three worst
+       paths under a bound are all pointer paths, so every storage path has
+       more. mrt_rxeb has not been routed. The false paths of the
        other crossings match cells by name (sync_first, cdc_src_data_q) and
        asynchronous reset pins by RESET*, which suits the ASAP7 flops only.
        A deletion right after a deletion, where the early tag is picked by a
