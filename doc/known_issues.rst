@@ -80,14 +80,14 @@ failing.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb, mrt_lpc, mrt_trn and mrt_txs have been routed, and mrt_rply,
-       mrt_fdec, mrt_ftx and mrt_rxeb taken to global route. The release asks for
+       mrt_fdec, mrt_ftx, mrt_rxeb and mrt_csr taken to global route. The release asks for
        every net routed with no DRC violation, which is therefore missed.
        The detailed route of mrt_ftx was stopped after 2 hours 20 minutes on
        a loaded machine with 7,048 violations left in its first pass. The
        first detailed route of mrt_txs was killed when the machine ran out of
        memory beside a gate-level build (9.8 GB for the router), and the
        second, from the same global route, ended with no violation after 44
-       minutes. mrt_csr, mrt_lrx and mrt_rxln have no layout. The
+       minutes. mrt_lrx and mrt_rxln have no layout. The
        whole design is timed only after floorplan (make synth), with ideal
        clocks and no wire parasitics.
        mrt_sfb first stopped at the clock tree step, where hold repair ran
