@@ -325,65 +325,6 @@ failing.
        such a NOP a gap, so the test now clears the log once the last
        retrain before the link down has settled, and the run passes with
        the seed of its name.
-   * - CI run time over the CPU budget
-     - The last whole .ci/run, on a clean clone with an empty HOME, on 8
-       cores beside a synthesis and a layout run (load average about 10),
-       took 2,734 s and 10,816 CPU-s, over the half hour on 8 cores and over
-       the 10,000 CPU-s a 2-core machine needs to finish within 120 minutes
-       with margin. Per target: make lint 31 s (122 CPU-s), make test 2,069 s
-       (8,318 CPU-s, 445 runs passed and 6 known failing, in 37 builds), make
-       elab 37 s (156), make coverage 6 s (6), make formal 455 s (1,643, 20
-       of 20 tasks) and make mutants 135 s (571, 30 killed).
-
-       Since that run only the way make test builds has changed. Verilator
-       inlines a module task at every call but emits a class method once, so
-       the tests of tb_fwd, the checks its monitors make of every flit, its
-       RS decoder and the APB accesses of the harness are now static methods
-       of classes. The initial-block coroutines of up to 192,000 lines are
-       gone, and the tb_fwd model is 37 MB of C++ instead of 70 MB. The two
-       mrt_sfb of mrt_top stay one class in the tb_fwd and tb_top builds. A
-       file is compiled at -O0 only if it holds nothing but test code.
-       Before, the sampling function of the assertions (eval_sample) shared
-       a file with test code and ran at -O0 in most builds, which made the
-       tb_fwd runs take about 60 % longer and the tb_top runs about 40 %.
-       scripts/model_bundles.py compiles the small files of a model
-       together, because every compile loads a precompiled header of up to
-       100 MB. The default tb_csr build is compiled at -O1, which takes its
-       lane_saturation run from 99 to 13 CPU-s. Sharing builds between
-       parameter sets was not possible, because every parameter of the
-       builds is an RTL parameter.
-
-       The builds below were measured with scripts/run_tests.sh one at a
-       time, with JOBS=2 and an empty cache but for the Verilator runtime,
-       on the shared machine at a load average of 3 to 18.
-
-       ===================================================  ======  ======
-       Build                                                CPU-s   CPU-s
-                                                            before  after
-       ===================================================  ======  ======
-       tb_fwd default                                          585     307
-       tb_fwd EB_DEPTH=4                                       530     327
-       tb_fwd RPLY_DEPTH=128 EB_DEPTH=16                       574     308
-       tb_fwd NUM_STACKS=2 SFB_DEPTH=16 RPLY_DEPTH=32          544     299
-       tb_fwd NUM_STACKS=1 SFB_DEPTH=16 RPLY_DEPTH=32, -O0     365     209
-       tb_top default                                          265     258
-       tb_top EB_DEPTH=4                                       271     248
-       default builds of the other testbenches but tb_lpc      566     502
-       ===================================================  ======  ======
-
-       The tb_fwd runs flow, errors, land_phase_skew0, fix_latency,
-       lp_wake_a, link_down, retrain_ctrl and proto_errors took 193 CPU-s
-       before and 109 after, and they print the same lines. So do 57 more
-       tb_fwd runs and 7 tb_top runs. Every run of the tb_fwd and tb_top
-       builds ends as it did before, and the 85 runs of the default tb_fwd
-       build took 1,061 CPU-s (1,864 in the last whole run).
-
-       From these figures the whole .ci/run comes to about 8,400 CPU-s, of
-       which make test is about 5,850. That is about 25 minutes on 8 idle
-       cores, about 35 minutes under the load of the last run and about 75
-       minutes on 2 cores. These are estimates until the next whole
-       .ci/run. A shorter replay_phase_width8 (row on the replay bound) is
-       not counted in them.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes

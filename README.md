@@ -102,8 +102,11 @@ small files of a model together, because every compile loads a precompiled
 header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
-so that it ends within two hours on 2 cores. doc/known_issues.rst has the last
-figures.
+so that it ends within two hours on 2 cores. Its last run, on a clean clone
+with an empty HOME on 8 cores beside a layout run, took 1,479 s and 7,977
+CPU-s: make lint 22 s (108 CPU-s), make test 890 s (5,627), make elab 38 s
+(148), make coverage 8 s (8), make formal 406 s (1,566) and make mutants
+116 s (520).
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -151,9 +154,11 @@ limits for 16 lanes, and the testbench applies the same limits at 8 lanes.
 
 The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
-needs `LONG=1` as well. Rows with "no" in the last column have not been run
-again on the present RTL, so their figures are those of an earlier version of
-it. The others come from runs of the present RTL.
+needs `LONG=1` as well. The make test figures are those of the last
+`.ci/run`, on the present RTL. The make test-long runs were made on the RTL
+just before the flop-driven deletion select of mrt_rxeb, which tb_rxeb shows
+to give the same port values in every cycle, and are marked "no" in the last
+column.
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
 |---|---|---|---|---|---|
@@ -173,10 +178,10 @@ it. The others come from runs of the present RTL.
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header | make test | yes |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a | make test | yes |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 | make test | yes |
-| Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_plus_long | make test-long | yes |
-| Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | yes |
-| Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | yes |
-| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs) | tb_fwd/errors_long | make test-long | yes |
+| Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_plus_long | make test-long | no |
+| Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | no |
+| Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | no |
+| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs) | tb_fwd/errors_long | make test-long | no |
 | Replay after a NAK at the ports, 8 lanes | 32 | 24 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 8 lanes | 32 | 27 | tb_fwd/replay_phase_width8 | make test | yes |
@@ -185,8 +190,8 @@ it. The others come from runs of the present RTL.
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held, no flag in 36 runs | tb_rxeb/d*_ppm*_int256, d*_ppm*_int1024 | make test | yes |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
-| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.1 % of branches | every make test run | make test, then make coverage | no |
-| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | no |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
+| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | yes |
 
 `make model` passes six runs: the protocol models in four configurations,
 the transmit pipeline model, and a trace check that replays random traces of
