@@ -192,6 +192,9 @@ column.
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | yes |
+| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 5 units at global route, 2 not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
 
 `make model` passes six runs: the protocol models in four configurations,
 the transmit pipeline model, and a trace check that replays random traces of
@@ -214,7 +217,8 @@ summary, and the steps are those at which each cover was reached. The four
 mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
-in the pause tasks.
+in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in 406 s and
+1,566 CPU-s, on 8 cores beside a layout run.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
