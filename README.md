@@ -194,7 +194,7 @@ column.
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 5 units at global route, 2 not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 6 units at global route, 2 not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
 
 `make model` passes six runs: the protocol models in four configurations,
 the transmit pipeline model, and a trace check that replays random traces of
