@@ -80,14 +80,17 @@ failing.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb, mrt_lpc, mrt_trn and mrt_txs have been routed, and mrt_rply,
-       mrt_fdec, mrt_ftx, mrt_rxeb and mrt_csr taken to global route. The release asks for
+       mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr and mrt_lrx taken to global
+       route. The release asks for
        every net routed with no DRC violation, which is therefore missed.
        The detailed route of mrt_ftx was stopped after 2 hours 20 minutes on
        a loaded machine with 7,048 violations left in its first pass. The
        first detailed route of mrt_txs was killed when the machine ran out of
        memory beside a gate-level build (9.8 GB for the router), and the
        second, from the same global route, ended with no violation after 44
-       minutes. mrt_lrx and mrt_rxln have no layout. The
+       minutes. mrt_rxln has no layout, so its 8-lane write into mrt_rxeb,
+       one XOR and two 2:1 muxes after flops with no output register, is
+       timed only in make synth. The
        whole design is timed only after floorplan (make synth), with ideal
        clocks and no wire parasitics.
        mrt_sfb first stopped at the clock tree step, where hold repair ran

@@ -23,8 +23,8 @@ land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8,
 latency_eb16_width8 and fix_latency_width8, listed as known failing). The
 layout is not complete. make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
 mrt_txs with no DRC violation and no negative slack, and taken mrt_rply,
-mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr and mrt_sfb to global route, and
-mrt_lrx and mrt_rxln have no layout. The transmit path also departs from
+mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr, mrt_lrx and mrt_sfb to global
+route, and mrt_rxln has no layout. The transmit path also departs from
 three same-cycle rules of the specification (a NAK does not take back a
 first beat already inside mrt_ftx at 16 lanes, the first replay read can
 come in t + 4, and an ACK in the cycle of a replay read does not stop it),
@@ -194,7 +194,7 @@ column.
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 6 units at global route, 2 not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 7 units at global route, mrt_rxln not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
 
 `make model` passes six runs: the protocol models in four configurations,
 the transmit pipeline model, and a trace check that replays random traces of
@@ -447,8 +447,8 @@ taken to global route only, to fit the session, although its entry in
 syn/pnr_blocks.txt asks for routing. Its worst setup slack, +134 ps, is on
 the 300 ps bound of the gray write pointer into its first synchronizer stage,
 and its worst path timed against the clk period, from the read pointer to the
-read data register, has +395 ps. mrt_csr was taken to global route in the
-same way. mrt_lrx and mrt_rxln have not been laid out yet.
+read data register, has +395 ps. mrt_csr and mrt_lrx were taken to global
+route in the same way. mrt_rxln has not been laid out yet.
 
 | Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
 |---|---|---|---|---|---|---|---|---|---|
@@ -461,6 +461,7 @@ same way. mrt_lrx and mrt_rxln have not been laid out yet.
 | mrt_txs | routed | 24,828 | 3,884 | 41 % | +94 | 0 | +32 | 0 | 36 min to global route, 51 min from there |
 | mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | 23 min |
 | mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | 22 min |
+| mrt_lrx | global route | 23,596 | 3,138 | 40 % | +105 | 0 | +33 | not routed | 16 min |
 | mrt_sfb | global route | 66,489 (8 macros) | 25,445 | 43 % | +2 | 0 | +15 | not routed | about 2 h 30 min in three pieces |
 
 Utilization counts the standard cells and macros without tap cells against
