@@ -42,8 +42,8 @@ def is_test_code(path):
     return functions > 0
 
 
-def bundle(model, prefix, kind, names, out_names):
-    """Pack the small files of one kind into bundles, in their order."""
+def bundle(model, prefix, kind, names):
+    """Pack the small files of one kind into bundles, in their order, and name them."""
     suffix = "__Slow" if kind == "slow" else ""
     groups = []
     current = []
@@ -66,7 +66,6 @@ def bundle(model, prefix, kind, names, out_names):
     made = 0
     for group in groups:
         if len(group) == 1:
-            out_names.append(group[0])
             bundles.append(group[0])
             continue
         name = f"{prefix}__Bundle_{kind}_{made}{suffix}"
@@ -77,7 +76,6 @@ def bundle(model, prefix, kind, names, out_names):
         # rewrite only a changed bundle, so that make and ccache see the others unchanged
         if not path.exists() or path.read_text() != text:
             path.write_text(text)
-        out_names.append(name)
         bundles.append(name)
     return bundles
 
@@ -103,11 +101,9 @@ def main():
 
     # The optimized objects go first in the archive, so that the linker takes their copies of
     # inline functions that a file has not inlined, not the copies compiled at -O0.
-    fast_out = []
-    slow_out = []
-    bundle(args.model, args.prefix, "fast", optimized, fast_out)
-    test_objects = bundle(args.model, args.prefix, "test", test, fast_out)
-    bundle(args.model, args.prefix, "slow", slow, slow_out)
+    test_objects = bundle(args.model, args.prefix, "test", test)
+    fast_out = bundle(args.model, args.prefix, "fast", optimized) + test_objects
+    slow_out = bundle(args.model, args.prefix, "slow", slow)
 
     # VM_CLASSES_FAST and VM_CLASSES_SLOW for the model's make file, then the test objects
     print(" ".join(fast_out))
