@@ -55,8 +55,8 @@ module tb_fwd #(
   localparam real THROUGHPUT_MIN = 0.97;
   localparam int REPLAY_TIMEOUT_DEFAULT = 1024;
 
-  // over-limit flits listed one by one in a run, the rest only counted
-  localparam int LATENCY_LISTED = 4;
+  // over-limit flits listed one by one in a run, over all latency checks, the rest only counted
+  localparam int LATENCY_LISTED = 10;
 
   // ------------------------------------------------------------------------------------------
   // device, neighbors, channels, clocks and APB
@@ -136,6 +136,19 @@ module tb_fwd #(
       errors++;
       $display("FAIL tb_fwd %s: %s at %0t", test, what, $realtime);
     end
+  endfunction
+
+  int latency_failures = 0;
+
+  function automatic void latency_fail(input string what);
+    latency_failures++;
+    if (latency_failures <= LATENCY_LISTED) check(1'b0, what);
+  endfunction
+
+  function automatic string latency_listed(input int over);
+    return $sformatf(
+        "%0d flits over their latency limit (%0d latency failures in the run, the first %0d listed above)",
+        over, latency_failures, (latency_failures < LATENCY_LISTED) ? latency_failures : LATENCY_LISTED);
   endfunction
 
   // counters are cleared on read, so the tests read them once at the end
@@ -340,16 +353,9 @@ module tb_fwd #(
       lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
       if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
         lat_over++;
-        if (lat_over <= LATENCY_LISTED)
-          check(1'b0, $sformatf(
-                "forwarding latency %0d cycles %0s port %s (limit %0d)",
-                latency,
-                (kind == 0) ? "to" : "with a skip set to",
-                port_name(
-                    port
-                ),
-                (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
-                ));
+        latency_fail($sformatf("forwarding latency %0d cycles %0s port %s (limit %0d)", latency,
+                               (kind == 0) ? "to" : "with a skip set to", port_name(port),
+                               (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP));
       end
     endfunction
 
@@ -415,9 +421,7 @@ module tb_fwd #(
               "clean flits met only %0d of 4 slot phases", popcount18({14'd0, phases})));
     end
     if (check_latency)
-      check(lat_over == 0, $sformatf(
-            "%0d flits over their latency limit, the first %0d listed above", lat_over,
-            (lat_over < LATENCY_LISTED) ? lat_over : LATENCY_LISTED));
+      check(lat_over == 0, latency_listed(lat_over));
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -728,9 +732,7 @@ module tb_fwd #(
       wait_delivered(flits);
       drain();
       report_land_latency();
-      check(land_over == 0, $sformatf(
-            "%0d flits over their limit by slot phase, the first %0d listed above", land_over,
-            (land_over < LATENCY_LISTED) ? land_over : LATENCY_LISTED));
+      check(land_over == 0, {"by slot phase, ", latency_listed(land_over)});
       check(lat_count[0] > flits / 2, "too few clean flits measured");
     endtask
 
@@ -981,6 +983,7 @@ module tb_fwd #(
 
     // figures
     report_latency();
+    report_phase_worst();
     for (int p = 0; p < 2; p++)
     if (replay_checked[p] > 0)
       $display(

@@ -337,13 +337,13 @@
       if (latency > fix_worst[kind]) fix_worst[kind] = latency;
       fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
       if (!fix_check_latency) return;
+      phase_note(port, kind, phase, latency);
       if (latency <= ((kind >= LAT_CORRECTED) ? LATENCY_CORRECTED :
                       (kind == 1) ? LATENCY_SKIP : LATENCY_CLEAN))
         return;
       fix_over++;
-      if (fix_over > LATENCY_LISTED) return;
       if (kind >= LAT_CORRECTED)
-        check(1'b0, $sformatf(
+        latency_fail($sformatf(
               "%0s flit (stack %0d) forwarded to port %s after %0d cycles (limit %0d), %0d cycles after the corrected flit arrived%0s%0s",
               (kind == LAT_CORRECTED) ? "corrected" : "waiting", rec.flit[3:2], port_name(port),
               latency, LATENCY_CORRECTED,
@@ -351,12 +351,12 @@
               (arrive_class == 1) ? ", skip set on receive" : "",
               (interval_skip[2+port] >= arrive) ? ", skip set on transmit" : ""));
       else if (kind == 0)
-        check(1'b0, $sformatf(
+        latency_fail($sformatf(
               "clean flit forwarded to port %s after %0d cycles (limit %0d)%0s", port_name(port),
               latency, LATENCY_CLEAN, after_backlog ? $sformatf(
               ", arrived %0d cycles after the backlog behind a correction left", gap) : ""));
       else
-        check(1'b0, $sformatf(
+        latency_fail($sformatf(
               "flit meeting a skip set forwarded to port %s after %0d cycles (limit %0d)%0s",
               port_name(port), latency, LATENCY_SKIP, after_backlog ? $sformatf(
               ", arrived %0d cycles after the backlog behind a correction left", gap) : ""));
@@ -597,9 +597,7 @@
                 "%s flits met only %0d of 4 slot phases", names[k], popcount18({14'd0, phases})));
       end
       if (fix_check_latency)
-        check(fix_over == 0, $sformatf(
-              "%0d flits over their latency limit, the first %0d listed above", fix_over,
-              (fix_over < LATENCY_LISTED) ? fix_over : LATENCY_LISTED));
+        check(fix_over == 0, {"correction path, ", latency_listed(fix_over)});
     endfunction
 
     // one flit from a neighbor with these errors, then wait leaves it has gone

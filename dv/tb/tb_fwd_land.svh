@@ -172,28 +172,27 @@
       if (kind == LAND_FIXED) return;
       if (interval_skip[port] >= arrive) kind = LAND_SKIP;
       latency = cycles_between(arrive, rec.time_first);
+      phase = slot_phase(port, arrive, land_out[port].width);
       if (kind == LAND_SKIP) begin
         if (land_skip_count[port] == 0 || latency < land_skip_min[port]) land_skip_min[port] = latency;
         if (latency > land_skip_max[port]) land_skip_max[port] = latency;
         land_skip_count[port]++;
       end else begin
-        phase = slot_phase(port, arrive, land_out[port].width);
         if (land_count[port][phase] == 0 || latency < land_min[port][phase])
           land_min[port][phase] = latency;
         if (latency > land_max[port][phase]) land_max[port][phase] = latency;
         land_count[port][phase]++;
       end
       if (!land_check_latency) return;
+      phase_note(port, kind, phase, latency);
       if ((kind == LAND_CLEAN && latency > LATENCY_CLEAN) ||
           (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
         land_over++;
-        if (land_over <= LATENCY_LISTED)
-          check(1'b0, $sformatf(
-                "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d)%0s",
-                (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),
-                land_out[port].width, latency,
-                (kind == LAND_SKIP) ? LATENCY_SKIP : LATENCY_CLEAN,
-                (kind == LAND_SKIP) ? "" : $sformatf(", slot phase %0d", phase)));
+        latency_fail($sformatf(
+                     "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d), slot phase %0d",
+                     (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),
+                     land_out[port].width, latency,
+                     (kind == LAND_SKIP) ? LATENCY_SKIP : LATENCY_CLEAN, phase));
       end
     endfunction
   endclass
@@ -258,6 +257,12 @@
       end
     end
     land_over = 0;
+    for (int p = 0; p < 2; p++)
+    for (int k = 0; k < PHASE_CLASSES; k++)
+    for (int phase = 0; phase < LAND_PHASES; phase++) begin
+      phase_flits[p][k][phase] = 0;
+      phase_worst[p][k][phase] = 0;
+    end
     #(1ns);
     for (int lane = 0; lane < 18; lane++) begin
       land_deskew[0].delay[lane] = u_ch_a_rx.delay[lane];
@@ -268,6 +273,46 @@
     if (test.substr(0, 4) == "land_" || test == "latency") land_watch = 1'b1;
     if (test == "land_header") fix_watch = 1'b1;
   end
+
+  // Worst latency of first transmissions by transmit port, class and slot phase, printed at
+  // the end of the latency runs. Classes 0 to 3 are those of the correction tests (clean, skip
+  // set met, corrected, behind a correction), and the landing tests fill the first two.
+  localparam int PHASE_CLASSES = 4;
+  int phase_flits[2][PHASE_CLASSES][LAND_PHASES];
+  int phase_worst[2][PHASE_CLASSES][LAND_PHASES];
+  bit phase_noted = 1'b0;
+
+  function automatic void phase_note(int port, int kind, int phase, int latency);
+    if (phase_flits[port][kind][phase] == 0 || latency > phase_worst[port][kind][phase])
+      phase_worst[port][kind][phase] = latency;
+    phase_flits[port][kind][phase]++;
+    phase_noted = 1'b1;
+  endfunction
+
+  function automatic void report_phase_worst();
+    string names[PHASE_CLASSES];
+    int limits[PHASE_CLASSES];
+    string line;
+    if (!phase_noted) return;
+    names  = '{"clean", "skip set met", "corrected", "behind a correction"};
+    limits = '{LATENCY_CLEAN, LATENCY_SKIP, LATENCY_CORRECTED, LATENCY_CORRECTED};
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < PHASE_CLASSES; k++) begin
+        line = "";
+        for (int phase = 0; phase < LAND_PHASES; phase++)
+        if (phase_flits[p][k][phase] == 0) line = {line, $sformatf(" %0d: none", phase)};
+        else
+          line = {
+            line,
+            $sformatf(
+                " %0d: %0d (%0d flits)", phase, phase_worst[p][k][phase], phase_flits[p][k][phase]
+            )
+          };
+        $display("worst latency to port %s at %0d lanes, %0s (limit %0d), by slot phase:%s",
+                 port_name(p), mon_out[p].width, names[k], limits[k], line);
+      end
+    end
+  endfunction
 
   function automatic bit [3:0] land_phases_met();
     bit [3:0] met = '0;
@@ -526,7 +571,7 @@
       wait_delivered(flits);
       drain();
       report_land_latency();
-      check(land_over == 0, $sformatf("%0d flits over their latency limit", land_over));
+      check(land_over == 0, latency_listed(land_over));
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < LAND_PHASES; k++)
         check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
