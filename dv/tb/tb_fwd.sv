@@ -174,6 +174,7 @@ module tb_fwd #(
           harness_skip_seen[p] = mon_out[p].last_skip_time;
           tx_skip(4 + p, harness_skip_seen[p], mon_out[p].flit_count);
           rply_tx_event(p, harness_skip_seen[p], 1'b1, 1'b0);
+          dup_tx_skip(p, harness_skip_seen[p]);
         end
       end
     end
@@ -258,6 +259,7 @@ module tb_fwd #(
     static function automatic void take_in(int port, tb_port_mon::flit_rec_t rec);
       nak_check_t entry;
       bit good;
+      dup_take_in(port, rec);
       good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
       if (!good) return;
       if (rec.flit[1:0] == TYPE_PAYLOAD) begin
@@ -279,6 +281,7 @@ module tb_fwd #(
       int kind;
       bit [7:0] seq;
       rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
+      dup_take_out(port, rec);
       if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
         out_bad[port]++;
         if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
@@ -980,6 +983,7 @@ module tb_fwd #(
       check(counters[0][CNT_DUPLICATES] >= 127, $sformatf(
             "DUPLICATES of port A %0d", counters[0][CNT_DUPLICATES]));
     if (test == "skip_burst") check(counters[0][CNT_RETRAINS] >= 1, "RETRAINS of port A");
+    if (test == "dup_replay") dup_check_counters(counters);
 
     // figures
     report_latency();

@@ -280,6 +280,16 @@ class tb_nbr_link extends tb_nbr_link_base;
     return unacked() == 0;
   endfunction
 
+  // Send the last count flits again, as after a lost ACK, and return how many go out again.
+  // Only flits not yet acknowledged are still held.
+  function longint go_back(longint count);
+    longint from;
+    from = next_seq - count;
+    if (from < oldest) from = oldest;
+    replay_next = from;
+    return next_seq - from;
+  endfunction
+
   function void add_payloads(int stack, longint count);
     pending[stack] += count;
   endfunction
