@@ -34,7 +34,10 @@ failing.
        22 to 26 cycles in land_phase_width8_skew0 and 23 to 27 in
        land_phase_width8_skew_max against 24, worst at slot phases 0 and 3,
        and fix_latency_width8 has clean flits up to 26. These three runs stay
-       listed as known failing, with the RTL at fault. They took 25 to 32
+       listed as known failing, with the RTL at fault. In
+       land_phase_width8_skew0 the worst clean flit at slot phases 0, 1, 2
+       and 3 takes 25, 24, 24 and 26 cycles at both ports, and 200 of 1,514
+       clean flits are over 24. Clean flits took 25 to 32
        cycles before the two attempts. The rest is bound by the slot: a NOP
        whose first word goes on the wire in the commit cycle must finish, so
        the flit is complete on the wire at best 9 cycles after its commit at

@@ -420,7 +420,20 @@ targets, from the receive word in which a flit's first beat is complete to
 the clk edge at which the first beat of the outgoing flit is on x_tx_data.
 At 8 lanes a beat takes two words, and the testbench dates a flit by the
 second, on receive and on transmit alike. The runs below cover the 8-lane
-latency at the ends of the elastic buffer depth and the replay bound.
+latency at the ends of the elastic buffer depth, the replay bound, and the
+flow of ACKs and credits while a neighbor replays a long run of flits the
+retimer already holds.
+
+The slot phase of a flit is the beat time in which it arrives, counted
+back from the next start of a flit or skip set on the transmit port, so
+phase 3 is the last beat time before a slot starts and phase 0 the first
+one after it. At the end of every latency_*, land_phase_* and fix_latency*
+run the log gives, for each transmit port, the worst latency and the
+number of flits at each of the 4 phases for clean flits, flits meeting a
+skip set, corrected flits and flits behind a correction (a line reads
+``none`` where no flit was measured). Only the first 10 latency failures
+of a run are printed one by one, and each latency check then gives its
+count of flits over the limit.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +463,28 @@ latency at the ends of the elastic buffer depth and the replay bound.
    * - replay_phase_width8
      - The same at 8 lanes, over the 8 cycles of the slot.
      - 32 cycles
+   * - dup_replay_width8
+     - Both hops at 8 lanes and both neighbors saturating. Neighbor A takes
+       the retimer's ACKs 100 slots late, so it holds about 100 flits the
+       retimer has committed, and goes back 48, 64 and 96 flits. CRC errors
+       hit the first 6 flits of the second run, flits 40 to 44 of the third
+       and then 8 new flits. Three more rounds go back twice over 40 to 96
+       flits at random, with 1 to 8 CRC errors at a random place in the second
+       run and on new flits after it. The NAKs also reach A late, so A sends
+       gaps and then replays from the dropped flit. Every flit carries the ACK
+       and a credit count, so the run checks that flits leave each port at
+       most 9 beat times apart (one flit slot, one slot of skip sets while a
+       chosen flit is read and one skip set of the interval). While A sends
+       only duplicates and all of its earlier flits have reached B, no skip
+       set toward B other than one of the skip interval may go out. Neither
+       neighbor may time out, and the retimer may not replay. A receiver of
+       the testbench classifies every flit arriving at the retimer, and the
+       DUPLICATES, CRC_FAIL and NAK_SENT counters of both ports must match it.
+       The reference model checks that nothing is lost, duplicated or
+       reordered. The log also gives the longest run of flits without ACK or
+       credit news and the longest time from a new flit's arrival to the first
+       flit naming it in its ACK, without a limit.
+     - 9 beat times between flits
 
 Proved properties
 -----------------
