@@ -116,20 +116,22 @@ synth:
 	@scripts/synth_table.py --stat $(SYN_REPORTS)/synth_stat.txt --slack $(SYN_REPORTS)/2_mrt_slack.rpt --units syn/pnr_blocks.txt
 
 # Place and route unit by unit, each in its own work folder, to the step
-# named in syn/pnr_blocks.txt. UNITS picks some of them.
+# named in syn/pnr_blocks.txt and with the flow settings of its third column.
+# UNITS picks some of them.
 PNR_CORES ?= 4
-PNR_BLOCKS = $(shell awk '!/^\#/ && NF { print $$1 ":" $$2 }' syn/pnr_blocks.txt 2>/dev/null)
+PNR_BLOCKS = $(shell awk '!/^\#/ && NF { entry = $$1 ":" $$2; for (i = 3; i <= NF && $$i !~ /^\#/; i++) entry = entry ":" $$i; print entry }' syn/pnr_blocks.txt 2>/dev/null)
 
 pnr:
 	@[ -n "$$FLOW_HOME" ] || { echo "FAIL FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(PNR_BLOCKS)" ] || { echo "FAIL no blocks in syn/pnr_blocks.txt"; exit 1; }
 	@failed=""; for entry in $(PNR_BLOCKS); do \
-	  block=$${entry%%:*}; step=$${entry#*:}; \
+	  block=$${entry%%:*}; rest=$${entry#*:}; step=$${rest%%:*}; \
+	  settings=""; [[ $$rest != *:* ]] || settings=$$(tr ':' ' ' <<<"$${rest#*:}"); \
 	  [ -z "$(UNITS)" ] || [[ " $(UNITS) " == *" $$block "* ]] || continue; \
 	  case $$step in route) target=finish ;; grt) target=grt ;; \
 	    *) echo "FAIL $$block: unknown step $$step"; failed="$$failed $$block"; continue ;; esac; \
-	  echo "pnr $$block to $$step"; \
-	  $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$$block DESIGN_NAME=$$block NUM_CORES=$(PNR_CORES) $$target \
+	  echo "pnr $$block to $$step$${settings:+ with $$settings}"; \
+	  $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$$block DESIGN_NAME=$$block NUM_CORES=$(PNR_CORES) $$settings $$target \
 	    || { echo "FAIL pnr $$block"; failed="$$failed $$block"; }; \
 	done; \
 	scripts/pnr_table.py --blocks syn/pnr_blocks.txt --work $(BUILD)/pnr $(UNITS) || failed="$$failed table"; \

@@ -10,6 +10,7 @@ STEPS = {"route": "6", "grt": "5"}
 FIGURE = re.compile(r"^mrt (cells|macros|area|utilization) ([0-9.]+)$")
 SLACK = re.compile(r"^mrt (setup|hold) (WC|BC) (\S+) (-?\d+|none)$")
 TNS = re.compile(r"^mrt (setup|hold)_tns (WC|BC) (-?\d+)$")
+SETTING = re.compile(r"^[A-Z][A-Z0-9_]*=[^\s:]+$")
 DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs:.*|\s*bbox = .*|\s*congestion information:.*|\s*)$")
 
 
@@ -25,10 +26,13 @@ def read_blocks(path, selected):
             fields = line.split("#")[0].split()
             if not fields:
                 continue
-            if len(fields) != 2 or fields[1] not in STEPS:
+            if len(fields) < 2 or fields[1] not in STEPS:
                 fail(f"{path}:{number}: expected a unit and route or grt: {line.strip()}")
+            for setting in fields[2:]:
+                if not SETTING.match(setting):
+                    fail(f"{path}:{number}: expected VAR=value: {setting}")
             if not selected or fields[0] in selected:
-                blocks.append(tuple(fields))
+                blocks.append((fields[0], fields[1]))
     missing = set(selected) - {unit for unit, _ in blocks}
     if missing:
         fail(f"not in {path}: {' '.join(sorted(missing))}")
