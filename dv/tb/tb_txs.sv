@@ -41,8 +41,8 @@ module tb_txs;
   int ack_hold_len = 0;
   int ack_in_replay = 0;
   int ack_in_replay_seen = 0;
-  int min_acked_heads = 0;
-  int acked_heads = 0;
+  int min_acked_reads = 0;
+  bit newest_first = 0;
   int worst_case = 0;
   int worst_rounds = 3;
 
@@ -263,6 +263,9 @@ module tb_txs;
   int copy_due[SFB_DEPTH];
   int shown_at[SFB_DEPTH];
   int free_list[$];
+  int free_soon[$];
+  int read_last_pair[SFB_DEPTH];
+  int acked_last_pair[SFB_DEPTH];
   int stack_q[NS][$];
   int ring_order[$];
   int produced[NS];
@@ -286,6 +289,7 @@ module tb_txs;
   int land_reads = 0;
   int ram_reads = 0;
   int fresh_reads = 0;
+  int acked_reuses = 0;
 
   function automatic logic [FLIT_W-1:0] make_flit(input logic [7:0] stack, input logic [23:0] id);
     logic [FLIT_W-1:0] flit;
@@ -331,8 +335,18 @@ module tb_txs;
   typedef struct {
     int arrive;
     logic [FLIT_W-1:0] flit;
+    bit acked_copy;
   } wire_item_t;
   wire_item_t wire_q[$];
+  bit asm_acked_copy = 0;
+
+  // sequence numbers of replay reads that an ACK of the same cycle covers, until their copy starts
+  logic [7:0] acked_pending[$];
+  int acked_reads = 0;
+  int copies_sent = 0;
+  int copies_dropped = 0;
+  int copies_lost = 0;
+  int copies_taken_back = 0;
 
   // header history, indexed by cycle modulo HIST
   logic [7:0] hist_ack[HIST];
@@ -460,6 +474,9 @@ module tb_txs;
   end
 
   task automatic step_sfb();
+    // an entry freed in one cycle can be allocated from the next
+    while (free_soon.size() > 0) free_list.push_back(free_soon.pop_front());
+
     // pops and pushes
     if (txs_q_pop) begin
       int entry;
@@ -506,7 +523,7 @@ module tb_txs;
       end
       if (entry_state[entry] != ST_RING) fail("free of an entry not in the ring");
       entry_state[entry] = ST_FREE;
-      free_list.push_back(entry);
+      free_soon.push_back(entry);
       if (rply_dropped) dropped_count++;
       // after a flush the acknowledged flits leave first, then the unacknowledged ones as drops
       if (flush_drain) begin
@@ -555,6 +572,7 @@ module tb_txs;
         ram_reads++;
       end
       if (cyc == shown_at[entry]) fresh_reads++;
+      read_last_pair[entry] = cyc + 2;
       last_accept = cyc;
       for (int k = 0; k < 4; k++) begin
         rd_at[(cyc+2+k)%8]   = cyc + 2 + k;
@@ -594,11 +612,18 @@ module tb_txs;
     end
   endtask
 
-  // a kept flit takes a free entry and joins its stack queue, and its RAM copy follows
+  // A kept flit takes a free entry and joins its stack queue, and its RAM copy follows. The sfb
+  // reads pair 1 of a flit two cycles after the read request, and the entry must not be
+  // allocated again up to that cycle. The RAM copy comes later still.
   task automatic commit(input int stack);
     int entry;
     copy_item_t item;
-    entry = free_list.pop_front();
+    entry = newest_first ? free_list.pop_back() : free_list.pop_front();
+    if (cyc <= read_last_pair[entry]) begin
+      fail($sformatf("entry %0d allocated again before its read's last beat pair in cycle %0d",
+                     entry, read_last_pair[entry]));
+    end
+    if (cyc == acked_last_pair[entry] + 1) acked_reuses++;
     flit_mem[entry] = make_flit(8'(stack), 24'(next_id[stack]));
     next_id[stack]++;
     produced[stack]++;
@@ -689,6 +714,7 @@ module tb_txs;
         if (txs_beat_idx == 0) begin
           logic [31:0] hdr;
           hdr = txs_beat_data[31:0];
+          asm_acked_copy = 0;
           note_unit(hdr[1:0] == 2'd1);
           if (hdr[1:0] == 2'd0) begin
             slots_nop++;
@@ -707,6 +733,7 @@ module tb_txs;
               slot_replays++;
             end
             note_payload_start(hdr[11:4]);
+            note_copy_start(hdr[11:4]);
             last_payload = cyc;
           end else begin
             fail("unknown type sent");
@@ -972,8 +999,9 @@ module tb_txs;
         end
       end
     end
-    item.arrive = cyc + 3 + chan_delay;
-    item.flit   = flit;
+    item.arrive     = cyc + 3 + chan_delay;
+    item.flit       = flit;
+    item.acked_copy = asm_acked_copy;
     wire_q.push_back(item);
   endtask
 
@@ -988,11 +1016,16 @@ module tb_txs;
       d = seq_diff(item.flit[11:4], rx_expected);
       if (down != 0) begin
         // lost on the hop
+        if (item.acked_copy) copies_lost++;
       end else if (chance(loss_pct)) begin
+        if (item.acked_copy) copies_lost++;
         if (!rx_nak_state) begin
           rx_nak_state = 1;
           rx_nak_owed  = 1;
         end
+      end else if (item.acked_copy && (item.flit[1:0] != 2'd1 || d < 128)) begin
+        fail($sformatf("copy of acknowledged flit %0d is not a duplicate at the receiver",
+                       item.flit[11:4]));
       end else if (item.flit[1:0] == 2'd0) begin
         if (d == 0) begin
           rx_nak_state = 0;
@@ -1009,8 +1042,11 @@ module tb_txs;
         int id;
         s  = int'(item.flit[3:2]);
         id = int'(item.flit[55:32]);
-        if (id != rx_last_id[s] + 1)
+        if (id <= rx_last_id[s]) begin
+          fail($sformatf("stack %0d flit %0d delivered twice", s, id));
+        end else if (id != rx_last_id[s] + 1) begin
           fail($sformatf("stack %0d order: %0d after %0d", s, id, rx_last_id[s]));
+        end
         rx_last_id[s] = id;
         rx_occupancy[s]++;
         if (rx_occupancy[s] > rx_cap) fail($sformatf("stack %0d received without credit", s));
@@ -1022,6 +1058,8 @@ module tb_txs;
           rx_nak_state = 1;
           rx_nak_owed  = 1;
         end
+      end else if (item.acked_copy) begin
+        copies_dropped++;
       end
     end
 
@@ -1333,18 +1371,37 @@ module tb_txs;
   int nak_rcvd;
   int nak_expected;
 
-  // An ACK accepted in a cycle applies before the read decision of that
-  // cycle, so the replay head it covers is not read. A covered head met in a
-  // read phase counts toward the run's minimum.
-  task automatic check_acked_head();
+  // An ACK accepted in the cycle of a replay read does not stop the read of a flit it covers.
+  // The copy must start on the wire unless a NAK or timeout takes its slot back first, and
+  // the receiver must drop it as a duplicate.
+  task automatic check_acked_reads();
     logic [7:0] ahead;
     logic [7:0] left;
     ahead = seq_diff(lrx_rxack_seq, rply_replay_seq);
     left  = seq_diff(rply_next_seq, rply_replay_seq);
-    if (lrx_rxack_valid && rply_replay_valid && !rply_clear && !rply_flush && ahead < left) begin
-      if (txs_replay_pop) fail($sformatf("replay read of seq %0d, acknowledged in the same cycle",
-                                         rply_replay_seq));
-      if (sfb_rd_ready) acked_heads++;
+    if (lrx_rxack_valid && rply_replay_valid && txs_replay_pop && !rply_clear && !rply_flush &&
+        ahead < left) begin
+      if (!txs_rd_valid || txs_rd_entry != rply_replay_entry) fail("replay pop without its read");
+      acked_pending.push_back(rply_replay_seq);
+      acked_last_pair[rply_replay_entry] = cyc + 2;
+      acked_reads++;
+    end
+
+    // a NAK flag, even an ignored one, or a timeout takes back a copy not started yet
+    if ((lrx_rxack_valid && lrx_rxack_nak) || lrx_timeout || down != 0) begin
+      copies_taken_back += acked_pending.size();
+      acked_pending.delete();
+    end
+  endtask
+
+  task automatic note_copy_start(input logic [7:0] seq);
+    foreach (acked_pending[k]) begin
+      if (acked_pending[k] == seq) begin
+        acked_pending.delete(k);
+        asm_acked_copy = 1;
+        copies_sent++;
+        break;
+      end
     end
   endtask
 
@@ -1372,7 +1429,7 @@ module tb_txs;
   always @(posedge clk) begin
     if (rst_n && cyc > 2) begin
       if (u_rply.rply_send_behind && rply_replay_valid) ack_in_replay_seen++;
-      if (min_acked_heads > 0) check_acked_head();
+      check_acked_reads();
       step_events();
       step_ftx();
       step_sfb();
@@ -1411,7 +1468,8 @@ module tb_txs;
     void'($value$plusargs("ack_hold_every=%d", ack_hold_every));
     void'($value$plusargs("ack_hold_len=%d", ack_hold_len));
     void'($value$plusargs("ack_in_replay=%d", ack_in_replay));
-    void'($value$plusargs("min_acked_heads=%d", min_acked_heads));
+    void'($value$plusargs("min_acked_reads=%d", min_acked_reads));
+    void'($value$plusargs("newest_first=%d", newest_first));
     void'($value$plusargs("worst_case=%d", worst_case));
     void'($value$plusargs("worst_rounds=%d", worst_rounds));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
@@ -1421,6 +1479,8 @@ module tb_txs;
       entry_state[e] = ST_FREE;
       copy_due[e] = 0;
       shown_at[e] = -1;
+      read_last_pair[e] = -100;
+      acked_last_pair[e] = -100;
       ram_mem[e] = '0;
       free_list.push_back(e);
     end
@@ -1516,8 +1576,17 @@ module tb_txs;
       $display("ACKs that passed the replay position: %0d", ack_in_replay_seen);
       if (ack_in_replay_seen == 0) fail("no ACK passed the replay position");
     end
-    $display("replay heads covered by an ACK in a read phase: %0d", acked_heads);
-    if (acked_heads < min_acked_heads) fail("too few replay heads met an ACK in a read phase");
+    $display("replay reads of a flit acknowledged in the same cycle: %0d", acked_reads);
+    $display("  copies: %0d sent, %0d dropped as duplicates, %0d lost, %0d taken back, %0d waiting",
+             copies_sent, copies_dropped, copies_lost, copies_taken_back, acked_pending.size());
+    $display("  entries allocated again in the cycle after the read's last beat pair: %0d",
+             acked_reuses);
+    if (acked_reads < min_acked_reads) fail("too few replay reads met an ACK of their flit");
+    if (acked_pending.size() != 0) fail("copy of an acknowledged flit never started");
+    if (min_acked_reads > 0 && copies_dropped == 0) fail("no acknowledged copy reached the receiver");
+    if (min_acked_reads > 0 && acked_reuses == 0) begin
+      fail("no entry of an acknowledged read allocated again right after the read");
+    end
     $display("reads: %0d from landing, %0d from RAM, %0d in the first cycle the queue showed the entry",
              land_reads, ram_reads, fresh_reads);
     if (worst_case != 0) report_cases();
