@@ -313,6 +313,17 @@ Slots are released in ring order once the copy is written and no landing read
 still has its second pair to fetch from them. A read that starts from the
 landing finishes from the landing, even if the copy is written meanwhile.
 
+An entry is not written again while a read of it is in flight, from the
+request that reads pair 0 to the read of pair 1 two cycles later. Neither a
+new allocation (which binds the entry to a landing slot) nor a RAM copy of
+another flit may touch it in that window. The sfb does not enforce this
+itself. It follows from the free timing of ``mrt_rply`` (see there), because
+an entry is freed at the earliest in the cycle of its last pair's read and
+allocated again at the earliest one cycle later, with its new RAM copy 2
+cycles after that. ``mrt_sfb_chk`` checks the window in every run that
+contains the unit. A landing read may overlap the RAM copy of its own flit,
+which it does not look at, so RAM writes are held only against RAM reads.
+
 A correction delays the copies of the flits behind it, and with back-to-back
 payload flits the copies stay that much behind until a NOP or a gap lets them
 catch up. Eight slots cover this with a spare. tb_sfb decides a corrected
@@ -371,6 +382,17 @@ free pointer then follows it one descriptor per cycle, pulsing
 descriptor, and ``mrt_txs`` pops the replay head until it reaches the newest.
 An ACK that passes the send pointer pulls it up, so no freed entry is read for
 a replay. The replay head is read one cycle ahead from the next send position.
+Because the head is registered, an ACK that covers it in the cycle its read
+issues does not stop that read. The flit goes out once more and the receiver
+drops it as a duplicate, as the specification allows. The copy is whole,
+because the free pointer reaches its entry 2 cycles after the ACK, in the
+cycle the sfb reads the last beat pair, so the entry can be allocated again
+only after the read. Stopping the read would need the ACK to pick the next
+unacknowledged descriptor in its own cycle, a path from ``mrt_lrx`` into
+``txs_rd_entry``, which has about 50 ps of slack. A flag that only gated the
+read request was tried and dropped, because the next read then moved to the
+next read phase and tb_txs saw the next flit offered 10 or 11 cycles after
+the NAK, against its limit of 9.
 
 ``rply_full`` is set when the ring is full, when 127 flits are unacknowledged
 or during a flush. On ``rply_flush`` (link down) the descriptors that were
@@ -431,6 +453,26 @@ refills them. A new flit that was taken back was already pushed to the ring,
 so it goes out again within the replay. When the hop stops, the buffers are
 cleared the same way and ``txs_rewind`` makes the ring replay from the oldest
 unacknowledged flit after the retrain. This unit may still change.
+
+A first beat that ``mrt_ftx`` has taken is never taken back. At 16 lanes it
+can still sit in the input or scrambler register of ``mrt_ftx`` for one or
+two cycles after the NAK, before it reaches x_tx_data, and that flit goes out
+whole ahead of the replay. Taking it back would need the NAK decode of
+``mrt_lrx`` to reach through ``mrt_txs`` into the word select in front of the
+output register of ``mrt_ftx``, two steps of scrambler history for all 16
+lanes, and an undo of what the header took in ``mrt_txs`` (the announced
+credit count, the cleared NAK flag, the first transmission count and the
+skip count). Registering the NAK first would add a cycle to the clean
+forwarding path.
+
+The first replay read goes through the sfb read port like any read. When
+the read of a new flit issued in the NAK's own cycle, the port takes the next
+read 4 cycles later, so the replay read comes in t + 4 instead of t + 1.
+Stopping that read would need the NAK decode in the take, the queue pop and
+the ring push of the same cycle, and because the RAM writes in every other
+cycle, t + 1 would still hold only half the time. The worst replays of the
+transmit pipeline model (10 cycles at 16 lanes and 11 at 8) include this
+case.
 
 mrt_ftx
 ~~~~~~~
@@ -873,7 +915,7 @@ rply_replay_seq     SW    out
 txs_replay_pop      1     in  pulse: the replay head has been scheduled
 txs_rewind          1     in  pulse: the hop stopped, replay from the oldest
 rply_replay_start   1     out pulse: a NAK or timeout restarted the replay. mrt_txs
-                              takes back chosen slots not yet on the wire
+                              takes back chosen slots that mrt_ftx has not taken
 rply_free_valid     1     out pulse: free entry rply_free_entry in the sfb feeding
 rply_free_entry     EW    out this port
 rply_clear          1     in  trn_hop_clear: ring empty, sequence numbers to 0
@@ -978,9 +1020,9 @@ entry is never freed before the downstream neighbor has acknowledged it.
 Replay and NAK take-back. A NAK names the last good flit. ``mrt_rply`` frees up
 to it and moves the send pointer back, and ``mrt_txs`` withdraws a first beat
 still on offer, clears its flit buffers and refills them from the replay head
-with RAM reads. A flit whose beats are already on the wire finishes. The
-replay timer in ``mrt_lrx`` starts the same rewind when no ACK frees anything
-for REPLAY_TIMEOUT cycles.
+with RAM reads. A flit whose first beat ``mrt_ftx`` has taken finishes, even
+where that beat has not reached the wire yet. The replay timer in ``mrt_lrx``
+starts the same rewind when no ACK frees anything for REPLAY_TIMEOUT cycles.
 
 Errors
 ------

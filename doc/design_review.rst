@@ -42,7 +42,7 @@ known-issues list carries the feature it waits for.
    * - DR-3
      - The 12-cycle replay bound fails at 8 lanes and has no margin at 16.
      - medium
-     - A NAK takes back chosen slots whose first beat is not yet on the wire.
+     - A NAK takes back chosen slots whose first beat mrt_ftx has not taken.
      - transmit pipeline model, tb_txs NAKs at random offsets at 16 and 8
        lanes, replay bound checked in every tb_fwd run; tb_fwd degrade8
        (NAKs after the third lane fails, worst 30 cycles at the ports

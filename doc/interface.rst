@@ -1029,12 +1029,28 @@ Register write and a hardware update of     The write wins for that cycle, the u
 the same RW field                           is lost. No RW field is updated by hardware.
 ACK freeing an entry while a commit         Both take effect. A freed entry can be
 enters the same stack queue                 allocated again from the next cycle on.
-NAK and a transmit slot already chosen      The slot is taken back if its first beat
-                                            has not reached x_tx_data, and the replay
-                                            fills it. A flit already on the wire
-                                            finishes. An ACK or NAK is applied before
-                                            the slot decision of the cycle in which it
-                                            is accepted.
+ACK and a replay read of a flit it covers   The read is not stopped, although an ACK
+in one cycle                                is otherwise applied before the slot
+                                            decision of the cycle in which it is
+                                            accepted. The flit goes out once more and
+                                            the receiver drops it as a duplicate. Its
+                                            store-and-forward entry, like that of any
+                                            flit being read, is not written again
+                                            until the read has finished.
+NAK and a transmit slot already chosen      The slot is taken back and the replay
+                                            fills it, unless its first beat has
+                                            already entered the transmit pipeline.
+                                            Such a flit or NOP goes out whole ahead of
+                                            the replay. With the NAK accepted in cycle
+                                            t, these are the slots whose first beat is
+                                            on x_tx_data by cycle t + 2 at 16 lanes,
+                                            or whose first word is there by cycle t at
+                                            8 lanes. The NAK is applied before the
+                                            slot decision of cycle t.
+NAK while the store-and-forward read port   The first replay read waits for the read
+is busy                                     port. It issues in the cycle after the NAK
+                                            is accepted when the port is free, and at
+                                            most 4 cycles after it otherwise.
 Credit count received and a payload flit    The flit is sent only if the old count
 sent of the same stack in one cycle         allowed it. The new count applies from the
                                             next cycle.

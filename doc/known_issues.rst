@@ -365,55 +365,13 @@ failing.
        flit's first beat, and 10 at 16 lanes (run txpipe). The tb_txs runs
        with a flit on the wire reach both, replay_worst16_busy at 16 lanes
        and replay_worst8 and replay_worst8_odd at 8 lanes in the two phases
-       of the ready cycles. The model also shows three departures from its
-       decisions, which the specification took over (next three rows). At the ports the bound is
-       walked over every cycle of the transmit slot by tb_fwd replay_phase
-       and replay_phase_width8 (row on the replay bound at the ports).
-   * - ACK in the cycle of a replay read does not stop it
-     - The specification applies an ACK before the slot decision of its
-       cycle. mrt_rply registers the replay head, so a head that an ACK of
-       the same cycle covers is still read, sent again and dropped by the
-       receiver. tb_txs ack_at_read16 and ack_at_read8 fail on this check
-       and are listed as known failing, with the RTL at fault. The resent
-       copy is not corrupted. The sfb entry is freed 2 cycles after the ACK,
-       in the cycle of the last RAM read of the flit, can be allocated again
-       one cycle later at the earliest, and its new RAM copy is written 2
-       cycles after that. A landing slot is not released while a landing
-       read still fetches from it. Stopping the read was tried with a flag
-       from mrt_rply into the read request of mrt_txs, leaving the entry
-       select alone. make model with the trace check passed once the wait
-       for a NAK ended at an ACK of the flit it asked for, but in 9 tb_txs
-       runs the next flit was then offered 10 or 11 cycles after the NAK
-       against a limit of 9, because its read moves to the next read phase.
-       Reading the next unacknowledged flit in the ACK's own cycle instead
-       needs the ACK to select the descriptor at the ack pointer plus its
-       count, a path from mrt_lrx into txs_rd_entry, which has 50 ps of
-       slack.
-   * - NAK does not take back a first beat inside mrt_ftx at 16 lanes
-     - The specification takes back a slot whose first beat has not reached
-       x_tx_data. At 16 lanes a first beat that mrt_ftx took one or two
-       cycles before the NAK is in its input or scrambler register and still
-       goes out, and the replay follows it. The RTL is at fault, but the
-       replay bound and delivery hold. Taking the beat back in the NAK's
-       cycle needs the NAK decode of mrt_lrx to reach through mrt_txs into
-       the word select in front of the output register of mrt_ftx, a new
-       path across three units. The scrambler has already stepped for those
-       beats, so mrt_ftx would need two steps of scrambler history for all
-       16 lanes. mrt_txs would have to undo what the taken header did: the
-       credit count it announced, the NAK flag it cleared, the first
-       transmission count and the skip interval count. Waiting one cycle
-       for a registered NAK adds a cycle to the clean forwarding path, so
-       neither was done.
-   * - First replay read after t + 1 when the read port is busy
-     - The specification has the first replay read in the cycle after the
-       NAK. When the read of a new flit issues in the NAK's own cycle, the
-       sfb read port takes the next read 4 cycles later, so the replay read
-       comes in t + 4. The RTL is at fault, but the model's worst replays of
-       10 and 11 cycles include this case and meet the bound. Stopping that
-       read would need the NAK decode in the take, the queue pop and the
-       ring push of the same cycle. Even then the sfb accepts reads only in
-       every other cycle, because the RAM writes in the others, so t + 1
-       holds only in half the cases.
+       of the ready cycles. The model also showed the pipeline departing
+       from its first decisions in three places. The interface
+       specification now states the pipeline's behaviour in all three under
+       Concurrent requests, and tb_txs ack_at_read16 and ack_at_read8 check
+       the ACK that meets a replay read in its own cycle. At the ports the bound is walked over every cycle
+       of the transmit slot by tb_fwd replay_phase and replay_phase_width8
+       (row on the replay bound at the ports).
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit

@@ -357,33 +357,33 @@ specification.
    answer arrives after it.
 #. On low-power entry both hops go idle and every flit in flight is dropped.
    A wake retrains both hops with their state kept.
-#. A NAK accepted in cycle t takes back every chosen slot whose first beat is
-   not on the wire, including one in the output pipeline. The first replay
-   read issues in cycle t + 1. A slot boundary with nothing ready sends an
-   extra skip set, and the skip pattern is chosen at the boundary itself, so
-   it needs no lead time. No NOP is launched while a replay read is in
-   flight.
+#. A NAK accepted in cycle t takes back every chosen slot whose first beat
+   ``mrt_ftx`` has not taken, and a flit whose first beat it has taken goes
+   out whole ahead of the replay. The first replay read issues in cycle
+   t + 1, or up to 3 cycles later when the read port is busy. A slot boundary
+   with nothing ready sends an extra skip set, and the skip pattern is chosen
+   at the boundary itself, so it needs no lead time. No NOP is launched while
+   a replay read is in flight.
 #. An ACK or NAK accepted in cycle t is applied before the slot decision of
-   cycle t.
+   cycle t, except that an ACK does not stop a replay read issued in cycle t
+   of a flit it covers. That flit goes out once more and the receiver drops
+   it as a duplicate.
 
-The transmit pipeline model now has the RTL's timing, and it shows three
-places where the RTL departs from rules 13 and 14. At 16 lanes a first beat
-that ``mrt_ftx`` took one or two cycles before the NAK still goes out,
-although it reaches x_tx_data only after the NAK. The first replay read
-issues in cycle t + 1 only when the read port is free, and otherwise up to 3
-cycles later. An ACK accepted in the cycle of a replay read does not stop
-that read, so the flit it acknowledges goes out once more and the receiver
-drops it. None of these breaks the replay bound or delivery.
+Rules 13 and 14 first asked for more: every slot not yet on the wire taken
+back, the first replay read always in t + 1, and an ACK that stops a replay
+read of its own cycle. Once the model had the RTL's timing it showed that
+the pipeline does none of these, and since neither the replay bound nor
+delivery depends on them, the specification took the pipeline's behaviour
+as the rules above state it.
 
-The third one cannot simply be fixed by stopping the read. We tried that,
-with a flag from ``mrt_rply`` that gates the read request of ``mrt_txs``,
-and the model then had to end the wait for a NAK when the flit the NAK asked
-for is acknowledged, or the next flit broke the bound. With that change the
-model kept its worst cases of 10 and 11 cycles and followed the RTL on the
-random traces, but tb_txs, which measures to the first flit offered after
-the NAK, saw 10 and 11 cycles against its limit of 9 in nine runs. Rules 13
-and 14 together ask that the next unacknowledged flit be read in the ACK's
-own cycle. The known issues give the cost of each departure.
+Stopping the read at the ACK was tried, with a flag from ``mrt_rply`` that
+gates the read request of ``mrt_txs``. The model then had to end the wait
+for a NAK when the flit the NAK asked for is acknowledged, or the next flit
+broke the bound. With that change the model kept its worst cases of 10 and
+11 cycles and followed the RTL on the random traces, but tb_txs, which
+measures to the first flit offered after the NAK, saw 10 and 11 cycles
+against its limit of 9 in nine runs. The architecture gives what each of the
+stricter rules would cost.
 
 Counterexamples as directed tests
 ---------------------------------
@@ -439,13 +439,12 @@ late NAK there names the sender's oldest flit while the receiver model
 already holds newer ones, and the ACK follows 3 or 4 cycles later. The run
 fails if no ACK passes the replay position, and the testbench fails any read
 of a freed entry. In ack_at_read16 and ack_at_read8 the ACK follows in the
-next cycle, where it meets the replay read of the oldest flit. These runs
-fail any replay read of a flit that an ACK of the same cycle covers, and
-each must see at least 20 such ACKs in a read phase. Both fail on the
-current RTL. The corrupted NOP on an idle hop runs as tb_lrx idle_nak at
-the unit and, with the low-power step and the lost flit after the wake, as
-tb_fwd lp_nop. The flit in flight at the grant runs as tb_fwd
-lp_flit_at_grant, in the changed form given in the known issues.
+next cycle, where it meets the replay read of the oldest flit, and the test
+plan gives what they check of the copy that still goes out. The corrupted
+NOP on an idle hop runs as tb_lrx idle_nak at the unit and, with the
+low-power step and the lost flit after the wake, as tb_fwd lp_nop. The flit
+in flight at the grant runs as tb_fwd lp_flit_at_grant, in the changed form
+given in the known issues.
 
 The two replay worst cases run in tb_txs, each also at the other width. The
 testbench learns the spacing of the interval skip sets in a warm-up of 3,000
