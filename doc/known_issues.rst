@@ -365,13 +365,17 @@ failing.
        flit's first beat, and 10 at 16 lanes (run txpipe). The tb_txs runs
        with a flit on the wire reach both, replay_worst16_busy at 16 lanes
        and replay_worst8 and replay_worst8_odd at 8 lanes in the two phases
-       of the ready cycles. The model also showed the pipeline departing
-       from its first decisions in three places. The interface
-       specification now states the pipeline's behaviour in all three under
-       Concurrent requests, and tb_txs ack_at_read16 and ack_at_read8 check
-       the ACK that meets a replay read in its own cycle. At the ports the bound is walked over every cycle
-       of the transmit slot by tb_fwd replay_phase and replay_phase_width8
-       (row on the replay bound at the ports).
+       of the ready cycles. At the ports the bound is walked over every
+       cycle of the transmit slot by tb_fwd replay_phase and
+       replay_phase_width8 (row on the replay bound at the ports).
+   * - Transmit same-cycle rules checked in part
+     - The specification lets an ACK at a replay read of its flit send the
+       flit once more, lets a flit whose first beat mrt_ftx has taken finish
+       ahead of the replay, and lets the first replay read wait up to 4
+       cycles for the read port. The architecture gives the reasons. tb_txs
+       ack_at_read16 and ack_at_read8 check the first rule. The other two
+       have no check of their own and are held only through the replay
+       limits of tb_txs and mrt_txs_chk and the replay bound at the ports.
    * - Flit in flight at the low-power grant
      - A sideband message takes 256 cycles and a flit crosses a hop in about
        30, so a neighbor that keeps the confirmation rule cannot have a flit
@@ -424,3 +428,16 @@ failing.
        link-down bit of port B enabled. tb_fwd link_down and link_down_busy
        keep the wide window, so a flit that lands and is dropped during the
        flush is not reported there.
+   * - Free inside a read window not reached with mrt_sfb
+     - An ACK that meets a replay read of its flit frees the entry in the
+       cycle the sfb reads the flit's last beat pair, and the entry can be
+       allocated again from the next cycle. tb_txs ack_at_read16 and
+       ack_at_read8 reach this against an sfb stub that reuses the entry at
+       the earliest cycle, and check that it is not allocated sooner. No
+       testbench with the real mrt_sfb reaches it. tb_sfb frees an entry
+       only after its read beats are back, and in the tb_fwd and tb_top runs
+       listed in the test plan the nearest free comes one cycle after the
+       window, at the link-down flush of link_down_busy and
+       link_down_arrivals (cp_sfb_free_near_read). mrt_sfb_chk
+       a_no_alloc_during_read and a_no_copy_during_read therefore hold in
+       those runs without meeting that case.

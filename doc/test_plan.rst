@@ -279,6 +279,14 @@ with its first transmissions per stack since the hop was cleared.
      - every store-and-forward entry occupied
      - mrt_sfb_chk
      - tb_fwd/link_down, tb_fwd/retrain_err_limit, tb_sfb/d64s4_slowpop_s5
+   * - ``cp_sfb_read_own_copy``
+     - a landing read in flight while the RAM copy of its own flit is written
+     - mrt_sfb_chk
+     - tb_fwd/link_down_busy, tb_fwd/errors, tb_fwd/random1
+   * - ``cp_sfb_free_near_read``
+     - an entry freed while a read of it is in flight or in the cycle after
+     - mrt_sfb_chk
+     - tb_fwd/link_down_busy, tb_fwd/link_down_arrivals
    * - ``cp_nak_replay_wrap``
      - a NAK accepted while the replay in progress still has to cross from sequence number 255 to 0
      - mrt_rply_chk
@@ -450,6 +458,57 @@ latency at the ends of the elastic buffer depth and the replay bound.
    * - replay_phase_width8
      - The same at 8 lanes, over the 8 cycles of the slot.
      - 32 cycles
+
+Transmit same-cycle rules
+-------------------------
+
+The specification's rules for an ACK or NAK that meets a transmit decision
+follow the timing of the transmit pipeline. The ACK rule is checked at the
+unit in tb_txs, where a stub of the sfb follows the sfb's read and allocation
+timing, and its store-and-forward side is an assertion of the sfb checker,
+so it holds in every run that contains mrt_sfb. The NAK take-back at
+mrt_ftx and the wait for the read port have no check of their own (known
+issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Run or assertion
+     - Checks
+     - Limit
+   * - tb_txs ack_at_read16, ack_at_read8
+     - Every NAK, about one in 61 cycles, is followed in the next cycle by
+       an ACK of the oldest flit, which meets the replay read of that flit.
+       For each replay read of a flit that an ACK of the same cycle covers,
+       the copy must start on the wire unless a NAK or timeout takes it back
+       first, the receiver model must drop it as a duplicate, and no flit
+       may be delivered twice. The entry read must not be allocated again
+       before the cycle after the read's last beat pair. The stub hands out
+       the most recently freed entry first, from the cycle after its free.
+       The runs hold the 9-cycle limit from the NAK to the replayed flit on
+       offer, as every tb_txs run does.
+     - at least 20 such reads, one copy dropped and one entry allocated
+       again in the first cycle allowed
+   * - mrt_sfb_chk a_no_alloc_during_read, a_no_copy_during_read
+     - From the request that reads pair 0 to the read of pair 1 two cycles
+       later, the entry read is not allocated again, and during a RAM read
+       it takes no RAM write. A landing read may overlap the RAM copy of its
+       own flit (``cp_sfb_read_own_copy``). a_read_apart checks that one
+       read at most is in flight.
+     - every run of tb_sfb, tb_fwd and tb_top
+
+The assertions passed in all 29 tb_sfb runs, all 25 tb_top runs and the
+tb_fwd runs flow, flow_width8, stall, random1, errors, errors_width8,
+nak_wrap, timeout, fresh_nak, replay_phase, replay_phase_width8, link_down,
+link_down_busy and link_down_arrivals. The other tb_fwd runs have not been
+run with them yet. None of these runs frees an entry inside the window. The
+nearest free comes one cycle after it, when the link-down flush of
+link_down_busy and link_down_arrivals frees the entry of a read that ended
+just before (``cp_sfb_free_near_read``). The free in the window's last
+cycle, which an ACK at a replay read gives, is reached only in tb_txs
+against its sfb stub (known issues). The runs columns of the two points were
+measured on the runs named here, not with the rest of the cover tables.
 
 Proved properties
 -----------------

@@ -565,6 +565,58 @@ module mrt_sfb_chk #(
       txs_rd_valid && sfb_rd_ready |-> ent_occ[txs_rd_entry])
   else $error("mrt_sfb: read of free entry %0d", txs_rd_entry);
 
+  // reads in flight, from the request of pair 0 to the fetch of pair 1
+  logic               flight_accept;
+  logic [        2:0] flight_age;
+  logic [ENTRY_W-1:0] flight_entry;
+  logic               flight_land;
+  logic               flight_open;
+  logic [ENTRY_W-1:0] flight_open_entry;
+  logic               flight_open_land;
+
+  assign flight_accept     = txs_rd_valid && sfb_rd_ready;
+  assign flight_open       = flight_accept || flight_age[1:0] != 2'b00;
+  assign flight_open_entry = flight_accept ? txs_rd_entry : flight_entry;
+  assign flight_open_land  = flight_accept ? land_find_match != '0 : flight_land;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_age <= 3'b000;
+    end else begin
+      flight_age <= {flight_age[1:0], flight_accept};
+      if (flight_accept) begin
+        flight_entry <= txs_rd_entry;
+        flight_land  <= land_find_match != '0;
+      end
+    end
+  end
+
+  a_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_accept |-> flight_age[1:0] == 2'b00)
+  else $error("mrt_sfb: read of entry %0d accepted while another is in flight", txs_rd_entry);
+
+  a_no_alloc_during_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_open && sfb_keep_s0 |-> sfb_alloc_entry_s0 != flight_open_entry)
+  else $error("mrt_sfb: entry %0d allocated again while a read of it is in flight", sfb_alloc_entry_s0);
+
+  // A landing read often overlaps the RAM copy of its own flit, which it does
+  // not look at, so RAM writes are held against RAM reads only.
+  a_no_copy_during_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_open && !flight_open_land && ram_wr_en |-> ram_wr_addr[ENTRY_W:1] != flight_open_entry)
+  else $error("mrt_sfb: RAM write to entry %0d while a read of it is in flight", flight_open_entry);
+
+  cp_sfb_read_own_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flight_open && flight_open_land && ram_wr_en && ram_wr_addr[ENTRY_W:1] == flight_open_entry);
+
+  // flight_entry still names the read's entry in the cycle after the window,
+  // because no read can be accepted in that cycle
+  cp_sfb_free_near_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      queue_free_push && (flight_open || flight_age[2]) && queue_free_entry == flight_open_entry);
+
   // queue order and free list, as in the mrt_sfb proof
   logic [ENTRY_W-1:0] stack_order[NUM_STACKS][$];
   logic [SFB_DEPTH-1:0] ent_free_list;
