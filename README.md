@@ -24,14 +24,9 @@ latency_eb16_width8 and fix_latency_width8, listed as known failing). The
 layout is not complete. make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
 mrt_txs with no DRC violation and no negative slack, and taken mrt_rply,
 mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr, mrt_lrx and mrt_sfb to global
-route, and mrt_rxln has no layout. The transmit path also departs from
-three same-cycle rules of the specification (a NAK does not take back a
-first beat already inside mrt_ftx at 16 lanes, the first replay read can
-come in t + 4, and an ACK in the cycle of a replay read does not stop it),
-with delivery and the replay bound unaffected. tb_txs ack_at_read16 and
-ack_at_read8 are listed as known failing for the last. doc/known_issues.rst
-gives the reasons and lists every other known weakness and failing test,
-none of them a data corruption or a hang.
+route, and mrt_rxln has no layout. doc/known_issues.rst gives the reasons
+and lists every other known weakness and failing test, none of them a data
+corruption or a hang.
 
 Everything under Features is in the release. At 16 lanes every latency,
 replay and throughput figure of Measured results meets its limit.
