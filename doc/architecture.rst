@@ -260,6 +260,16 @@ later, is already judged against the new value. The ACK we send
 so it names only flits that are written. It is 255 after reset and after
 ``lrx_clear``.
 
+For the hold of the other port's ``mrt_txs`` we compare the received header
+of each undecided flit with E: the flit still arriving (from the cycle after
+its beat 0), the two stages after its closing beat and every queue entry,
+since a flit at E can wait behind a NOP or a duplicate that is being
+corrected. A flit in the queue whose verdict was uncorrectable, or clean
+with a bad CRC, no longer counts, and neither does a flit in its decision
+cycle, so the registered ``lrx_hold_valid`` falls as the decision takes
+effect. A flit behind another one at E is compared again once E has moved on.
+An age count from beat 0 ends the wait for a flit whose beats stop coming.
+
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early
 closing beat's NAK event, the clear comes first, so that NAK event starts a
@@ -412,11 +422,34 @@ header (seq, ack, NAK flag, credit field) is built as beat 0 is loaded, the
 CRC delta of the old and new header is computed while beat 0 waits, and it is
 XORed into the CRC field when beat 3 is loaded.
 
+The same goes for a flit that has not been committed yet. ``mrt_lrx`` of the
+other port raises ``lrx_hold_valid`` (with ``lrx_hold_stack``) while a flit
+whose beat 0 it has read is still undecided and its header is a payload header
+with sequence number E, a legal stack and a granted credit. Duplicates and
+flits behind a gap never qualify, because their sequence number is not E. The
+flag is registered, so it rises two cycles after beat 0 and falls in the cycle
+after the decision, which is the cycle a kept flit shows in its queue. While
+the flag is up and we could send that flit at once (downstream credit for its
+stack, ``rply_full`` low, no buffer in use, no replay and nothing else to
+choose), we hold the port: no NOP starts and the slot boundary takes skip sets.
+A flit then waits at most one beat for its slot instead of a whole NOP. For
+example, at 8 lanes a clean flit is decided 8 cycles after its beat 0, and a
+NOP that left just before the hold ends before the flit's beat 0 comes back
+from the sfb.
+
+A flit that is dropped after all releases the hold at once, and NOPs start
+again. To keep ACKs and credits moving when one dropped flit follows another,
+we note a hold that ended without a flit, and until the next header goes out
+a NOP may start despite a new hold whenever the ACK, the NAK flag or a credit
+count has changed since the last header (``txs_news_q``, registered). The
+skip sets of a hold reset the skip counter like any other skip set.
+
 At 8 lanes the rule holds one cycle longer. A NOP whose first beat is on offer
-is held back like a first beat under a NAK when a flit is chosen or a replay
-turns pending in that cycle, and a skip set goes instead. ``mrt_ftx`` puts the
-first word of a beat on the wire only in the cycle after it takes the beat, so
-the NOP has not started, and the flit is spared a whole 8-cycle slot.
+is held back like a first beat under a NAK when a flit is chosen, a replay
+turns pending or a hold starts in that cycle, and a skip set goes instead.
+``mrt_ftx`` puts the first word of a beat on the wire only in the cycle after
+it takes the beat, so the NOP has not started, and the flit is spared a whole
+8-cycle slot.
 
 The credit field names the next stack whose count changed since it was last
 sent, or the next stack in turn. The skip counter counts flit beats taken and
@@ -839,6 +872,23 @@ queues. sfb_empty is high when every entry is free. Landing slots
 awaiting a decision are not counted, because NOPs pass through them all the
 time.
 
+mrt_lrx and the mrt_txs of the other port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ====== === ====================================================
+Signal              Width  Dir Meaning (at mrt_lrx)
+=================== ====== === ====================================================
+lrx_hold_valid      1      out level: an undecided flit whose header is a payload
+                               header at E with a legal stack and a granted credit
+lrx_hold_stack      2      out its stack
+=================== ====== === ====================================================
+
+Both are registered. ``mrt_port`` passes them out as ``lrx_hold_*`` and takes
+the other port's pair as ``txbuf_hold_*``. The flag rises two cycles after the
+flit's beat 0 is read and falls in the cycle after its decision or its verdict,
+and 13 cycles after beat 0 at the latest when the rest of the flit does not
+come.
+
 mrt_sfb credits to the mrt_txs of the port that fills it
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1078,25 +1128,26 @@ read accepted (odd cycle of the RAM phase)  1 or 2   1 or 2
 beat 0 back from the sfb                    3 or 4   3 or 4
 beat 0 taken by mrt_ftx                     4 or 5   4 to 6
 beat 0 complete on x_tx_data                7 or 8   6 to 8
-latest, behind a NOP                        8        10
 =========================================== ======== ========
 
 A NOP that ``mrt_ftx`` took before the flit was chosen must finish. At 16
-lanes it ends while the read is under way. At 8 lanes one taken in the commit
-cycle ends 8 cycles later, so the flit is taken in cycle 8 and complete in 10.
-A NOP on offer in cycle 1 or later is held back (see mrt_txs). The slot phase
-of the arrival decides which NOP is in flight, so at 8 lanes the transmit side
-takes 6 to 10 cycles depending on the phase (7 to 10 on a link whose ready
-cycles are the odd ones, see mrt_ftx), and at 16 lanes 7 or 8.
+lanes it ends while the read is under way. At 8 lanes it would run for 8
+cycles, so no NOP starts while a landing flit holds the port (see mrt_txs).
+A clean flit holds the port from two cycles after its beat 0, which at 8
+lanes is 6 cycles before its decision, and a NOP taken just before that ends
+before the flit's beat 0 is back from the sfb. The transmit side then takes 6
+to 8 cycles at 8 lanes in every slot phase. The read phase decides one cycle
+and the ready phase of ``mrt_ftx`` the other (6 or 7 on a link whose ready
+cycles are the even ones, 7 or 8 on one whose ready cycles are odd, see
+mrt_ftx). At 16 lanes it stays at 7 or 8.
 
-Under the rule that a started NOP finishes, no transmit side can do better
-than 9 in the worst slot phase at 8 lanes. The flit is known good only at the
-commit decision, and a NOP whose first word goes on the wire in that cycle
-was decided in the cycle before. The flit can follow it 8 cycles later at the
-earliest and is complete a cycle after that. We reach 10, because
-``mrt_txs`` sees the flit in its queue one cycle after the commit. Getting to
-9 needs the commit itself to reach ``mrt_txs``, which is a change to
-``mrt_sfb``.
+Neither of the cycles left is in ``mrt_txs``. The read can be accepted in
+cycle 1 at the earliest, because the landing lookup finds a slot only once
+its decision is registered, and only odd cycles take reads. Letting the
+commit reach ``mrt_txs`` in its own cycle therefore gains nothing once no NOP
+is in flight. A read in the decision cycle would also need the lookup and
+the patch record to bypass their registers, on the landing read path that
+has the least slack of the sfb, so we did not build it.
 
 Wrappers
 --------

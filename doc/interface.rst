@@ -720,9 +720,31 @@ a new payload flit chosen by deficit round robin over stacks that have a
 queued flit, downstream credit, and room under the unacknowledged limit and in
 the replay ring, with DRR_QUANTUM flits per stack per round; otherwise a NOP.
 While a chosen flit or the first flit of a replay is still being read, the
-slot boundary carries a skip set instead of a NOP. Otherwise a slot without
-payload always carries a NOP, so acknowledgments and credits flow in both
-directions whatever the traffic.
+slot boundary carries a skip set instead of a NOP. The same applies while a
+landing flit holds the port. A flit received at the other port holds this
+port from the second cycle after its beat 0 leaves the elastic buffer of that
+port up to and including the cycle of its commit decision, as long as all of
+the following are true:
+
+- its header (bytes 0 to 3 of beat 0, as received) has the payload type, a
+  legal stack with a granted credit in the store-and-forward buffer, and the
+  sequence number E of the receiving port,
+- this port has downstream credit for that stack and room under the
+  unacknowledged limit and in the replay ring,
+- this port has no replay pending or running, no flit chosen and no queued
+  flit it could choose.
+
+A duplicate or a flit behind a gap never holds a port. When a held flit is
+dropped, the hold ends in the cycle after its verdict or decision. For a flit
+whose beats stop arriving it ends at most 13 cycles after its beat 0 left the
+elastic buffer. Once a hold has ended without a flit, and until the port has
+sent a header, a slot boundary carries a NOP despite a new hold whenever, in
+the cycle before, the ACK, the NAK flag or a credit count differed from the
+last header sent.
+Otherwise a slot without payload always carries a NOP, so acknowledgments and
+credits flow in both directions whatever the traffic. The skip sets sent
+during a hold are ordinary skip sets, and the SKIP_INTERVAL rule applies to
+them as to any other.
 
 Errors
 ~~~~~~
