@@ -491,11 +491,15 @@ their order and spacing. The path from the beat register of ``mrt_txs``
 through the scrambler and the steering select into the output register is
 new at 8 lanes and has not been through make synth yet.
 
-At 8 lanes ``ftx_beat_ready`` falls in the even or the odd cycles of the sfb
-RAM phase, depending on the cycle in which training started. A read returns
-its first beat to ``mrt_txs`` in an odd cycle, and the beat is on offer from
-the even cycle after it. On a link whose ready cycles are the odd ones, every
-flit therefore waits one more cycle for ``ftx_beat_ready``.
+``mrt_ftx`` leaves idle only in odd cycles of the sfb RAM phase, from its own
+copy of the phase flop on the same core reset. Training sets, SDS, skip sets
+and 8-lane beats all take an even number of cycles, so at 8 lanes every beat
+is taken in an even cycle. A read returns its first beat to ``mrt_txs`` in an
+odd cycle and the beat is on offer from the even cycle after it, where
+``ftx_beat_ready`` is high. The phase is set only on the way out of idle. A
+hop that goes from 16-lane data straight back into training sets keeps the
+phase its last beat left, so after a degrade to 8 lanes its flits can wait
+one more cycle for ``ftx_beat_ready``.
 
 mrt_trn
 ~~~~~~~
@@ -680,15 +684,15 @@ ftx_data_active     1     out the SDS has been sent and flit beats are flowing
 =================== ===== === =====================================================
 
 When trn_tx_mode changes from 1 to 2, mrt_ftx finishes the training set in
-progress, sends one SDS, loads the scrambler seeds and starts taking beats from
-mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 2 sends the
-SDS at once, and a change from 2 to 1 takes effect at the next beat boundary
-with the training set starting at word 0. At 16 lanes a beat accepted in
-cycle t is on x_tx_data in cycle t+3. At 8 lanes its first word is there in
-cycle t+1 and its second in t+2. ftx_ts_end is high while word 7 of a
-training set is on x_tx_data, and ftx_data_active while skip set or flit
-words are. If no beat is offered while ftx_beat_ready is high, a skip set is
-sent.
+progress, sends one SDS, loads the scrambler seeds and starts taking beats
+from mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 1 or 2
+starts the training sets or the SDS within two cycles (in an odd cycle of the
+RAM phase, see mrt_ftx), and a change from 2 to 1 takes effect at the next
+beat boundary with the training set starting at word 0. At 16 lanes a beat
+accepted in cycle t is on x_tx_data in cycle t+3. At 8 lanes its first word is
+there in cycle t+1 and its second in t+2. ftx_ts_end is high while word 7 of a
+training set is on x_tx_data, and ftx_data_active while skip set or flit words
+are. If no beat is offered while ftx_beat_ready is high, a skip set is sent.
 
 A lane of mrt_rxln that has lost lock tries each bit offset for one training
 set and locks when the marker appears again at the same offset eight words
@@ -1126,8 +1130,8 @@ Step                                        16 lanes 8 lanes
 flit in its queue, chosen                   1        1
 read accepted (odd cycle of the RAM phase)  1 or 2   1 or 2
 beat 0 back from the sfb                    3 or 4   3 or 4
-beat 0 taken by mrt_ftx                     4 or 5   4 to 6
-beat 0 complete on x_tx_data                7 or 8   6 to 8
+beat 0 taken by mrt_ftx                     4 or 5   4 or 5
+beat 0 complete on x_tx_data                7 or 8   6 or 7
 =========================================== ======== ========
 
 A NOP that ``mrt_ftx`` took before the flit was chosen must finish. At 16
@@ -1136,12 +1140,11 @@ cycles, so no NOP starts while a landing flit holds the port (see mrt_txs).
 A clean flit holds the port from two cycles after its beat 0, which at 8
 lanes is 6 cycles before its decision, and a NOP taken just before that ends
 before the flit's beat 0 is back from the sfb. The transmit side then takes 6
-to 8 cycles at 8 lanes in every slot phase. The read phase decides one cycle
-and the ready phase of ``mrt_ftx`` the other (6 or 7 on a link whose ready
-cycles are the even ones, 7 or 8 on one whose ready cycles are odd, see
-mrt_ftx). At 16 lanes it stays at 7 or 8.
+or 7 cycles at 8 lanes in every slot phase, and 7 or 8 at 16 lanes. Because
+``mrt_ftx`` starts in the RAM phase, the beat is taken in the cycle after it
+comes back, and only the read phase decides between the two.
 
-Neither of the cycles left is in ``mrt_txs``. The read can be accepted in
+That cycle is not in ``mrt_txs``. The read can be accepted in
 cycle 1 at the earliest, because the landing lookup finds a slot only once
 its decision is registered, and only odd cycles take reads. Letting the
 commit reach ``mrt_txs`` in its own cycle therefore gains nothing once no NOP

@@ -136,6 +136,21 @@ module mrt_ftx (
     end
   endgenerate
 
+  // We leave idle only in odd cycles of the sfb RAM phase. This flop is a
+  // copy of the sfb phase flop, on the same core reset. Training sets, SDS,
+  // skip sets and 8-lane beats all take an even number of cycles, so every
+  // 8-lane beat is then taken in the even cycle right after a read returns its
+  // first beat to mrt_txs, and no flit waits a cycle for the ready phase.
+  reg ftx_ram_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftx_ram_phase_q <= 1'b0;
+    end else begin
+      ftx_ram_phase_q <= ~ftx_ram_phase_q;
+    end
+  end
+
   // slot sequencer
   reg  [  STATE_W-1:0] ftx_state_q;
   reg  [TS_WORD_W-1:0] ftx_ts_word_q;
@@ -179,9 +194,9 @@ module mrt_ftx (
     case (ftx_state_q)
       ST_IDLE: begin
         ftx_ts_word_d = {TS_WORD_W{1'b0}};
-        if (trn_tx_mode == MODE_TRAIN) begin
+        if ((trn_tx_mode == MODE_TRAIN) && ftx_ram_phase_q) begin
           ftx_state_d = ST_TS;
-        end else if (trn_tx_mode == MODE_DATA) begin
+        end else if ((trn_tx_mode == MODE_DATA) && ftx_ram_phase_q) begin
           ftx_state_d = ST_SDS;
         end
       end
