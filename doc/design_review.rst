@@ -250,9 +250,14 @@ known-issues list carries the feature it waits for.
      - mrt_txs_chk a_nop_keeps_slot; tb_fwd land_phase_skew0 and
        land_phase_skew_max (clean latency per transmit slot phase at 16
        lanes), latency_skew0, latency_skew_max and fix_latency. At 8 lanes
-       a NOP on offer is also held back once a flit is chosen. The 8-lane
-       runs meet 36 for corrected flits and 28 with a skip set, and miss 24
-       for clean flits at two slot phases (known issues).
+       a NOP on offer is also held back once a flit is chosen, no NOP starts
+       while a landing flit at E holds the port (mrt_txs_chk a_hold_no_nop
+       and a_hold_nop_taken8, mrt_lrx_chk a_hold_at_expected, tb_txs hold8,
+       hold8_odd, hold16 and hold_faults8), and mrt_ftx starts in the read
+       phase of the sfb. tb_fwd land_phase_width8_skew0,
+       land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8
+       and fix_latency_width8 meet 24 for clean flits at every slot phase,
+       28 with a skip set and 36 for corrected flits (known issues).
 
    * - LS-3
      - After an elastic buffer restart, beats 2 and 3 of a flit arrive

@@ -14,52 +14,36 @@ failing.
      - Reason
    * - Forwarding latency at 8 lanes
      - The specification states its latency limits for 16 lanes, and the
-       design review (LS-2) asks for the same limits at 8 lanes. Two
-       attempts were made on each side of the 8-lane path. On the receive
-       side mrt_rxln now writes a beat into the elastic buffer in the word
-       time of its second word (2 cycles); a lower band of the elastic
-       buffer at 8 lanes was tried and dropped, because its underflow flag
-       then came too late past the specified offset (tb_rxeb
-       d16_half_past_ppmm1500). On the transmit side mrt_ftx puts the first
-       word of an 8-lane beat on the wire one cycle after it takes the beat
-       instead of three, and mrt_txs holds back a NOP whose first beat is on
-       offer once a flit is chosen (about 3 cycles). Starting transmit only
-       in odd cycles of the RAM phase gained one more cycle but was dropped
-       after tb_fwd lp_wake_a_width8 failed with it. That failure was an
-       elastic buffer fault, a beat from before low power read after the
-       wake, which is fixed since (tb_rxeb wake runs), but the cycle was not
-       taken back. With both, corrected flits and those
-       behind them take up to 36 cycles and meet their limit, and flits
-       meeting a skip set 22 to 24 (limit 28), but clean flits still take
-       22 to 26 cycles in land_phase_width8_skew0 and 23 to 27 in
-       land_phase_width8_skew_max against 24, worst at slot phases 0 and 3,
-       and fix_latency_width8 has clean flits up to 26. These three runs stay
-       listed as known failing, with the RTL at fault. In
-       land_phase_width8_skew0 the worst clean flit at slot phases 0, 1, 2
-       and 3 takes 25, 24, 24 and 26 cycles at both ports, and 200 of 1,514
-       clean flits are over 24. Clean flits took 25 to 32
-       cycles before the two attempts. The rest is bound by the slot: a NOP
-       whose first word goes on the wire in the commit cycle must finish, so
-       the flit is complete on the wire at best 9 cycles after its commit at
-       8 lanes, and the design takes 10 because mrt_txs sees the flit in its
-       queue a cycle after the commit. Meeting 24 at every phase would need
-       the commit at 15 cycles or less, about 2 cycles less than now. The
-       cuts left are a receive band half a cycle lower (with the
-       specification's underflow rule restated past the specified offset),
-       skip deletion by half beats at 8 lanes, syndrome and CRC terms
-       computed before the elastic buffer, and the commit reaching mrt_txs
-       in its own cycle. None was tried.
-   * - Forwarding latency at 8 lanes at EB_DEPTH 4 and 16
-     - tb_fwd latency_eb4_width8 and latency_eb16_width8 time clean flits
-       at low load at 8 lanes, both hops at the largest skew and the receive
-       clocks at +300 and -300 ppm. Both fail the specification's 24 cycles,
-       which the testbench applies at 8 lanes as well (row above), with the
-       RTL at fault, and are listed as known failing. Clean flits take 22 to
-       27 cycles at both depths (1,521 flits at EB_DEPTH 4, of which 402 are
-       over 24, and 1,477 at EB_DEPTH 16, of which 387 are over), and flits
-       meeting a skip set 23 to 24 against their limit of 28. These are the
-       figures of land_phase_width8_skew_max at EB_DEPTH 8 (23 to 27), so the
-       buffer depth adds nothing and the cause is the one of the row above.
+       design review (LS-2) asks for the same limits at 8 lanes. The 8-lane
+       latency runs of tb_fwd (make test) now meet them at every slot phase,
+       with no margin at the largest skew. Clean flits took 25 to 32 cycles
+       before the 8-lane work. mrt_rxln now writes a beat into the elastic
+       buffer in the word time of its second word, mrt_ftx puts the first
+       word of a beat on the wire one cycle after it takes the beat and
+       leaves idle only in the read phase of the sfb, and mrt_txs starts no
+       NOP while a landing flit at E holds the port. The table gives the
+       worst latency of clean flits in cycles at slot phases 0, 1, 2 and 3.
+
+       ========================== ============ ============
+       tb_fwd run                 Port A       Port B
+       ========================== ============ ============
+       land_phase_width8_skew0    23 23 23 23  23 23 23 23
+       land_phase_width8_skew_max 24 24 24 24  24 24 24 24
+       latency_eb4_width8         24 24 24 24  23 23 23 23
+       latency_eb16_width8        23 23 23 23  24 24 24 24
+       fix_latency_width8         22 22 22 22  22 23 23 23
+       ========================== ============ ============
+
+       Flits meeting a skip set take at most 24 cycles in these runs (limit
+       28), and corrected flits and the flits behind them at most 33 in
+       fix_latency_width8 (limit 36). At the largest skew 16 of 1,490 clean
+       flits take exactly 24. The read phase of the sfb still decides one
+       cycle. Removing it needs a landing read in the decision cycle, with
+       the lookup and the patch record bypassed on the landing read path,
+       and was not tried (architecture, budget at 8 lanes). mrt_ftx takes
+       its phase only on the way out of idle, so a hop that degrades from 16
+       to 8 lanes without passing through idle can have its flits wait one
+       cycle more. No run times flits after such a degrade.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
        neighbors over every cycle of the transmit slot while the retimer sends
@@ -73,10 +57,10 @@ failing.
        expired interval. Both runs meet it in the minimum of 200 rounds, and
        replay_phase_width8 takes about 80 CPU-s. At 16 lanes the worst replay
        is 23 cycles at both ports against the specification's 26. At 8 lanes
-       it is 26 cycles at port A and 27 at port B against 32. A skip set of an
+       it is 27 cycles at port A and 26 at port B against 32. A skip set of an
        expired SKIP_INTERVAL falls between the NAK word and the replayed flit
        in 14 to 25 NAKs per slot cycle and port at 16 lanes (worst 23 cycles)
-       and in 2 to 12 at 8 lanes (worst 27 cycles). Such a skip set is told
+       and in 4 to 11 at 8 lanes (worst 27 cycles). Such a skip set is told
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.

@@ -17,11 +17,11 @@ credits, so each neighbor sees an ordinary link partner.
 
 ## Release 1.0
 
-Release 1.0 misses two targets. At 8 lanes clean flits take up to 27 cycles
-against the limit of 24, at every elastic buffer depth (make test, tb_fwd
-land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8,
-latency_eb16_width8 and fix_latency_width8, listed as known failing). The
-layout is not complete. make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
+Release 1.0 misses one target, because the layout is not complete. At 8
+lanes clean flits take up to 24 cycles, the limit, at every slot phase and
+elastic buffer depth (make test, tb_fwd land_phase_width8_skew0,
+land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 and
+fix_latency_width8). make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
 mrt_txs with no DRC violation and no negative slack, and taken mrt_rply,
 mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr, mrt_lrx and mrt_sfb to global
 route, and mrt_rxln has no layout. The transmit path also departs from
@@ -170,11 +170,11 @@ column.
 | Forwarding latency, flit with a corrected codeword | 36 | 28 to 30 | tb_fwd/fix_latency | make test | yes |
 | Forwarding latency, flit waiting behind a corrected flit | 36 | 19 to 30 | tb_fwd/fix_latency | make test | yes |
 | Forwarding latency, first clean flit after a correction backlog | 24 | 19 to 21 | tb_fwd/fix_latency | make test | yes |
-| Forwarding latency at 8 lanes, clean flit, EB_DEPTH 8, each slot phase | 24 | 22 to 27 (missed, 22 to 26 at zero skew and 23 to 27 at the largest) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max (known failing) | make test | yes |
-| Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 4, each slot phase | 24 | 22 to 27 (missed, 402 of 1,521 flits over) | tb_fwd/latency_eb4_width8 (known failing) | make test | yes |
-| Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 22 to 27 (missed, 387 of 1,477 flits over) | tb_fwd/latency_eb16_width8 (known failing) | make test | yes |
-| Forwarding latency at 8 lanes, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 22 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 | make test | yes |
-| Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 31 to 36 corrected, 22 to 36 behind | tb_fwd/fix_latency_width8 (known failing for clean flits up to 26) | make test | yes |
+| Forwarding latency at 8 lanes, clean flit, EB_DEPTH 8, each slot phase | 24 | 21 to 24 (21 to 23 at zero skew, 22 to 24 at the largest) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max | make test | yes |
+| Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 4, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb4_width8 | make test | yes |
+| Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb16_width8 | make test | yes |
+| Forwarding latency at 8 lanes, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 21 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 | make test | yes |
+| Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 30 to 33 corrected, 20 to 33 behind | tb_fwd/fix_latency_width8 | make test | yes |
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header | make test | yes |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a | make test | yes |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 | make test | yes |
@@ -182,7 +182,7 @@ column.
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | no |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | no |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs) | tb_fwd/errors_long | make test-long | no |
-| Replay after a NAK at the ports, 8 lanes | 32 | 24 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
+| Replay after a NAK at the ports, 8 lanes | 32 | 25 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 8 lanes | 32 | 27 | tb_fwd/replay_phase_width8 | make test | yes |
 | Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 24 (8 NAKs) | tb_fwd/degrade8 | make test | yes |
