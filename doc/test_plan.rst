@@ -291,6 +291,22 @@ with its first transmissions per stack since the hop was cleared.
      - a corrected header byte in the credit field of a flit whose credit count is then accepted
      - mrt_lrx_chk
      - tb_lrx/corrected_header, tb_fwd/fix_credit
+   * - ``cp_hold_clean``
+     - a landing flit that holds the other port is decided and kept
+     - mrt_lrx_chk
+     - tb_lrx/back_to_back, tb_lrx/corrected, tb_lrx/default
+   * - ``cp_hold_dropped``
+     - a landing flit that holds the other port is decided and dropped
+     - mrt_lrx_chk
+     - tb_lrx/corrected, tb_lrx/default
+   * - ``cp_hold_nop_held``
+     - a slot boundary under a hold takes a skip set where a NOP could start
+     - mrt_txs_chk
+     - tb_txs/hold8_odd, tb_txs/hold8, tb_txs/hold16
+   * - ``cp_hold_ack_news``
+     - a NOP starts for ACK or credit news after a hold that ended without a flit
+     - mrt_txs_chk
+     - tb_txs/hold8_odd, tb_txs/hold8, tb_txs/hold_faults8
 
 Elastic buffer
 ~~~~~~~~~~~~~~
@@ -442,11 +458,24 @@ count of flits over the limit.
    * - Run
      - Checks
      - Limit
+   * - land_phase_width8_skew0, land_phase_width8_skew_max
+     - Clean flits at low load at 8 lanes and EB_DEPTH 8, at zero and at
+       the largest skew, with at least 20 flits at each of the 4 slot
+       phases on both ports. Each flit at E holds the port it goes to while
+       it lands, so these runs time the hold of mrt_txs. CORRECTED,
+       UNCORRECTABLE, CRC_FAIL and NAK_SENT must stay at 0 on both ports.
+     - 24 and 28 cycles
    * - latency_eb4_width8, latency_eb16_width8
      - Clean flits at low load at 8 lanes and EB_DEPTH 4 and 16, both hops
        at the largest skew, the receive clocks at +300 and -300 ppm, at
        each of the 4 slot phases and with a skip set met.
      - 24 and 28 cycles
+   * - fix_latency_width8
+     - Both neighbors at 8 lanes send bursts of 8 flits, every second one
+       led by a flit with one or two symbol errors in each of two codewords,
+       and three single flits after each burst. Corrected flits, the flits
+       waiting behind them and the clean flits are timed apart.
+     - 24, 28 and 36 cycles
    * - replay_phase
      - Both neighbors drop a flit of the retimer now and then and NAK it
        while the retimer sends payload back to back. Skip sets from the
