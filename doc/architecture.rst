@@ -1119,10 +1119,10 @@ instead of 1.5 to 2.6. Beats 1 to 3 take 6. Up to the verdict that comes to
 17 cycles against 14 at 16 lanes, which is the three extra word times of
 beats 1 to 3 and nothing more.
 
-The transmit side takes longer too, because a NOP slot takes 8 cycles
-instead of 4. It is counted here from the cycle of the commit decision
-(cycle 0) to the cycle in which the flit's first beat is complete on
-x_tx_data, which at 8 lanes is the cycle of its second word.
+On the transmit side a NOP slot takes 8 cycles instead of 4. We count the
+transmit side from the cycle of the commit decision (cycle 0) to the cycle in
+which the flit's first beat is complete on x_tx_data, which at 8 lanes is the
+cycle of its second word.
 
 =========================================== ======== ========
 Step                                        16 lanes 8 lanes
@@ -1144,13 +1144,13 @@ or 7 cycles at 8 lanes in every slot phase, and 7 or 8 at 16 lanes. Because
 ``mrt_ftx`` starts in the RAM phase, the beat is taken in the cycle after it
 comes back, and only the read phase decides between the two.
 
-That cycle is not in ``mrt_txs``. The read can be accepted in
-cycle 1 at the earliest, because the landing lookup finds a slot only once
-its decision is registered, and only odd cycles take reads. Letting the
-commit reach ``mrt_txs`` in its own cycle therefore gains nothing once no NOP
-is in flight. A read in the decision cycle would also need the lookup and
-the patch record to bypass their registers, on the landing read path that
-has the least slack of the sfb, so we did not build it.
+That cycle is not in ``mrt_txs``. The read can be accepted in cycle 1 at the
+earliest, because the landing lookup finds a slot only once its decision is
+registered, and only odd cycles take reads. Letting the commit reach
+``mrt_txs`` in its own cycle therefore gains nothing once no NOP is in
+flight. A read in the decision cycle would also need the lookup and the patch
+record to bypass their registers, on the landing read path that has the least
+slack of the sfb, so we did not build it.
 
 Wrappers
 --------
