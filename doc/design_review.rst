@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added the
 cases R-1 to R-5, a review of the elastic buffer redesign the cases EB-1
-to EB-5, and a review of the smaller landing storage the cases LS-1 to LS-3.
+to EB-5, a review of the smaller landing storage the cases LS-1 to LS-3, and
+the review of the cut-through plan the case CT-5, which the release fixes
+ahead of the mode itself.
 Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
@@ -275,3 +277,24 @@ known-issues list carries the feature it waits for.
        frame_eb_over_a, frame_eb_under_b, frame_eb_over_width8,
        frame_garbage_a, frame_garbage_width8_b and frame_word_drop (no good
        flit lost or duplicated, counters and log)
+
+   * - CT-5
+     - The latency limits of 24, 28 and 36 cycles apply at every transmit
+       slot phase at both widths. At 8 lanes a NOP that starts just before a
+       flit's commit costs the flit most of an 8-cycle slot, so clean flits
+       took up to 26 and 27 cycles at slot phases 0 and 3.
+     - medium
+     - mrt_txs starts no NOP while the header of a sendable payload flit at
+       E has landed in the other port and waits for its decision, and sends
+       one-beat skip sets instead. Duplicates and flits behind a gap start
+       no hold, a dropped flit ends it at once, and a NOP with ACK or credit
+       news follows a hold that ended without a flit. mrt_ftx leaves idle in
+       the read phase of the sfb, which takes one more cycle off.
+     - mrt_txs_chk a_hold_no_nop and a_hold_nop_taken8, mrt_lrx_chk
+       a_hold_at_expected; tb_txs hold8, hold8_odd, hold16 and
+       hold_faults8; tb_fwd land_phase_width8_skew0,
+       land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8
+       and fix_latency_width8 (worst per slot phase in each log, 24 at
+       most), and dup_replay_width8 (long upstream replay of duplicates with
+       CRC error bursts, ACKs and credits still reach both neighbors with no
+       replay timeout)
