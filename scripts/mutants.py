@@ -300,6 +300,18 @@ def compiles(row):
     return lint.returncode == 0
 
 
+def new_lines(path, commit):
+    """Numbers of the lines of the file on the new side of git diff -U0 against the commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True)
+    if diff.returncode != 0:
+        fail(f"git diff {commit}: {diff.stderr.strip()}")
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
+
+
 def draw(args):
     table = Path(args.table)
     rows = read_table(table)
@@ -324,8 +336,11 @@ def draw(args):
             test = testbench_for(unit, path)
             if not test:
                 fail(f"no unit testbench lists rtl/{path.name}; leave {unit} out with --units")
+            changed = new_lines(path, args.since) if args.since else None
             for number, code, kind in candidate_lines(path):
                 relative = f"rtl/{path.name}"
+                if changed is not None and number not in changed:
+                    continue
                 if (relative, code.strip()) not in taken:
                     candidates[kind].append(f"{unit}\t{relative}\t{number}\t{test}")
 
@@ -357,6 +372,8 @@ def draw(args):
         command += f" --units {args.units}"
     if args.files:
         command += f" --files {args.files}"
+    if args.since:
+        command += f" --since {args.since}"
     with table.open("a") as out:
         if not rows:
             out.write("# Deliberate test bugs: each row is one faulty RTL line. scripts/mutants.py run\n")
@@ -602,6 +619,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--units", default="")
     draw_parser.add_argument("--files", default="", help="comma-separated RTL files, for example rtl/mrt_lrx_fix.v")
+    draw_parser.add_argument("--since", default="", help="only lines added or changed since this commit")
     draw_parser.add_argument("--table", default=argparse.SUPPRESS)
 
     run_parser = commands.add_parser("run")
