@@ -47,6 +47,7 @@ module tb_txs;
   int worst_rounds = 3;
   int hold_lead = 0;
   int hold_drop_pct = 0;
+  int credit_step_pct = 3;
 
   // clock and reset
   logic clk;
@@ -1276,7 +1277,7 @@ module tb_txs;
     hist_cr[slot] = txs_cr_count;
     if (chance(10)) lrx_ack_seq <= lrx_ack_seq + 1;
     for (int s = 0; s < NS; s++) begin
-      if (chance(3)) txs_cr_count[8*s+:8] <= txs_cr_count[8*s+:8] + 8'(1 + below(3));
+      if (chance(credit_step_pct)) txs_cr_count[8*s+:8] <= txs_cr_count[8*s+:8] + 8'(1 + below(3));
     end
     // lrx drops the request the cycle after txs_nak_sent
     if (txs_nak_sent) begin
@@ -1521,6 +1522,7 @@ module tb_txs;
     void'($value$plusargs("worst_rounds=%d", worst_rounds));
     void'($value$plusargs("hold_lead=%d", hold_lead));
     void'($value$plusargs("hold_drop_pct=%d", hold_drop_pct));
+    void'($value$plusargs("credit_step_pct=%d", credit_step_pct));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
