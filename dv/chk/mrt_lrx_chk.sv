@@ -464,6 +464,7 @@ module mrt_lrx_chk #(
 
   logic hold_flit_at_e;
   logic hold_queued_at_e;
+  logic hold_frame_break;
   logic hold_flit_at_e_q;
   logic hold_may_end_q;
   logic hold_may_end_q2;
@@ -475,6 +476,10 @@ module mrt_lrx_chk #(
       if (at_expected(lrx_pend_hdr[3'(lrx_pend_rd + 4'(k))])) hold_queued_at_e = 1'b1;
     end
   end
+
+  // a skip set, an early closing beat or a beat out of order inside a flit
+  assign hold_frame_break = rxeb_rd_valid && lrx_frame_run != 2'd0 &&
+      (rxeb_rd_tag[TAG_SKIP] || rxeb_rd_tag[1:0] != lrx_frame_run);
 
   assign hold_flit_at_e = (lrx_frame_run != 2'd0 && at_expected(lrx_hdr_held)) ||
       (lrx_close_s1 && at_expected(lrx_hdr_s1)) || (lrx_close_s2 && at_expected(lrx_hdr_s2)) ||
@@ -490,8 +495,9 @@ module mrt_lrx_chk #(
       hold_flit_at_e_q <= hold_flit_at_e;
       hold_credit_q    <= sfb_credit_ok;
       hold_may_end_q2  <= hold_may_end_q;
-      hold_may_end_q <= lrx_commit_valid || fdec_verdict_valid || rxeb_rd_valid || !lrx_enable ||
-          lrx_clear || lrx_hold_expired || sfb_credit_ok != hold_credit_q;
+      hold_may_end_q <= lrx_commit_valid || (fdec_verdict_valid && !fdec_fixable) ||
+          hold_frame_break || !lrx_enable || lrx_clear || lrx_hold_expired ||
+          sfb_credit_ok != hold_credit_q;
     end
   end
 
@@ -499,9 +505,11 @@ module mrt_lrx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid |-> hold_flit_at_e_q)
   else $error("mrt_lrx: hold without a payload flit at the expected sequence number");
 
-  // A hold ends at a decision, a verdict, a beat that breaks the flit, a lost
-  // credit, a stalled stream or the end of the active period, never on its
-  // own. A beat acts through the framing count, so it may lie two cycles back.
+  // A hold ends at a decision, a verdict other than fixable, a beat that
+  // breaks the flit, a changed credit, a stalled stream or the end of the
+  // active period, never on its own. A fixable flit stays held while it waits
+  // in the queue. A beat acts through the framing count, so it may lie two
+  // cycles back.
   a_hold_ends_at_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
       $fell(lrx_hold_valid) |-> hold_may_end_q || hold_may_end_q2)
