@@ -318,9 +318,9 @@ failing.
    * - Mutant table
      - make mutants is part of CI. Each row of dv/tests/mutants.tsv names the
        one run that kills it, and the unmutated result of that run comes
-       from make test. The table holds 30 rows. M011 and M018 left it when
-       their lines went away, and M002 and M006 (M006 was waived as
-       equivalent) with the bypass of mrt_sfb. M031 (control,
+       from make test. M011 and M018 left the table when their lines went
+       away, and M002 and M006 (M006 was waived as equivalent) with the
+       bypass of mrt_sfb. M031 (control,
        mrt_sfb_land.v) and M032 (datapath, mrt_lrx_fix.v) were drawn from
        the correction-path files, and M033 (control) and M034 (datapath)
        from the rebuilt landing storage, with the --files option of
@@ -329,6 +329,37 @@ failing.
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
        their test column names one of those runs. No row is waived.
+   * - Mutant rows of the NOP hold and the transmit start phase
+     - The table holds 36 rows. M035 to M040 were drawn two per file from
+       the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
+       commit 571b776, with the --since option of scripts/mutants.py, and
+       M041 (ACK news of mrt_txs) and M042 (sequence number compare of the
+       hold in mrt_lrx) were added by hand because the draw missed them.
+       Each row was first run against its whole unit run list. M036, M040
+       and M042 were killed by the runs as they were. M038 (the s2 term of
+       the hold) survived all tb_lrx runs, because a_hold_ends_at_decision
+       accepted any beat read or verdict as the end of a hold, and the
+       verdict of the flit itself comes in the very cycle the fault opens a
+       one-cycle gap. The check now accepts only a beat that breaks the
+       flit and a verdict other than fixable, and fails M038 in 11 tb_lrx
+       runs. M035 (no NOP owed after a drop) and M041 (news flag inverted)
+       survived all tb_txs runs, since the short holds of those runs always
+       left a cycle for a NOP and the credit counts gave news nearly every
+       cycle. The new run hold_drops8 (20-cycle holds back to back at 8
+       lanes, 90 % dropped, credit counts held with +credit_step_pct=0)
+       fails both on a_hold_ack_news and M036 on a_hold_no_nop. M037 and
+       M039 were dropped as equivalent. M037 takes the stack of a hold from
+       lrx_hdr_held instead of lrx_hdr_s1 in the cycle after a closing beat,
+       when the two are equal, because lrx_hdr_held loads only on a beat 0.
+       M039 lets mrt_ftx leave idle for data mode in an even cycle, but
+       mrt_trn never moves the transmit mode from off to data without
+       training first (nor does tb_lane), so that branch is never taken. The
+       six rows took 42 CPU-s in scripts/mutants.py run with their three
+       unmutated runs and a warm object cache. The tightened
+       a_hold_ends_at_decision passed all tb_lrx runs, tb_top linkup,
+       route_rand, ppm_mixed and rx_reset_a and tb_fwd fix_latency, errors,
+       random1, fix_miscorrect and land_phase_width8_skew0. The other tb_top
+       and tb_fwd runs have not been run with it.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at

@@ -574,6 +574,19 @@ cycle, which an ACK at a replay read gives, is reached only in tb_txs
 against its sfb stub (known issues). The runs columns of the two points were
 measured on the runs named here, not with the rest of the cover tables.
 
+Planted faults
+--------------
+
+``make mutants`` plants each row of ``dv/tests/mutants.tsv``, one faulty RTL
+line, in its own copy of the tree and expects the run named in the row to
+fail. The rows are drawn by ``scripts/mutants.py draw``, which can narrow a
+draw to units (``--units``), to files (``--files``) or to the lines changed
+since a commit (``--since``), and the table records the command of each
+draw. M035 to M042 cover the NOP hold of mrt_lrx and mrt_txs and the start
+phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
+other run keeps holds back to back long enough for the NOP owed after a
+dropped flit to matter.
+
 Proved properties
 -----------------
 

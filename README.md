@@ -186,7 +186,7 @@ column.
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
-| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 30 of 30 killed | the run named in each row | make mutants | yes |
+| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 7 units at global route, mrt_rxln not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
