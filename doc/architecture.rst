@@ -531,7 +531,8 @@ has its first word on x_tx_data in cycle t+1 and its second in t+2, where at
 through all three registers at both widths, so the words on the wire keep
 their order and spacing. The path from the beat register of ``mrt_txs``
 through the scrambler and the steering select into the output register is
-new at 8 lanes and has not been through make synth yet.
+new at 8 lanes. It meets the period in make synth, and the worst setup slack
+of the mrt_ftx layout at global route is +516 ps (make pnr).
 
 ``mrt_ftx`` leaves idle only in odd cycles of the sfb RAM phase, from its own
 copy of the phase flop on the same core reset. Training sets, SDS, skip sets

@@ -64,64 +64,58 @@ failing.
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.
-   * - Layout of most units not run
-     - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
-       mrt_sb, mrt_lpc, mrt_trn and mrt_txs have been routed, and mrt_rply,
-       mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr and mrt_lrx taken to global
-       route. The release asks for
-       every net routed with no DRC violation, which is therefore missed.
-       The detailed route of mrt_ftx was stopped after 2 hours 20 minutes on
-       a loaded machine with 7,048 violations left in its first pass. The
-       first detailed route of mrt_txs was killed when the machine ran out of
-       memory beside a gate-level build (9.8 GB for the router), and the
-       second, from the same global route, ended with no violation after 44
-       minutes. mrt_rxln has no layout, so its 8-lane write into mrt_rxeb,
-       one XOR and two 2:1 muxes after flops with no output register, is
-       timed only in make synth. The
-       whole design is timed only after floorplan (make synth), with ideal
-       clocks and no wire parasitics.
-       mrt_sfb first stopped at the clock tree step, where hold repair ran
-       into the flow's buffer limit after 14,236 buffers with -375 ps left.
-       Its clock tree puts the landing rows about 410 ps and the patch records
-       about 350 ps behind the clk port at the fast corner (the rows sit
-       behind their clock gates), while the unit inputs were timed from the
-       ideal clock edge with 111 ps of minimum delay. Before repair 18,483
-       endpoints failed hold, 18,387 of them fed from inputs, with -283 ps at
-       the landing rows and -181 ps at the patch records. In the chip these
-       inputs are launched on the same tree, so syn/constraints.sdc now times
-       inputs from other units with the clock latency ignored at both ends and
-       50 ps for the skew between units. On the same clock tree only 96
-       endpoints then fail hold, all between registers (worst -36 ps at the
-       read data), and repair adds 211 buffers. After the clock tree step of
-       make pnr mrt_sfb has 66,484 cells including the 8 RAM macros, 25,443
-       um2 at 43 % utilization, +2 ps of worst setup slack at the slow corner
-       and 0 ps of worst hold slack at the fast one (wire parasitics estimated
-       from placement). The clock tree step took 12 minutes. The global route
-       step, restarted from the clock tree result after its first run was
-       lost, took 65 minutes, most of it in pin access, and left 66,489
-       cells, 25,445 um2, +2 ps of worst setup slack (0 in total) and +15 ps
-       of worst hold slack with parasitics from the global route (make pnr
-       table in the README). That run took the synthesis and placement of the
-       first one (70 minutes on a loaded machine), because before the clock
-       tree the constraint only tightens setup on input paths by 50 ps, so a
-       fresh make pnr of mrt_sfb from the start has not been run. mrt_sb,
-       mrt_lpc and mrt_trn were routed under the old constraints and have not
-       been laid out again. The new
-       constraint tightens setup on their input paths by their insertion delay
-       plus 50 ps, against +671 ps and +1,232 ps of slack, and loosens hold
-       there by their insertion delay less 50 ps.
+   * - Layout of most units not routed
+     - The release asks for every unit up to about 60,000 cells routed with
+       no DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
+       mrt_txs and mrt_rply, and took every other unit through global route
+       with no negative slack (README, Place and route). The detailed router
+       needs far more memory than the rest of the flow on this machine of
+       24 GB: 8.3 GB for mrt_txs, 11.5 GB for mrt_ftx and 17.3 GB for
+       mrt_rxln, so only one or two routes could run at a time beside make
+       synth and make gate, and the session ended first. The routes of
+       mrt_lrx and mrt_rxeb were stopped in their first pass to let make gate
+       build, and those of mrt_csr, mrt_trn and mrt_fdec were not run. A
+       route takes 20 to 30 minutes a pass for units of 25,000 cells with 3
+       to 5 threads, and mrt_trn took 2 hours 41 minutes in an earlier
+       session.
+   * - Detailed route of mrt_ftx
+     - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
+       after 2 hours 20 minutes with 7,048 violations left. Its global route
+       (rerun at those settings with the flow's grt target, for this look)
+       has no overflow on any layer, with M2 and M3 at 51 % of their
+       capacity, so the trouble is local. Binning the placed cells by 8 um
+       shows the densest bins at 0.61 to 0.68 against a median of 0.44, all
+       of them in the RS parity encoder (mrt_ftx_rs), whose XOR trees pack
+       tightly. The lane steering and the scrambler, which cross all 18
+       lanes, are not among them. syn/pnr_blocks.txt therefore places mrt_ftx
+       at 30 % utilization and a density of 0.45 with one site of padding.
+       That layout still left 10,120 violations after the first pass of
+       detailed route (4,314 of them end-of-line keep-out on M2) and was
+       stopped in its second pass for memory and time, so the fix is not
+       shown to work. The next step would be a second look at the pass
+       results by area, or a RS encoder split over two stages.
+   * - Detailed route of mrt_rxln and mrt_sfb
+     - The first detailed route of mrt_rxln, at the default 40 % and 0.55,
+       left 16,068 violations after a first pass of 26 minutes, mostly on
+       M2, and was stopped in its second pass at 17.3 GB. It is now placed
+       like mrt_ftx and has reached global route at those settings, with
+       its detailed route not yet run. mrt_sfb (66,841 cells with its 8
+       macros) reached global route from a fresh run in 66 minutes. Its
+       detailed route was not tried, because a unit of its size would need
+       about as much memory as the whole machine beside anything else.
    * - Timing of the landing read path
      - In make synth the worst path timed against the clk period runs from the
        mrt_trn active flag through the mrt_txs round robin, the read entry,
        the landing lookup, the beat-pair select and its patch to the write
-       data of a store-and-forward RAM, with +512 ps at floorplan and no wire
+       data of a store-and-forward RAM, with +496 ps at floorplan and no wire
        delay. The select output goes to the RAM write data only in even cycles
        and to the landing read word only in odd ones. In the mrt_sfb layout
        the unit part of this path, from the read entry input (txs_rd_entry,
        667 ps after the edge) to the RAM write data, is the worst path of the
-       unit. After the clock tree and its repair, with wire parasitics
-       estimated from placement, it has +2 ps to the RAM write data and +35 ps
-       to the landing read word at the slow corner. The buffers that spread
+       unit. At global route of the release layout, with wire parasitics
+       estimated from the route, it has +1 ps to the RAM write data at the
+       slow corner (+2 ps after the clock tree step of an earlier run, and
+       +35 ps to the landing read word there). The buffers that spread
        the slot select over the 1,024 bits take about 280 ps of the 1,455 ps
        the path is given. Under the old input timing the path was credited
        with the clock latency of the RAM (about 280 ps at the slow corner),

@@ -17,19 +17,37 @@ credits, so each neighbor sees an ordinary link partner.
 
 ## Release 1.0
 
-Release 1.0 misses one target, because the layout is not complete. At 8
-lanes clean flits take up to 24 cycles, the limit, at every slot phase and
-elastic buffer depth (make test, tb_fwd land_phase_width8_skew0,
-land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 and
-fix_latency_width8). make pnr has routed mrt_sb, mrt_lpc, mrt_trn and
-mrt_txs with no DRC violation and no negative slack, and taken mrt_rply,
-mrt_fdec, mrt_ftx, mrt_rxeb, mrt_csr, mrt_lrx and mrt_sfb to global
-route, and mrt_rxln has no layout. doc/known_issues.rst gives the reasons
-and lists every other known weakness and failing test, none of them a data
-corruption or a hang.
+Release 1.0 is the RTL of commit 30716e6. The commits after it on main
+change documents, testbenches, checkers, the fault table, the mutant script
+and the layout settings of mrt_rxln, and no file under rtl/.
 
-Everything under Features is in the release. At 16 lanes every latency,
-replay and throughput figure of Measured results meets its limit.
+The release misses the layout target. make pnr from the release RTL routed
+mrt_sb, mrt_lpc, mrt_txs and mrt_rply with no DRC violation and no negative
+slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_lrx, mrt_csr, mrt_trn and mrt_fdec
+were taken through global route with no negative slack, but their detailed
+routes were stopped or not started, because on a machine of 24 GB the router
+took 8 to 17 GB per unit and the session ran out of time. mrt_sfb reached
+global route, and its detailed route was not tried. The figures and the state
+of every unit are under Place and route, and doc/known_issues.rst gives the
+reasons.
+
+At 8 lanes clean flits now take at most 24 cycles, the limit, at every
+transmit slot phase and elastic buffer depth, with no margin at the largest
+skew (make test, tb_fwd land_phase_width8_skew0, land_phase_width8_skew_max,
+latency_eb4_width8, latency_eb16_width8 and fix_latency_width8). The transmit
+scheduler holds back NOPs while a landing flit it could send waits for its
+decision, and mrt_ftx leaves idle in the read phase of the store-and-forward
+buffer. The specification has adopted three same-cycle rules of the transmit
+path: an ACK in the cycle of a replay read does not stop the read, a NAK takes
+back only a slot whose first beat has not entered mrt_ftx, and the first
+replay read may wait up to four cycles for the read port. Delivery and the
+replay bound do not depend on them.
+
+make synth and make gate ran on the release RTL. doc/known_issues.rst lists
+every other known weakness and failing test, none of them a data corruption
+or a hang. Everything under Features is in the release, and every latency,
+replay and throughput figure of Measured results meets its limit at both
+widths.
 
 ## Features
 
@@ -48,7 +66,9 @@ replay and throughput figure of Measured results meets its limit.
 - Replay ring of 64 descriptors per port with its own pointers, go-back-N,
   NAK take-back of slots not yet on the wire.
 - Transmit scheduler with deficit round robin over stacks, NOPs, skip sets,
-  header rewrite and the CRC carried across by a linear update.
+  header rewrite and the CRC carried across by a linear update. No NOP starts
+  while a flit it could send has landed on the other port and awaits its
+  decision.
 - Link training, retrain of one hop with state kept, link down after repeated
   retrains without progress, fresh or kept state agreed at training.
 - Sideband at 112.5 Mb/s with CRC-8, acknowledgment, retry and resync after a
@@ -98,10 +118,10 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores beside a layout run, took 1,479 s and 7,977
-CPU-s: make lint 22 s (108 CPU-s), make test 890 s (5,627), make elab 38 s
-(148), make coverage 8 s (8), make formal 406 s (1,566) and make mutants
-116 s (520).
+with an empty HOME on 8 cores beside two layout runs, took 974 s and 3,984
+CPU-s: make lint 20 s (57 CPU-s), make test 626 s (2,793), make elab 17 s
+(65), make coverage 3 s (3), make formal 220 s (724) and make mutants 88 s
+(342).
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -185,11 +205,11 @@ column.
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held, no flag in 36 runs | tb_rxeb/d*_ppm*_int256, d*_ppm*_int1024 | make test | yes |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
-| Line and branch coverage of the RTL over the make test runs (every unit at least 96.4 % of lines and 96.4 % of branches) | 90 % | 99.5 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 98.3 % of lines and 96.4 % of branches) | 90 % | 99.7 % of lines, 99.4 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 7 units at global route, mrt_rxln not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth | yes |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs and mrt_rply routed with 0 DRC and no negative slack, the other 8 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` passes six runs: the protocol models in four configurations,
 the transmit pipeline model, and a trace check that replays random traces of
@@ -212,8 +232,8 @@ summary, and the steps are those at which each cover was reached. The four
 mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
-in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in 406 s and
-1,566 CPU-s, on 8 cores beside a layout run.
+in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in
+220 s and 724 CPU-s, on 8 cores beside two layout runs.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
@@ -300,28 +320,28 @@ mrt_top, so their cells count as its own logic.
 |---|---|---|---|---|
 | mrt_sb | u_port_a.u_sb | 3,015 | 438 | 0.6 % |
 | mrt_sb | u_port_b.u_sb | 3,006 | 437 | 0.6 % |
-| mrt_trn | u_port_a.u_trn | 10,439 | 1,373 | 2.0 % |
-| mrt_trn | u_port_b.u_trn | 10,428 | 1,371 | 2.0 % |
-| mrt_fdec | u_port_a.u_fdec | 17,257 | 2,174 | 3.3 % |
-| mrt_fdec | u_port_b.u_fdec | 17,173 | 2,159 | 3.3 % |
-| mrt_txs | u_port_a.u_txs | 25,258 | 3,618 | 4.9 % |
-| mrt_txs | u_port_b.u_txs | 25,337 | 3,631 | 4.9 % |
-| mrt_ftx | u_port_a.u_ftx | 25,545 | 3,668 | 4.9 % |
-| mrt_ftx | u_port_b.u_ftx | 24,895 | 3,607 | 4.8 % |
+| mrt_trn | u_port_a.u_trn | 10,385 | 1,367 | 2.0 % |
+| mrt_trn | u_port_b.u_trn | 10,391 | 1,367 | 2.0 % |
+| mrt_fdec | u_port_a.u_fdec | 17,251 | 2,170 | 3.3 % |
+| mrt_fdec | u_port_b.u_fdec | 17,190 | 2,155 | 3.3 % |
+| mrt_txs | u_port_a.u_txs | 25,486 | 3,635 | 4.9 % |
+| mrt_txs | u_port_b.u_txs | 25,399 | 3,629 | 4.9 % |
+| mrt_ftx | u_port_a.u_ftx | 25,951 | 3,689 | 5.0 % |
+| mrt_ftx | u_port_b.u_ftx | 25,641 | 3,674 | 4.9 % |
 | mrt_rxeb | u_port_a.u_rxeb | 26,482 | 3,889 | 5.1 % |
 | mrt_rxeb | u_port_b.u_rxeb | 26,482 | 3,889 | 5.1 % |
 | mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.6 % |
 | mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.6 % |
 | mrt_rxln | u_port_a.u_rxln | 47,286 | 6,875 | 9.1 % |
 | mrt_rxln | u_port_b.u_rxln | 47,304 | 6,873 | 9.1 % |
-| mrt_csr | u_csr | 24,998 | 3,253 | 4.8 % |
-| mrt_lrx | u_port_a.u_lrx | 23,572 | 3,149 | 4.5 % |
-| mrt_lrx | u_port_b.u_lrx | 23,621 | 3,152 | 4.6 % |
-| mrt_sfb | u_sfb_ab | 58,957 | 23,608 | 11.4 % |
-| mrt_sfb | u_sfb_ba | 59,762 | 23,705 | 11.5 % |
+| mrt_csr | u_csr | 24,941 | 3,251 | 4.8 % |
+| mrt_lrx | u_port_a.u_lrx | 23,970 | 3,190 | 4.6 % |
+| mrt_lrx | u_port_b.u_lrx | 23,979 | 3,192 | 4.6 % |
+| mrt_sfb | u_sfb_ab | 59,083 | 23,612 | 11.4 % |
+| mrt_sfb | u_sfb_ba | 59,458 | 23,645 | 11.4 % |
 | mrt_top | mrt_top (own logic) | 1,203 | 138 | 0.2 % |
 | mrt_lpc | flattened into its parent | - | - | - |
-| mrt_top | total | 518,275 | 103,062 | 100 % |
+| mrt_top | total | 520,158 | 103,171 | 100 % |
 
 | Check | Corner | Clock | Slack (ps) |
 |---|---|---|---|
@@ -345,7 +365,7 @@ port, and the whole design from 551,967 cells to about 518,000.
 The worst setup slack on clk, +149 ps, is the bound of 300 ps on the gray
 write pointer of the elastic buffer into its first synchronizer stage
 (syn/constraints.sdc). The worst path timed against the clk period ends at
-the write data of a store-and-forward RAM with +512 ps. It starts at the
+the write data of a store-and-forward RAM with +496 ps. It starts at the
 active flag of mrt_trn and runs through the round robin of mrt_txs, the read
 entry, the landing lookup, the beat-pair select and its patch. That path
 carries no wire delay yet. In the mrt_sfb layout its part inside the unit
@@ -353,8 +373,8 @@ has +2 ps after the clock tree step (doc/known_issues.rst), so it is the
 first to watch. Reset recovery is not timed here, because the resets are not
 buffered before placement.
 
-make synth took about 70 minutes on this machine beside a layout run and
-other jobs, synthesis about 55 of them.
+make synth took about 35 minutes on this machine beside three layout runs,
+synthesis about 24 of them.
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
@@ -381,19 +401,15 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-make gate has not been run on the netlist of the table above. It passed both
-runs on the netlist of the make synth run just before it (518,136 cells), whose
-RTL differs only in the deletion select of mrt_rxeb, which now takes the skip
-tag from flops (tb_rxeb gives the same port values in every cycle of its 127
-runs with either RTL). That took 28 minutes beside a layout run and a synthesis.
-Earlier netlists (517,161 and 551,995 cells) passed as well, with the same
-cycle of link-up, flit counts and ID. The table gives the times of the
-551,995-cell netlist. The Icarus run goes on while Verilator builds.
+make gate passed both runs on the netlist of the table above, the release
+RTL, in 34 minutes beside layout runs and test builds. The Icarus run goes on
+while Verilator builds. Earlier netlists (518,136, 517,161 and 551,995 cells)
+passed as well, with the same cycle of link-up, flit counts and ID.
 
 | Run | Simulator | clk cycles | Result | Time |
 |---|---|---|---|---|
-| From X, idle inputs | Icarus 13 | 16 in reset, 410 after | reset values as specified, every output known at all 820 edges, ID read 0x4D525401 | 3 min compile, 7 min run |
-| tb_top linkup, +seed=1 | Verilator 5.052 | about 15,300 | both hops ACTIVE after 3,057 cycles, 3,000 flits at each neighbor, none bad | 8 min mapping, 22 min build, 3 min run |
+| From X, idle inputs | Icarus 13 | 16 in reset, 410 after | reset values as specified, every output known at all 820 edges, ID read 0x4D525401 | 12 min compile, about 5 min run |
+| tb_top linkup, +seed=1 | Verilator 5.052 | about 15,300 | both hops ACTIVE after 3,057 cycles, 3,000 flits at each neighbor, none bad | 17 min mapping, 15 min build, 1.5 min run |
 
 ### Place and route
 
@@ -409,60 +425,48 @@ the fast one. The second column of syn/pnr_blocks.txt names the last step of
 a unit: `route` goes through detailed routing and extraction, and `grt`
 stops after placement, clock tree and global route, with parasitics
 estimated from the global route. Units above about 60,000 cells stop at grt.
-Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
+Any further fields of a line are flow settings of that unit alone (mrt_ftx and
+mrt_rxln are placed at 30 % utilization and a density of 0.45, with one site
+of padding). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
 runs only the named units, and `PNR_CORES` (4 by default) sets the threads
 of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports and fails like the synthesis table.
 
-The table below comes from scripts/pnr_table.py on the units run so far, each
-with the step it reached. The rows of mrt_sb, mrt_trn, mrt_lpc, mrt_rply and
-mrt_fdec are of the RTL of the earlier synthesis table, whose units of these
-names have not changed since except for named fields. The mrt_ftx row is of
-the present RTL. The runs were made on a machine shared with other jobs, so
-the run times are long. mrt_sb, mrt_lpc and mrt_trn were routed, mrt_trn
-with every net routed and no DRC violation after 2 hours of detailed
-routing on a machine at a load average of 10 to 38. mrt_rply and mrt_fdec
-reached global route only, and their routing has not been run.
-mrt_ftx was started for routing and reached global route, but its detailed
-route was stopped after 2 hours 20 minutes with 7,048 violations left in its
-first pass, so its row is what scripts/pnr_table.py reads from its reports
-at step grt. These rows were laid out before inputs from other units were
-timed with the clock latency ignored. mrt_sfb first stopped at the clock
-tree step, where hold repair reached the flow's buffer limit because its
-inputs were timed from the ideal clock edge. With the present constraints it
-reached global route. That run took its synthesis and placement from the
-first one and the constraint from the clock tree step on, which changes
-nothing before that step except 50 ps of input setup (doc/known_issues.rst),
-so its row is not of one fresh make pnr. mrt_txs is of the present RTL and
-the present constraints. Its detailed route was killed once by the kernel
-when the machine ran out of memory beside a gate-level build, and was
-restarted from its global route result. The second detailed route took 44
-minutes and ended with no violation. mrt_rxeb, also of the present RTL, was
-taken to global route only, to fit the session, although its entry in
-syn/pnr_blocks.txt asks for routing. Its worst setup slack, +134 ps, is on
-the 300 ps bound of the gray write pointer into its first synchronizer stage,
-and its worst path timed against the clk period, from the read pointer to the
-read data register, has +395 ps. mrt_csr and mrt_lrx were taken to global
-route in the same way. mrt_rxln has not been laid out yet.
+Every row below is a fresh make pnr of the release RTL, from synthesis on,
+with the syn/config.mk and syn/constraints.sdc of the release. The runs
+shared the machine with each other, a make synth, a make gate and test
+builds. The detailed router took 8 to 17 GB per unit, so detailed routes
+were paused while memory ran short and several were stopped to let make gate
+finish. A route that was paused or restarted from its own global route result
+is still one run. The figures of a routed unit are after extraction, and
+those of the other units from global route with parasitics estimated from
+it, as scripts/pnr_table.py reads them from the flow's reports.
 
-| Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Run time |
+| Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|
-| mrt_sb | routed | 3,234 | 462 | 43 % | +671 | 0 | +28 | 0 | 40 min |
-| mrt_trn | routed | 10,223 | 1,371 | 40 % | +979 | 0 | +27 | 0 | 2 h 41 min |
-| mrt_lpc | routed | 499 | 61 | 47 % | +1,232 | 0 | +38 | 0 | 12 min |
-| mrt_rply | global route | 7,834 | 1,038 | 41 % | +484 | 0 | +51 | not routed | 17 min |
-| mrt_fdec | global route | 16,991 | 2,169 | 40 % | +1,150 | 0 | +29 | not routed | 34 min |
-| mrt_ftx | global route | 27,408 | 3,710 | 44 % | +1,042 | 0 | +33 | not routed | 34 min |
-| mrt_txs | routed | 24,828 | 3,884 | 41 % | +94 | 0 | +32 | 0 | 36 min to global route, 51 min from there |
-| mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | 23 min |
-| mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | 22 min |
-| mrt_lrx | global route | 23,596 | 3,138 | 40 % | +105 | 0 | +33 | not routed | 16 min |
-| mrt_sfb | global route | 66,489 (8 macros) | 25,445 | 43 % | +2 | 0 | +15 | not routed | about 2 h 30 min in three pieces |
+| mrt_sb | routed | 3,239 | 464 | 43 % | +621 | 0 | +30 | 0 | 3 passes, 1.9 GB |
+| mrt_lpc | routed | 499 | 61 | 47 % | +1,101 | 0 | +38 | 0 | 3 passes, 1.2 GB |
+| mrt_txs | routed | 25,378 | 3,766 | 41 % | +75 | 0 | +33 | 0 | 4 passes, 8.7 GB |
+| mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
+| mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | not run |
+| mrt_fdec | global route | 16,992 | 2,169 | 40 % | +955 | 0 | +26 | not routed | not run |
+| mrt_lrx | global route | 23,932 | 3,189 | 40 % | +131 | 0 | +32 | not routed | stopped in its first pass at 40 % with 1,392 violations, 6.2 GB |
+| mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | stopped in its first pass at 20 %, 7.6 GB |
+| mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped as it started |
+| mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 11.5 GB |
+| mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
+| mrt_sfb | global route | 66,841 (8 macros) | 25,492 | 43 % | +1 | 0 | +12 | not routed | not tried |
+
+The worst path of mrt_rxln on rx_clk is its 8-lane write into mrt_rxeb. It
+starts at the 8-lane mode flag, which fans out through six buffers to the
+2:1 muxes in front of the rxeb_wr_data ports, and meets the output budget
+with +163 ps at global route (+84 ps at the first settings). It is therefore
+not registered. mrt_sfb took 66 minutes to global route. Its worst path runs
+from txs_rd_entry to the write data of a RAM macro, with +1 ps.
 
 Utilization counts the standard cells and macros without tap cells against
-the core area. The run time includes synthesis. The worst setup path of each
-of these units starts or ends at a port, so its slack mostly shows the input
-and output budgets.
+the core area. The worst setup path of most units starts or ends at a port,
+so its slack mostly shows the input and output budgets.
 
 `scripts/gate.sh sb` simulates an mrt_sb netlist in Icarus with the ASAP7
 cell models, by default the routed one. Two units run back to back, started
@@ -470,6 +474,6 @@ from X, through reset and then eight messages per client in each direction.
 Every control output must be known from the first edge after reset, and
 every message must arrive in order at the same client on the other side.
 
-The routed mrt_sb netlist (6_final.v) and the synthesized one (1_2_yosys.v)
-both pass it. Apart from mrt_sb, only mrt_top as a whole has a gate-level
+The routed mrt_sb netlist (6_final.v) of the release layout passes it, as
+did the synthesized one (1_2_yosys.v) of an earlier layout. Apart from mrt_sb, only mrt_top as a whole has a gate-level
 run (make gate, under Synthesis).
