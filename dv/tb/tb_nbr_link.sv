@@ -41,6 +41,8 @@ class tb_nbr_link extends tb_nbr_link_base;
   int bad_nops;  // corrupt the CRC of this many of the next NOPs
   int bad_payloads;  // corrupt this many of the next first transmissions
   int lose_naks;  // corrupt this many of the next flits that carry a NAK
+  int nullify_percent;  // share of payload flits sent nullified, needs peer_null_ok
+  int null_naks;  // nullify this many of the next flits that carry a NAK
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -111,6 +113,9 @@ class tb_nbr_link extends tb_nbr_link_base;
   longint rx_nop;
   longint committed_total;
   longint injected;
+  longint sent_null;
+  longint sent_null_naks;
+  bit [31:0] null_nak_header;
   int errors;
   longint most_unacked;
   longint naks_in_replay;
@@ -138,6 +143,10 @@ class tb_nbr_link extends tb_nbr_link_base;
     bad_nops = 0;
     bad_payloads = 0;
     lose_naks = 0;
+    nullify_percent = 0;
+    if ($value$plusargs({label, "_nullify=%d"}, nullify_percent))
+      $display("%s: %0d %% of payload flits nullified", label, nullify_percent);
+    null_naks = 0;
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -170,6 +179,9 @@ class tb_nbr_link extends tb_nbr_link_base;
     rx_nop = 0;
     committed_total = 0;
     injected = 0;
+    sent_null = 0;
+    sent_null_naks = 0;
+    null_nak_header = 32'd0;
     errors = 0;
     most_unacked = 0;
     naks_in_replay = 0;
@@ -367,6 +379,10 @@ class tb_nbr_link extends tb_nbr_link_base;
     return 2'((int'(credit_stack) + 1) % num_stacks);
   endfunction
 
+  function bit draw_null();
+    return peer_null_ok && nullify_percent > 0 && tb_pkg::prng_below(rng, 100) < nullify_percent;
+  endfunction
+
   virtual function bit [2047:0] next_tx_flit();
     bit [2047:0] flit;
     bit [7:0] seq;
@@ -375,6 +391,9 @@ class tb_nbr_link extends tb_nbr_link_base;
     bit [1:0] cr_stack;
     bit nak;
     bit corrupt;
+    bit nullified;
+    bit null_nak;
+    int rr_before;
     longint ack;
     int chosen;
     int position;
@@ -411,18 +430,34 @@ class tb_nbr_link extends tb_nbr_link_base;
       timer = 0;
     end
 
+    // A nullified flit leaves the sender as it was: its sequence number, credit, tag and replay
+    // slot go to the next flit sent, which carries the same payload.
     corrupt = 1'b0;
+    nullified = 1'b0;
+    null_nak = peer_null_ok && null_naks > 0 && shown.naks != naks_wire;
     if (replay_next < next_seq) begin
       position = int'(replay_next - oldest);
       flit = replay_flit[position];
       kind = tb_pkg::TYPE_PAYLOAD;
       stack = flit[3:2];
       seq = 8'(replay_next);
-      replay_next++;
-      sent_replay++;
+      nullified = null_nak || draw_null();
+      if (!nullified) begin
+        replay_next++;
+        sent_replay++;
+      end
     end else begin
+      rr_before = rr_stack;
       chosen = pick_stack();
-      if (chosen >= 0) begin
+      if (chosen >= 0 && (null_nak || draw_null())) begin
+        rr_stack = rr_before;
+        nullified = 1'b1;
+        kind = tb_pkg::TYPE_PAYLOAD;
+        stack = 2'(chosen);
+        seq = 8'(next_seq);
+        flit = tb_refmodel::make_payload(port, chosen, int'(tag_index[chosen]));
+        if (sb != null) sb.nullified(port, chosen, int'(tag_index[chosen]));
+      end else if (chosen >= 0) begin
         kind = tb_pkg::TYPE_PAYLOAD;
         stack = 2'(chosen);
         seq = 8'(next_seq);
@@ -445,7 +480,9 @@ class tb_nbr_link extends tb_nbr_link_base;
         stack = 2'd0;
         seq   = 8'(next_seq);
         sent_nop++;
-        if (bad_nops > 0) begin
+        if (null_nak) begin
+          nullified = 1'b1;
+        end else if (bad_nops > 0) begin
           bad_nops--;
           corrupt = 1'b1;
         end
@@ -460,7 +497,10 @@ class tb_nbr_link extends tb_nbr_link_base;
       nak = 1'b1;
       naks_wire = shown.naks;
       naks_sent++;
-      if (lose_naks > 0) begin
+      if (null_nak) begin
+        null_naks--;
+        sent_null_naks++;
+      end else if (lose_naks > 0) begin
         lose_naks--;
         corrupt = 1'b1;
       end
@@ -476,8 +516,8 @@ class tb_nbr_link extends tb_nbr_link_base;
 
     // header fault
     fault = 0;
-    if (fault_kind.size() > 0 && !nak && (fault_kind[0] != FAULT_NOP_BEHIND ||
-                                          kind == tb_pkg::TYPE_NOP)) begin
+    if (fault_kind.size() > 0 && !nak && !nullified &&
+        (fault_kind[0] != FAULT_NOP_BEHIND || kind == tb_pkg::TYPE_NOP)) begin
       fault = fault_kind.pop_front();
       fault_cr_stack = fault_field.pop_front();
       fault_cr_base = fault_base.pop_front();
@@ -504,7 +544,13 @@ class tb_nbr_link extends tb_nbr_link_base;
       fault_header.push_back(flit[31:0]);
       fault_slot.push_back(slot);
     end
-    flit = tb_pkg::flit_set_crc(flit);
+    if (nullified) begin
+      if (nak) null_nak_header = flit[31:0];
+      flit = tb_pkg::flit_set_null(flit);
+      sent_null++;
+    end else begin
+      flit = tb_pkg::flit_set_crc(flit);
+    end
     if (corrupt) begin
       flit[8*tb_pkg::CRC_BYTE] = ~flit[8*tb_pkg::CRC_BYTE];
       injected++;
@@ -583,6 +629,23 @@ class tb_nbr_link extends tb_nbr_link_base;
     credit_last[stack] = count;
     credit_limit[stack] += longint'(delta);
     if (sb != null) sb.credit_update(port, int'(stack), credit_limit[stack]);
+  endfunction
+
+  // Of a nullified flit only the ACK, NAK and credit fields count, as from a NOP.
+  virtual function void rx_null(bit [2047:0] flit);
+    rx_nullified++;
+    if (!null_ok) begin
+      fail($sformatf("nullified flit (header %h) after we sent NULL_OK 0", flit[31:0]));
+      return;
+    end
+    if (flit[1:0] != tb_pkg::TYPE_NOP && flit[1:0] != tb_pkg::TYPE_PAYLOAD) return;
+    if (ack_lag > 0) begin
+      lag_due.push_back(slot + longint'(ack_lag));
+      lag_field.push_back({flit[20], flit[19:12]});
+    end else begin
+      take_ack(flit[19:12], flit[20]);
+    end
+    take_credit(flit[22:21], flit[30:23]);
   endfunction
 
   virtual function void rx_flit(bit [2047:0] flit, bit good);
@@ -695,6 +758,9 @@ class tb_nbr_link extends tb_nbr_link_base;
         name, sent_new, sent_replay, sent_nop, rx_payload, rx_nop, rx_bad, committed_total);
     $display("%s: NAK sent %0d received %0d, timeouts %0d, duplicates %0d, gaps %0d, injected %0d",
              name, naks_sent, naks_received, timeouts, duplicates, gaps, injected);
+    if (sent_null + longint'(rx_nullified) > 0)
+      $display("%s: nullified sent %0d (%0d with a NAK) received %0d", name, sent_null,
+               sent_null_naks, rx_nullified);
   endfunction
 
 endclass

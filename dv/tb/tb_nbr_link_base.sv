@@ -2,10 +2,12 @@
 //
 // Hook: tb_nbr_phy calls next_tx_flit() once per transmit flit slot and sends what it returns
 // (header, payload and CRC as given, parity filled by the neighbor). It calls rx_flit() for every
-// received flit, with good set when both RS syndromes are zero and the CRC is right. link_clear()
-// comes when a DETECT exchange clears the hop's link-layer state (either kept flag 0, or TRN_DOWN),
-// link_up() when the hop enters ACTIVE, and link_down() when an active hop leaves ACTIVE. The lp_
-// calls come from the low-power handshake.
+// received flit, with good set when both RS syndromes are zero and the CRC is right, and rx_null()
+// instead for a nullified flit (clean syndromes, CRC field complemented). link_clear() comes when
+// a DETECT exchange clears the hop's link-layer state (either kept flag 0, or TRN_DOWN), link_up()
+// when the hop enters ACTIVE, and link_down() when an active hop leaves ACTIVE. The lp_ calls come
+// from the low-power handshake. The neighbor keeps null_ok and peer_null_ok up to date from the
+// TRN_DETECT messages it sends and receives.
 class tb_nbr_link_base;
 
   /* verilator lint_off UNUSEDSIGNAL */  // for messages of derived partners
@@ -14,15 +16,23 @@ class tb_nbr_link_base;
   int num_stacks;
   int unsigned rx_good;
   int unsigned rx_bad;
+  int unsigned rx_nullified;
   int unsigned tx_count;
   bit [1:0] credit_stack;
+
+  // NULL_OK as we sent it in our last TRN_DETECT, and as the other end sent it
+  bit null_ok;
+  bit peer_null_ok;
 
   function new(string link_name = "link", int stacks = 4);
     name = link_name;
     num_stacks = stacks;
     rx_good = 0;
     rx_bad = 0;
+    rx_nullified = 0;
     tx_count = 0;
+    null_ok = 1'b1;
+    peer_null_ok = 1'b0;
     credit_stack = 2'd0;
   endfunction
 
@@ -41,6 +51,11 @@ class tb_nbr_link_base;
   virtual function void rx_flit(bit [2047:0] flit, bit good);
     if (good) rx_good++;
     else rx_bad++;
+  endfunction
+
+  // clean RS codewords and a complemented CRC
+  virtual function void rx_null(bit [2047:0] flit);
+    rx_nullified++;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -74,6 +74,7 @@ module tb_nbr_phy #(
   bit lp_confirm_forced;  // answer LP_CONFIRM even with payload sent or unacknowledged
   int sds_skips;  // skip sets sent between the SDS and the first flit
   int gap_skips;  // most skip sets sent after a payload flit, drawn at random for each
+  bit null_ok;  // NULL_OK sent in TRN_DETECT
 
   // ------------------------------------------------------------------
   // status for tests
@@ -95,6 +96,7 @@ module tb_nbr_phy #(
   longint rx_bad;
   longint rx_crc_bad;
   longint rx_rs_bad;
+  longint rx_nullified;
   longint rx_skips;
   int rx_skip_gap_max;  // most flit beats seen between two skip sets
   longint tx_flits;
@@ -155,6 +157,7 @@ module tb_nbr_phy #(
   bit sent_kept;
   bit peer_detect_seen;
   bit peer_kept;
+  bit peer_null_ok;
   bit lanes_sent;
   bit peer_lanes_seen;
   bit aligned_sent;
@@ -352,6 +355,11 @@ module tb_nbr_phy #(
     kept_forced = value;
   endtask
 
+  // taken by the next TRN_DETECT we send
+  task automatic set_null_ok(input bit on);
+    null_ok = on;
+  endtask
+
   task automatic set_enable(input bit on);
     enabled = on;
   endtask
@@ -458,6 +466,7 @@ module tb_nbr_phy #(
     lp_confirm_forced = 1'b0;
     sds_skips = 0;
     gap_skips = 0;
+    null_ok = 1'b1;
     retrain_request = 1'b0;
     sb_restart_request = 1'b0;
     lp_request_asked = 1'b0;
@@ -479,6 +488,7 @@ module tb_nbr_phy #(
     if ($value$plusargs({NAME, "_kept=%d"}, value)) kept_forced = value;
     if ($value$plusargs({NAME, "_sb_err=%d"}, value)) sb_error_percent = value;
     if ($value$plusargs({NAME, "_gap_skips=%d"}, value)) gap_skips = value;
+    if ($value$plusargs({NAME, "_null_ok=%d"}, value)) null_ok = value != 0;
   end
 
   // ------------------------------------------------------------------
@@ -767,7 +777,8 @@ module tb_nbr_phy #(
     rx_mode_cmd = RXM_OFF;
     rx_generation++;
     sent_kept = (kept_forced >= 0) ? kept_forced[0] : kept_state;
-    trn_send(TRN_DETECT, {43'd0, sent_kept});
+    trn_send(TRN_DETECT, {42'd0, null_ok, sent_kept});
+    link.null_ok = null_ok;
   endfunction
 
   function automatic void enter_lane_test();
@@ -793,6 +804,7 @@ module tb_nbr_phy #(
         // held until the next DETECT step, and it voids the partner's earlier lane and align news
         peer_detect_seen = 1'b1;
         peer_kept = body[4];
+        peer_null_ok = body[5];
         peer_lanes_seen = 1'b0;
         peer_aligned_seen = 1'b0;
         if (state == ST_ACTIVE) begin
@@ -822,6 +834,7 @@ module tb_nbr_phy #(
   function automatic void clear_link_state();
     kept_state = 1'b0;
     clears++;
+    link.peer_null_ok = 1'b0;
     link.link_clear();
   endfunction
 
@@ -1010,6 +1023,7 @@ module tb_nbr_phy #(
         if (peer_detect_seen) begin
           last_peer_kept = peer_kept;
           if (!(sent_kept && peer_kept)) clear_link_state();
+          link.peer_null_ok = peer_null_ok;
           peer_detect_seen = 1'b0;
           lanes_sent = 1'b0;
           aligned_sent = 1'b0;
@@ -1046,15 +1060,15 @@ module tb_nbr_phy #(
           peer_detect_seen = 1'b0;
           link_ups++;
           idle_timer = 0;
-          idle_seen_good = rx_good;
+          idle_seen_good = rx_good + rx_nullified;
           $display("%0t %s: ACTIVE at %0d lanes", $realtime, NAME, width8 ? 8 : 16);
           link.link_up();
         end
       end
 
       ST_ACTIVE: begin
-        if (rx_good != idle_seen_good) begin
-          idle_seen_good = rx_good;
+        if (rx_good + rx_nullified != idle_seen_good) begin
+          idle_seen_good = rx_good + rx_nullified;
           idle_timer = 0;
         end else begin
           idle_timer++;
@@ -1201,6 +1215,7 @@ module tb_nbr_phy #(
       sent_kept = 1'b0;
       peer_detect_seen = 1'b0;
       peer_kept = 1'b0;
+      peer_null_ok = 1'b0;
       lanes_sent = 1'b0;
       peer_lanes_seen = 1'b0;
       aligned_sent = 1'b0;
@@ -1468,6 +1483,14 @@ module tb_nbr_phy #(
     rs_ok  = rs_clean(rx_flit_buf);
     crc_ok = flit_crc_ok(rx_flit_buf);
     good   = rs_ok && crc_ok;
+
+    // nullified: neither good nor bad, and it keeps the idle timer quiet as a good flit does
+    if (rs_ok && !crc_ok && flit_nullified(rx_flit_buf)) begin
+      rx_nullified++;
+      link.rx_null(rx_flit_buf);
+      return;
+    end
+
     if (!rs_ok) rx_rs_bad++;
     if (!crc_ok) rx_crc_bad++;
     if (good) rx_good++;
@@ -1574,6 +1597,7 @@ module tb_nbr_phy #(
       rx_bad = 0;
       rx_crc_bad = 0;
       rx_rs_bad = 0;
+      rx_nullified = 0;
       rx_skips = 0;
       rx_skip_gap_max = 0;
       rx_idle_words = 0;

@@ -192,6 +192,16 @@ package tb_pkg;
     return flit[8*CRC_BYTE+:32] == crc32_flit(flit);
   endfunction
 
+  // nullified flit: CRC field is the complement of the CRC of bytes 0 to 243
+  function automatic bit [FLIT_BITS-1:0] flit_set_null(input bit [FLIT_BITS-1:0] flit);
+    flit[8*CRC_BYTE+:32] = ~crc32_flit(flit);
+    return flit;
+  endfunction
+
+  function automatic bit flit_nullified(input bit [FLIT_BITS-1:0] flit);
+    return flit[8*CRC_BYTE+:32] == ~crc32_flit(flit);
+  endfunction
+
   // RS(128,124): codeword c is flit bytes c, c+2, ..., c+254, symbol 0 highest degree
   function automatic bit [FLIT_BITS-1:0] rs_fill(input bit [FLIT_BITS-1:0] flit);
     bit [7:0] work [128];
