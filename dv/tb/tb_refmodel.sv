@@ -9,6 +9,8 @@
 // Every first transmission by a neighbor is pushed on the queue of its direction and stack, and
 // every commit by the far neighbor must match the head of that queue. Entries that may be lost
 // legally (a link down) are marked and can be skipped, but never reordered or repeated.
+// A nullified flit is no transmission: it is never queued, counted as sent or delivered, and
+// its tag goes out again later in an ordinary flit.
 class tb_refmodel;
 
   localparam int TAG_PORT_BYTE = 4;
@@ -33,6 +35,8 @@ class tb_refmodel;
   longint sent_count[2][4];
   longint delivered[2][4];
   longint lost[2][4];
+  longint null_sent[2];
+  bit null_tags[longint];
 
   // credit invariants of the retimer, one set per receiving port
   bit credit_check;
@@ -80,6 +84,7 @@ class tb_refmodel;
     for (int s = 0; s < 4; s++) pool_cap[s] = 24;
     for (int p = 0; p < 2; p++) begin
       down_marked[p] = 1'b0;
+      null_sent[p] = 0;
       worst_stack[p] = 0;
       worst_total[p] = 0;
       old_window[p] = 1'b0;
@@ -140,6 +145,20 @@ class tb_refmodel;
       next_index[port][stack] = longint'(index) + 1;
   endfunction
 
+  // neighbor `port` sends a payload flit nullified, which the retimer must drop
+  function void nullified(int port, int stack, int index);
+    null_sent[port]++;
+    null_tags[tag_key(port, stack, index)] = 1'b1;
+  endfunction
+
+  static function longint tag_key(int port, int stack, int index);
+    return (longint'(port) << 40) | (longint'(stack) << 32) | longint'(unsigned'(index));
+  endfunction
+
+  function string null_note(int port, int stack, int index);
+    return null_tags.exists(tag_key(port, stack, index)) ? ", and a nullified copy was sent" : "";
+  endfunction
+
   // neighbor `port` commits a good payload flit
   function void received(int port, bit [2047:0] flit);
     int source;
@@ -191,20 +210,26 @@ class tb_refmodel;
     end
     if (expected[source][tag_stack].size() == 0) begin
       fail($sformatf(
-           "port %0d stack %0d index %0d arrived but nothing is outstanding (duplicate)",
+           "port %0d stack %0d index %0d arrived but nothing is outstanding (duplicate)%s",
            source,
            tag_stack,
-           index
+           index,
+           null_note(
+               source, tag_stack, index
+           )
            ));
       return;
     end
     if (expected[source][tag_stack][0].index != index) begin
       fail($sformatf(
-           "port %0d stack %0d index %0d arrived while index %0d is next",
+           "port %0d stack %0d index %0d arrived while index %0d is next%s",
            source,
            tag_stack,
            index,
-           expected[source][tag_stack][0].index
+           expected[source][tag_stack][0].index,
+           null_note(
+               source, tag_stack, index
+           )
            ));
       // resynchronise on the arriving flit, if it is outstanding at all
       foreach (expected[source][tag_stack][k]) begin
@@ -485,6 +510,9 @@ class tb_refmodel;
         delivered[p][3],
         lost[p][0] + lost[p][1] + lost[p][2] + lost[p][3]
     );
+    if (null_sent[0] + null_sent[1] > 0)
+      $display("%s: nullified flits sent by port 0 %0d, by port 1 %0d, none counted as sent", name,
+               null_sent[0], null_sent[1]);
     if (credit_check)
       $display(
           "%s: credits held at most per stack %0d %0d, in total %0d %0d",
