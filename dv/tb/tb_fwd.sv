@@ -246,8 +246,8 @@ module tb_fwd #(
       nak_check_t entry;
       bit good;
       good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
-      if (!good) return;
-      if (rec.flit[1:0] == TYPE_PAYLOAD) begin
+      if (!good && !(rs_clean(rec.flit) && flit_nullified(rec.flit))) return;
+      if (good && rec.flit[1:0] == TYPE_PAYLOAD) begin
         arrive_time[tag_key(rec.flit)] = rec.time_first;
         arrive_skip[tag_key(rec.flit)] = rec.skip_near;
       end
@@ -774,6 +774,7 @@ module tb_fwd #(
   `include "tb_fwd_proto.svh"
   `include "tb_fwd_frame.svh"
   `include "tb_fwd_replay.svh"
+  `include "tb_fwd_null.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -783,7 +784,7 @@ module tb_fwd #(
   // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
   // the methods of the *_tests classes without optimization. Each group runs from its own
   // initial block, started once setup is done.
-  localparam int TEST_GROUPS = 8;
+  localparam int TEST_GROUPS = 9;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -846,6 +847,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     run_replay_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    null_tests::run_null_group(test, found);
     end_test_group(found);
   end
 
