@@ -451,6 +451,64 @@ latency at the ends of the elastic buffer depth and the replay bound.
      - The same at 8 lanes, over the 8 cycles of the slot.
      - 32 cycles
 
+Nullified flits
+---------------
+
+A nullified flit carries the complement of its CRC in the CRC field, and every
+port must drop it without a NAK, count it in its NULLIFIED register and take
+its ACK, NAK and credit fields as from a NOP. The tb_fwd neighbors send such
+flits on request. A neighbor nullifies a share of its payload flits set by
+``+nbr_a_nullify`` or ``+nbr_b_nullify`` (in percent), and it sends the same
+payload again later as a new flit with the same sequence number, because the
+nullified flit used no sequence number, credit or replay slot. The reference
+model never counts a nullified flit as sent, so one that gets through shows up
+as a flit delivered early or twice. A neighbor sends NULL_OK per
+``+nbr_a_null_ok`` or ``+nbr_b_null_ok`` (1 by default), nullifies nothing
+toward a retimer that sent NULL_OK 0, and fails every nullified flit it
+receives after it sent 0 itself.
+
+Every run below keeps CT_CTRL at 0, so the retimer forwards in
+store-and-forward mode and must send no nullified flit at all. The transmit
+side of cut-through (review findings CT-1 to CT-3) is not exercised here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - null_a, null_b
+     - Receive of a nullified flit
+     - Neighbor A (or B) nullifies 20 % of its payload flits under saturating
+       traffic both ways. Every flit is delivered once and in order,
+       x_NULLIFIED (0x180, 0x190) equals the number the neighbor sent,
+       CRC_FAIL, NAK_SENT and DUPLICATES stay 0 and neither neighbor sees a
+       NAK. null_b runs the receive clocks at +300 and -300 ppm.
+   * - null_both_width8
+     - Receive of a nullified flit
+     - The same with both neighbors nullifying (10 % and 40 %), hop A at 8
+       lanes and the largest skew.
+   * - null_nak
+     - CT-4
+     - Neighbor A drops one flit of the retimer and sends its NAK in a
+       nullified NOP on an idle hop, then in a nullified payload flit under
+       load. The retimer must replay within the bound of 26 cycles from the
+       NAK flit, count one NAK_RCVD and no TIMEOUTS at port A, and send no
+       NAK to A.
+   * - null_ok_status
+     - Capability exchange
+     - x_STATUS.NULL_OK (bit 6) reads 1 on both ports after link-up. It
+       then follows neighbor B, which offers the other value at a retrain
+       started by the retimer (CTRL.B_RETRAIN) and its first value again at
+       a retrain it starts itself. Both neighbors must receive NULL_OK 1 from
+       the retimer every time.
+   * - null_ok_zero
+     - Capability exchange
+     - The same starting from NULL_OK 0 at neighbor B, while neighbor A
+       nullifies 20 % of its payload flits. B must receive no nullified
+       flit.
+
 Proved properties
 -----------------
 
