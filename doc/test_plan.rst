@@ -465,7 +465,9 @@ model never counts a nullified flit as sent, so one that gets through shows up
 as a flit delivered early or twice. A neighbor sends NULL_OK per
 ``+nbr_a_null_ok`` or ``+nbr_b_null_ok`` (1 by default), nullifies nothing
 toward a retimer that sent NULL_OK 0, and fails every nullified flit it
-receives after it sent 0 itself.
+receives after it sent 0 itself. With ``+nbr_a_null_force`` (or ``_b_``) it
+nullifies whatever the retimer sent, which tests the receive side of a port
+on its own, since a port must accept nullified flits in any case.
 
 Every run below keeps CT_CTRL at 0, so the retimer forwards in
 store-and-forward mode and must send no nullified flit at all. The transmit

@@ -43,6 +43,7 @@ class tb_nbr_link extends tb_nbr_link_base;
   int lose_naks;  // corrupt this many of the next flits that carry a NAK
   int nullify_percent;  // share of payload flits sent nullified, needs peer_null_ok
   int null_naks;  // nullify this many of the next flits that carry a NAK
+  bit null_force;  // nullify even toward an end that sent NULL_OK 0, to test its receive side
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -147,6 +148,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     if ($value$plusargs({label, "_nullify=%d"}, nullify_percent))
       $display("%s: %0d %% of payload flits nullified", label, nullify_percent);
     null_naks = 0;
+    null_force = $test$plusargs({label, "_null_force"});
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -380,7 +382,8 @@ class tb_nbr_link extends tb_nbr_link_base;
   endfunction
 
   function bit draw_null();
-    return peer_null_ok && nullify_percent > 0 && tb_pkg::prng_below(rng, 100) < nullify_percent;
+    return (peer_null_ok || null_force) && nullify_percent > 0 &&
+        tb_pkg::prng_below(rng, 100) < nullify_percent;
   endfunction
 
   virtual function bit [2047:0] next_tx_flit();
@@ -434,7 +437,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     // slot go to the next flit sent, which carries the same payload.
     corrupt = 1'b0;
     nullified = 1'b0;
-    null_nak = peer_null_ok && null_naks > 0 && shown.naks != naks_wire;
+    null_nak = (peer_null_ok || null_force) && null_naks > 0 && shown.naks != naks_wire;
     if (replay_next < next_seq) begin
       position = int'(replay_next - oldest);
       flit = replay_flit[position];
