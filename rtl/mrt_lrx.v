@@ -7,7 +7,9 @@
 // ACK sent back follows the flits the sfb has written, and the ACK, NAK and
 // credit fields of every good flit go to this port's replay ring and
 // transmit scheduler. A closing beat that mrt_port marked too early gets no
-// decision, only a framing event with a NAK.
+// decision, only a framing event with a NAK. A nullified flit (CRC field
+// complemented) is dropped without a NAK and leaves E and the NAK state
+// alone, and only its ACK, NAK and credit fields are used, as from a NOP.
 module mrt_lrx (
     clk,
     rst_n,
@@ -60,6 +62,7 @@ module mrt_lrx (
     lrx_err_nop_seq,
     lrx_err_framing,
     lrx_duplicate,
+    lrx_nullified,
     lrx_err_hdr,
     lrx_corrected_count,
     lrx_fix_lane_valid,
@@ -152,6 +155,7 @@ module mrt_lrx (
   output reg lrx_err_nop_seq;
   output reg lrx_err_framing;
   output reg lrx_duplicate;
+  output reg lrx_nullified;
   output reg [MRT_HDR_W-1:0] lrx_err_hdr;
   output reg [MRT_FIX_COUNT_W-1:0] lrx_corrected_count;
   output wire lrx_fix_lane_valid;
@@ -218,6 +222,7 @@ module mrt_lrx (
 
   // CRC, in step with the verdict
   wire             lrx_crc_ok_s2;
+  wire             lrx_crc_null_s2;
   wire [CRC_W-1:0] lrx_crc_diff_s2;
 
   mrt_lrx_crc u_crc (
@@ -228,6 +233,7 @@ module mrt_lrx (
       .lrx_crc_close  (lrx_close),
       .lrx_crc_data   (rxeb_rd_data),
       .lrx_crc_ok_s2  (lrx_crc_ok_s2),
+      .lrx_crc_null_s2(lrx_crc_null_s2),
       .lrx_crc_diff_s2(lrx_crc_diff_s2)
   );
 
@@ -294,9 +300,10 @@ module mrt_lrx (
   reg  [ PEND_SLOTS-1:0] lrx_pend_clean;
   reg  [ PEND_SLOTS-1:0] lrx_pend_wait;
   reg  [ PEND_SLOTS-1:0] lrx_pend_crc_ok;
+  reg  [ PEND_SLOTS-1:0] lrx_pend_crc_null;
   reg  [ PEND_SLOTS-1:0] lrx_pend_early;
-  reg  [  MRT_HDR_W-1:0] lrx_pend_hdr     [0:PEND_SLOTS-1];
-  reg  [      CRC_W-1:0] lrx_pend_diff    [0:PEND_SLOTS-1];
+  reg  [  MRT_HDR_W-1:0] lrx_pend_hdr      [0:PEND_SLOTS-1];
+  reg  [      CRC_W-1:0] lrx_pend_diff     [0:PEND_SLOTS-1];
 
   wire [PEND_SLOT_W-1:0] lrx_head_slot;
   wire                   lrx_head_valid;
@@ -317,6 +324,7 @@ module mrt_lrx (
   wire                       lrx_fix_done_s11;
   wire                       lrx_fix_rs_ok_s11;
   wire                       lrx_fix_crc_ok_s11;
+  wire                       lrx_fix_crc_null_s11;
   wire [      MRT_HDR_W-1:0] lrx_fix_hdr_s11;
   wire [      MRT_FIX_W-1:0] lrx_fix_bytes_s11;
   wire [      MRT_FIX_W-1:0] lrx_fix_values_s11;
@@ -324,24 +332,25 @@ module mrt_lrx (
   wire                       lrx_fix_accept;
 
   mrt_lrx_fix u_fix (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fdec_fix_valid    (fdec_fix_valid),
-      .fdec_fix_bytes    (fdec_fix_bytes),
-      .fdec_fix_values   (fdec_fix_values),
-      .fdec_fix_count    (fdec_fix_count),
-      .lrx_fix_hdr       (lrx_pend_hdr[lrx_head_slot]),
-      .lrx_fix_diff      (lrx_pend_diff[lrx_head_slot]),
-      .lrx_fix_done_s11  (lrx_fix_done_s11),
-      .lrx_fix_rs_ok_s11 (lrx_fix_rs_ok_s11),
-      .lrx_fix_crc_ok_s11(lrx_fix_crc_ok_s11),
-      .lrx_fix_hdr_s11   (lrx_fix_hdr_s11),
-      .lrx_fix_bytes_s11 (lrx_fix_bytes_s11),
-      .lrx_fix_values_s11(lrx_fix_values_s11),
-      .lrx_fix_count_s11 (lrx_fix_count_s11),
-      .lrx_fix_accept    (lrx_fix_accept),
-      .lrx_fix_lane_valid(lrx_fix_lane_valid),
-      .lrx_fix_lane      (lrx_fix_lane)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fdec_fix_valid      (fdec_fix_valid),
+      .fdec_fix_bytes      (fdec_fix_bytes),
+      .fdec_fix_values     (fdec_fix_values),
+      .fdec_fix_count      (fdec_fix_count),
+      .lrx_fix_hdr         (lrx_pend_hdr[lrx_head_slot]),
+      .lrx_fix_diff        (lrx_pend_diff[lrx_head_slot]),
+      .lrx_fix_done_s11    (lrx_fix_done_s11),
+      .lrx_fix_rs_ok_s11   (lrx_fix_rs_ok_s11),
+      .lrx_fix_crc_ok_s11  (lrx_fix_crc_ok_s11),
+      .lrx_fix_crc_null_s11(lrx_fix_crc_null_s11),
+      .lrx_fix_hdr_s11     (lrx_fix_hdr_s11),
+      .lrx_fix_bytes_s11   (lrx_fix_bytes_s11),
+      .lrx_fix_values_s11  (lrx_fix_values_s11),
+      .lrx_fix_count_s11   (lrx_fix_count_s11),
+      .lrx_fix_accept      (lrx_fix_accept),
+      .lrx_fix_lane_valid  (lrx_fix_lane_valid),
+      .lrx_fix_lane        (lrx_fix_lane)
   );
 
   // The result of a waiting head comes exactly nine cycles after its
@@ -368,14 +377,15 @@ module mrt_lrx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lrx_pend_wr     <= {PEND_PTR_W{1'b0}};
-      lrx_pend_rd     <= {PEND_PTR_W{1'b0}};
-      lrx_pend_formed <= {PEND_SLOTS{1'b0}};
-      lrx_pend_cut    <= {PEND_SLOTS{1'b0}};
-      lrx_pend_clean  <= {PEND_SLOTS{1'b0}};
-      lrx_pend_wait   <= {PEND_SLOTS{1'b0}};
-      lrx_pend_crc_ok <= {PEND_SLOTS{1'b0}};
-      lrx_pend_early  <= {PEND_SLOTS{1'b0}};
+      lrx_pend_wr       <= {PEND_PTR_W{1'b0}};
+      lrx_pend_rd       <= {PEND_PTR_W{1'b0}};
+      lrx_pend_formed   <= {PEND_SLOTS{1'b0}};
+      lrx_pend_cut      <= {PEND_SLOTS{1'b0}};
+      lrx_pend_clean    <= {PEND_SLOTS{1'b0}};
+      lrx_pend_wait     <= {PEND_SLOTS{1'b0}};
+      lrx_pend_crc_ok   <= {PEND_SLOTS{1'b0}};
+      lrx_pend_crc_null <= {PEND_SLOTS{1'b0}};
+      lrx_pend_early    <= {PEND_SLOTS{1'b0}};
     end else begin
       if (lrx_push_s2) begin
         lrx_pend_wr <= lrx_pend_wr + PEND_ONE;
@@ -384,6 +394,7 @@ module mrt_lrx (
         lrx_pend_clean[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_clean_s2;
         lrx_pend_wait[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_new_wait_s2;
         lrx_pend_crc_ok[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_crc_ok_s2;
+        lrx_pend_crc_null[lrx_pend_wr[PEND_SLOT_W-1:0]] <= lrx_crc_null_s2;
         lrx_pend_early[lrx_pend_wr[PEND_SLOT_W-1:0]] <= 1'b0;
       end
       if (lrx_early_held_s2) lrx_pend_early[lrx_tail_slot] <= 1'b1;
@@ -406,6 +417,7 @@ module mrt_lrx (
   reg                 lrx_cut_dec;
   reg                 lrx_rs_ok_dec;
   reg                 lrx_crc_ok_dec;
+  reg                 lrx_crc_null_dec;
   reg                 lrx_fixed_dec;
   reg [MRT_HDR_W-1:0] lrx_hdr_dec;
 
@@ -418,10 +430,12 @@ module mrt_lrx (
       if (lrx_head_wait) begin
         lrx_rs_ok_dec  = lrx_fix_rs_ok_s11;
         lrx_crc_ok_dec = lrx_fix_crc_ok_s11;
+        lrx_crc_null_dec = lrx_fix_crc_null_s11;
         lrx_hdr_dec    = lrx_fix_hdr_s11;
       end else begin
         lrx_rs_ok_dec  = lrx_pend_clean[lrx_head_slot];
         lrx_crc_ok_dec = lrx_pend_crc_ok[lrx_head_slot];
+        lrx_crc_null_dec = lrx_pend_crc_null[lrx_head_slot];
         lrx_hdr_dec    = lrx_pend_hdr[lrx_head_slot];
       end
     end else begin
@@ -431,6 +445,7 @@ module mrt_lrx (
       lrx_fixed_dec  = 1'b0;
       lrx_rs_ok_dec  = lrx_new_clean_s2;
       lrx_crc_ok_dec = lrx_crc_ok_s2;
+      lrx_crc_null_dec = lrx_crc_null_s2;
       lrx_hdr_dec    = lrx_hdr_s2;
     end
   end
@@ -480,6 +495,8 @@ module mrt_lrx (
   wire                         lrx_dist_ahead_dec;
   wire                         lrx_dist_behind_dec;
   wire                         lrx_use_fields_dec;
+  wire                         lrx_null_dec;
+  wire                         lrx_fields_dec;
   wire                         lrx_new_dec;
   wire                         lrx_keep_dec;
   wire                         lrx_malformed_dec;
@@ -515,12 +532,21 @@ module mrt_lrx (
   // A payload flit with a legal stack is judged by its sequence number. A
   // NOP needs no stack, and its stack field is not looked at.
   assign lrx_use_fields_dec = lrx_decide_dec & lrx_good_dec & lrx_known_dec;
+
+  // A nullified flit lends only its ACK, NAK and credit fields, and only
+  // when its type is known. lrx_use_fields_dec stays off for it, so it never
+  // reaches the sequence checks, the commit or the NAK state.
+  assign lrx_null_dec = lrx_decide_dec & lrx_formed_dec & lrx_rs_ok_dec & ~lrx_crc_ok_dec &
+      lrx_crc_null_dec;
+  assign lrx_fields_dec = lrx_use_fields_dec | (lrx_null_dec & lrx_known_dec);
+
   assign lrx_new_dec = lrx_use_fields_dec & lrx_payload_dec & lrx_stack_ok_dec & lrx_dist_zero_dec;
   assign lrx_keep_dec = lrx_new_dec & lrx_credit_ok_all[lrx_stack_dec];
 
   assign lrx_malformed_dec = lrx_decide_dec & ~lrx_formed_dec;
   assign lrx_uncorrectable_dec = lrx_decide_dec & lrx_formed_dec & ~lrx_rs_ok_dec;
-  assign lrx_crc_fail_dec = lrx_decide_dec & lrx_formed_dec & lrx_rs_ok_dec & ~lrx_crc_ok_dec;
+  assign lrx_crc_fail_dec = lrx_decide_dec & lrx_formed_dec & lrx_rs_ok_dec & ~lrx_crc_ok_dec &
+      ~lrx_crc_null_dec;
   assign lrx_type_bad_dec = lrx_decide_dec & lrx_good_dec & ~lrx_known_dec;
   assign lrx_stack_bad_dec = lrx_use_fields_dec & lrx_payload_dec & ~lrx_stack_ok_dec;
   assign lrx_gap_dec = lrx_use_fields_dec & (lrx_nop_dec | lrx_stack_ok_dec) & lrx_dist_ahead_dec;
@@ -540,9 +566,9 @@ module mrt_lrx (
   // credit field, taken only when 1 to 127 ahead of the count held
   assign lrx_cr_stack_ok_dec = STACK_LEGAL[lrx_cr_stack_dec];
   assign lrx_cr_step_dec = lrx_cr_count_dec - lrx_cr_held[MRT_HDR_CRCOUNT_W*lrx_cr_stack_dec+:MRT_HDR_CRCOUNT_W];
-  assign lrx_cr_news_dec = lrx_use_fields_dec & lrx_cr_stack_ok_dec &
+  assign lrx_cr_news_dec = lrx_fields_dec & lrx_cr_stack_ok_dec &
       (lrx_cr_step_dec != {MRT_HDR_CRCOUNT_W{1'b0}}) & ~lrx_cr_step_dec[MRT_HDR_CRCOUNT_W-1];
-  assign lrx_cr_bad_dec = lrx_use_fields_dec & (~lrx_cr_stack_ok_dec | lrx_cr_step_dec[MRT_HDR_CRCOUNT_W-1]);
+  assign lrx_cr_bad_dec = lrx_fields_dec & (~lrx_cr_stack_ok_dec | lrx_cr_step_dec[MRT_HDR_CRCOUNT_W-1]);
 
   // decision outputs
   // A corrected flit is patched in its landing slot at its own decision,
@@ -555,10 +581,11 @@ module mrt_lrx (
   assign lrx_commit_fix_values = lrx_fix_values_s11;
   assign lrx_commit_fix_hdr = lrx_fix_hdr_s11;
 
-  // symbols count as corrected once the CRC agrees
-  assign lrx_fix_accept = lrx_decide_dec & lrx_fixed_dec & lrx_good_dec;
+  // Symbols count as corrected once the CRC agrees, and a nullified flit
+  // whose corrected CRC field is the exact complement agrees as well.
+  assign lrx_fix_accept = lrx_decide_dec & lrx_fixed_dec & (lrx_good_dec | lrx_null_dec);
 
-  assign lrx_rxack_valid = lrx_use_fields_dec;
+  assign lrx_rxack_valid = lrx_fields_dec;
   assign lrx_rxack_seq = lrx_ack_field_dec;
   assign lrx_rxack_nak = lrx_nak_field_dec;
 
@@ -651,10 +678,11 @@ module mrt_lrx (
       lrx_err_nop_seq       <= 1'b0;
       lrx_err_framing       <= 1'b0;
       lrx_duplicate         <= 1'b0;
+      lrx_nullified         <= 1'b0;
       lrx_err_hdr           <= {MRT_HDR_W{1'b0}};
       lrx_corrected_count   <= {MRT_FIX_COUNT_W{1'b0}};
     end else begin
-      lrx_good_flit         <= lrx_use_fields_dec;
+      lrx_good_flit         <= lrx_fields_dec;
       lrx_progress          <= lrx_keep_dec;
       lrx_commit_progress   <= lrx_keep_dec & ~rply_outstanding;
       lrx_nak_sent          <= txs_nak_sent;
@@ -668,6 +696,7 @@ module mrt_lrx (
       lrx_err_nop_seq       <= lrx_nop_behind_dec;
       lrx_err_framing       <= lrx_early_s2 & lrx_enable;
       lrx_duplicate         <= lrx_duplicate_dec;
+      lrx_nullified         <= lrx_null_dec;
       lrx_corrected_count   <= lrx_fix_accept ? lrx_fix_count_s11 : {MRT_FIX_COUNT_W{1'b0}};
       if (lrx_any_error_dec | lrx_duplicate_dec) lrx_err_hdr <= lrx_hdr_dec;
     end

@@ -2,7 +2,9 @@
 // to its contribution with zero start state (512 bits for beats 0 to 2, the
 // 416 bits up to the CRC field for beat 3). Stage 2 folds it into the running
 // remainder and, on the closing beat, compares the result with the received
-// CRC, so lrx_crc_ok_s2 is valid two cycles after the closing beat. The
+// CRC, so lrx_crc_ok_s2 is valid two cycles after the closing beat. A CRC
+// field equal to the complement of the computed CRC marks a nullified flit,
+// and that compare runs beside the first one in the same stage. The
 // difference of the two goes out as well, for the check of a corrected flit.
 module mrt_lrx_crc (
     clk,
@@ -12,6 +14,7 @@ module mrt_lrx_crc (
     lrx_crc_close,
     lrx_crc_data,
     lrx_crc_ok_s2,
+    lrx_crc_null_s2,
     lrx_crc_diff_s2
 );
 
@@ -26,6 +29,7 @@ module mrt_lrx_crc (
   input wire lrx_crc_close;
   input wire [MRT_BEAT_W-1:0] lrx_crc_data;
   output reg lrx_crc_ok_s2;
+  output reg lrx_crc_null_s2;
   output reg [MRT_CRC_W-1:0] lrx_crc_diff_s2;
 
   localparam CRC_W = MRT_CRC_W;
@@ -159,6 +163,7 @@ module mrt_lrx_crc (
     if (!rst_n) begin
       lrx_crc_acc_s2  <= {CRC_W{1'b0}};
       lrx_crc_ok_s2   <= 1'b0;
+      lrx_crc_null_s2 <= 1'b0;
       lrx_crc_diff_s2 <= {CRC_W{1'b0}};
     end else begin
       if (lrx_crc_beat_s1) begin
@@ -167,6 +172,7 @@ module mrt_lrx_crc (
       end
       if (lrx_crc_close_s1) begin
         lrx_crc_ok_s2   <= (lrx_crc_final == lrx_crc_rx_s1);
+        lrx_crc_null_s2 <= (lrx_crc_final == ~lrx_crc_rx_s1);
         lrx_crc_diff_s2 <= lrx_crc_final ^ lrx_crc_rx_s1;
       end
     end

@@ -3,7 +3,8 @@
 // received CRC difference with the error pattern, so the flit is never read
 // again. Each error slot looks up the weight of its byte position in one
 // constant table and multiplies it by the error byte, and the sum of the
-// slots is reduced once. After a corrected flit is accepted, its symbols go
+// slots is reduced once. A sum of all ones is the complement case, a
+// nullified flit after correction. After a corrected flit is accepted, its symbols go
 // out one per cycle with the beat lane that carried them, for the per-lane
 // counters.
 module mrt_lrx_fix (
@@ -18,6 +19,7 @@ module mrt_lrx_fix (
     lrx_fix_done_s11,
     lrx_fix_rs_ok_s11,
     lrx_fix_crc_ok_s11,
+    lrx_fix_crc_null_s11,
     lrx_fix_hdr_s11,
     lrx_fix_bytes_s11,
     lrx_fix_values_s11,
@@ -54,6 +56,7 @@ module mrt_lrx_fix (
   output reg lrx_fix_done_s11;
   output reg lrx_fix_rs_ok_s11;
   output reg lrx_fix_crc_ok_s11;
+  output reg lrx_fix_crc_null_s11;
   output reg [MRT_HDR_W-1:0] lrx_fix_hdr_s11;
   output reg [MRT_FIX_W-1:0] lrx_fix_bytes_s11;
   output reg [MRT_FIX_W-1:0] lrx_fix_values_s11;
@@ -160,6 +163,7 @@ module mrt_lrx_fix (
       lrx_fix_done_s11   <= 1'b0;
       lrx_fix_rs_ok_s11  <= 1'b0;
       lrx_fix_crc_ok_s11 <= 1'b0;
+      lrx_fix_crc_null_s11 <= 1'b0;
       lrx_fix_hdr_s11    <= {MRT_HDR_W{1'b0}};
       lrx_fix_bytes_s11  <= {MRT_FIX_W{1'b0}};
       lrx_fix_values_s11 <= {MRT_FIX_W{1'b0}};
@@ -169,6 +173,7 @@ module mrt_lrx_fix (
       if (fdec_fix_valid) begin
         lrx_fix_rs_ok_s11  <= (fdec_fix_count != {MRT_FIX_COUNT_W{1'b0}});
         lrx_fix_crc_ok_s11 <= ~|lrx_fix_sum;
+        lrx_fix_crc_null_s11 <= &lrx_fix_sum;
         lrx_fix_hdr_s11    <= lrx_fix_hdr ^ lrx_fix_patch;
         lrx_fix_bytes_s11  <= fdec_fix_bytes;
         lrx_fix_values_s11 <= fdec_fix_values;

@@ -1,4 +1,4 @@
-// Commit order, credit use, ACK and NAK rules of mrt_lrx.
+// Commit order, credit use, ACK and NAK rules of mrt_lrx, nullified flits included.
 module mrt_lrx_chk #(
     parameter int NUM_STACKS = 4
 ) (
@@ -24,6 +24,8 @@ module mrt_lrx_chk #(
     input logic                  lrx_good_dec,
     input logic                  lrx_nak_event_dec,
     input logic                  lrx_nak_clear_dec,
+    input logic                  lrx_nak_state_dec,
+    input logic                  lrx_null_dec,
     input logic [          31:0] lrx_hdr_dec,
     input logic                  fdec_fixable,
     input logic                  fdec_fix_valid,
@@ -352,6 +354,52 @@ module mrt_lrx_chk #(
   ) && lrx_nak_state)
   else $error("mrt_lrx: second NAK while in NAK state");
 
+  // Nullified flits. Such a flit is dropped without a NAK, keeps E and the
+  // NAK state, and lends only its ACK, NAK and credit fields, as a NOP
+  // would, unless its type is reserved.
+  logic       null_rxack_valid;
+  logic [7:0] null_rxack_seq;
+  logic       null_rxack_nak;
+  logic       null_cr_valid;
+  logic       null_errors;
+  logic       null_known;
+
+  assign null_rxack_valid = mrt_lrx.lrx_rxack_valid;
+  assign null_rxack_seq = 8'(mrt_lrx.lrx_rxack_seq);
+  assign null_rxack_nak = mrt_lrx.lrx_rxack_nak;
+  assign null_cr_valid = mrt_lrx.lrx_cr_valid;
+  assign null_errors = mrt_lrx.lrx_crc_fail_dec | mrt_lrx.lrx_uncorrectable_dec |
+      mrt_lrx.lrx_malformed_dec | mrt_lrx.lrx_type_bad_dec | mrt_lrx.lrx_stack_bad_dec |
+      mrt_lrx.lrx_gap_dec | mrt_lrx.lrx_no_credit_dec | mrt_lrx.lrx_nop_behind_dec |
+      mrt_lrx.lrx_duplicate_dec;
+  assign null_known = lrx_hdr_dec[1:0] == TYPE_PAYLOAD || lrx_hdr_dec[1:0] == 2'd0;
+
+  a_null_not_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_null_dec |-> lrx_commit_valid && !lrx_commit_keep)
+  else $error("mrt_lrx: nullified flit %0d kept", lrx_seq_dec);
+
+  a_null_no_nak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_null_dec |-> !lrx_nak_event_dec && !lrx_nak_clear_dec && lrx_nak_state_dec == lrx_nak_state)
+  else $error("mrt_lrx: nullified flit changed the NAK state");
+
+  a_null_expected_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_null_dec && !lrx_clear |=> $stable(
+      lrx_expected
+  ))
+  else $error("mrt_lrx: nullified flit moved E");
+
+  a_null_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_null_dec |-> !null_errors)
+  else $error("mrt_lrx: nullified flit taken as an error or a duplicate");
+
+  a_null_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lrx_null_dec |-> null_rxack_valid == null_known &&
+      (!null_known || (null_rxack_seq == lrx_hdr_dec[19:12] && null_rxack_nak == lrx_hdr_dec[20])) &&
+      (null_known || !null_cr_valid))
+  else $error("mrt_lrx: ACK, NAK or credit fields of a nullified flit not taken as from a NOP");
+
   // cover points
 
   // Pulses that are not on the port list above are read from the bound unit.
@@ -415,6 +463,18 @@ module mrt_lrx_chk #(
   cp_err_duplicate :
   cover property (@(posedge clk) disable iff (!rst_n) cov_duplicate);
 
+  cp_nullified :
+  cover property (@(posedge clk) disable iff (!rst_n) lrx_null_dec && null_known);
+
+  cp_nullified_nak :
+  cover property (@(posedge clk) disable iff (!rst_n) lrx_null_dec && null_rxack_valid && null_rxack_nak);
+
+  cp_nullified_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) lrx_null_dec && !null_known);
+
+  cp_nullified_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n) lrx_null_dec && lrx_head_valid && lrx_head_wait);
+
   // Corrected header bytes of the flit at the queue head, noted when the
   // correction result meets it and used at its decision. The ACK field is in
   // header bytes 1 and 2, the credit field in bytes 2 and 3.
@@ -474,6 +534,8 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_good_dec      (lrx_good_dec),
     .lrx_nak_event_dec (lrx_nak_event_dec),
     .lrx_nak_clear_dec (lrx_nak_clear_dec),
+    .lrx_nak_state_dec (lrx_nak_state_dec),
+    .lrx_null_dec      (lrx_null_dec),
     .lrx_hdr_dec       (lrx_hdr_dec),
     .fdec_fixable      (fdec_fixable),
     .fdec_fix_valid    (fdec_fix_valid),

@@ -1,14 +1,17 @@
 # Decision order, commit order, sequence classes and ACK of mrt_lrx with
 # free headers, verdicts and corrections in any order with clean flits, by
-# k-induction at depth 3. seq8 has 8-bit and seq3 3-bit sequence numbers.
+# k-induction at depth 3. The cut CRC checks may call any flit nullified,
+# clean or corrected, and the handling of such flits is proved alongside.
+# seq8 has 8-bit and seq3 3-bit sequence numbers.
 # ack8 and ack3 add the ACK bounds, with the sfb stub writing no later than
 # the sfb copy engine. The covers are split three ways because one cover task
 # with corrections live did not get past step 21 in half an hour. cover_seq
 # holds no flit fixable and reaches a NAK after two writes, a commit, a
-# duplicate and a gap across the wrap of E. cover_fix reaches two writes
-# pending and three flits behind a correction. cover_ack looks for a kept flit
-# at the 17-cycle ACK bound only from step 18 on, because no flit can reach
-# that age earlier.
+# duplicate and a gap across the wrap of E, and a nullified flit with its NAK
+# bit set arriving in NAK state. cover_fix reaches two writes pending, three
+# flits behind a correction and a nullified flit after correction. cover_ack
+# looks for a kept flit at the 17-cycle ACK bound only from step 18 on,
+# because no flit can reach that age earlier.
 [tasks]
 seq8 prove
 seq3 prove

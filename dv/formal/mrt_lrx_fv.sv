@@ -1,4 +1,4 @@
-// Formal harness for mrt_lrx: decision order with corrections, commit order and the ACK.
+// Formal harness for mrt_lrx: decision order with corrections, nullified flits, commit order and the ACK.
 module mrt_lrx_fv #(
     parameter NUM_STACKS = 4,
     parameter SEQ_W      = 8,
@@ -152,6 +152,10 @@ module mrt_lrx_fv #(
   wire                  lrx_nak_state;
   wire                  sfb_commit_done;
   wire                  txs_nak_sent;
+  wire                  lrx_rxack_valid;
+  wire [        SW-1:0] lrx_rxack_seq;
+  wire                  lrx_rxack_nak;
+  wire                  lrx_cr_valid;
   wire [NUM_STACKS-1:0] sfb_credit_ok;
   reg  [ PENDING_W-1:0] fv_pending;
 
@@ -193,12 +197,12 @@ module mrt_lrx_fv #(
       .lrx_nak_req          (lrx_nak_req),
       .lrx_nak_state        (lrx_nak_state),
       .txs_nak_sent         (txs_nak_sent),
-      .lrx_cr_valid         (),
+      .lrx_cr_valid         (lrx_cr_valid),
       .lrx_cr_stack         (),
       .lrx_cr_count         (),
-      .lrx_rxack_valid      (),
-      .lrx_rxack_seq        (),
-      .lrx_rxack_nak        (),
+      .lrx_rxack_valid      (lrx_rxack_valid),
+      .lrx_rxack_seq        (lrx_rxack_seq),
+      .lrx_rxack_nak        (lrx_rxack_nak),
       .cfg_replay_timeout   (fv_timeout),
       .rply_outstanding     (fv_outstanding),
       .rply_progress        (fv_progress),
@@ -217,6 +221,7 @@ module mrt_lrx_fv #(
       .lrx_err_nop_seq      (),
       .lrx_err_framing      (),
       .lrx_duplicate        (),
+      .lrx_nullified        (),
       .lrx_err_hdr          (),
       .lrx_corrected_count  (),
       .lrx_fix_lane_valid   (),
@@ -238,6 +243,9 @@ module mrt_lrx_fv #(
   reg  [  Q_PTR_W-1:0] fv_q_rd;
   reg  [MRT_HDR_W-1:0] fv_q_hdr       [0:Q_SLOTS-1];
   reg  [  Q_SLOTS-1:0] fv_q_fix;
+  reg  [  Q_SLOTS-1:0] fv_q_clean;
+  reg  [  Q_SLOTS-1:0] fv_q_crc_ok;
+  reg  [  Q_SLOTS-1:0] fv_q_crc_null;
   reg  [    AGE_W-1:0] fv_q_age       [0:Q_SLOTS-1];
   reg  [MRT_HDR_W-1:0] fv_fix_patch;
 
@@ -258,11 +266,17 @@ module mrt_lrx_fv #(
       fv_q_wr <= {Q_PTR_W{1'b0}};
       fv_q_rd <= {Q_PTR_W{1'b0}};
       fv_q_fix <= {Q_SLOTS{1'b0}};
+      fv_q_clean <= {Q_SLOTS{1'b0}};
+      fv_q_crc_ok <= {Q_SLOTS{1'b0}};
+      fv_q_crc_null <= {Q_SLOTS{1'b0}};
       fv_fix_patch <= {MRT_HDR_W{1'b0}};
     end else begin
       if (fv_q_push) begin
         fv_q_wr <= fv_q_wr + 1'b1;
         fv_q_fix[fv_q_wr[2:0]] <= fdec_fixable;
+        fv_q_clean[fv_q_wr[2:0]] <= fdec_clean;
+        fv_q_crc_ok[fv_q_wr[2:0]] <= u_dut.lrx_crc_ok_s2;
+        fv_q_crc_null[fv_q_wr[2:0]] <= u_dut.lrx_crc_null_s2;
       end
       if (lrx_commit_valid && fv_q_any) fv_q_rd <= fv_q_rd + 1'b1;
       if (fdec_fix_valid) fv_fix_patch <= fv_patch;
@@ -348,6 +362,9 @@ module mrt_lrx_fv #(
         if (rst_n && fv_in_queue) begin
           assert (u_dut.lrx_pend_hdr[fv_slot] == fv_q_hdr[fv_slot]);
           assert (u_dut.lrx_pend_wait[fv_slot] == fv_q_fix[fv_slot]);
+          assert (u_dut.lrx_pend_clean[fv_slot] == fv_q_clean[fv_slot]);
+          assert (u_dut.lrx_pend_crc_ok[fv_slot] == fv_q_crc_ok[fv_slot]);
+          assert (u_dut.lrx_pend_crc_null[fv_slot] == fv_q_crc_null[fv_slot]);
           assert (fv_age >= VERDICT_AGE + 1'b1 && fv_age + 4 * q_index <= FIX_DELAY);
           assert (fv_age[1:0] + 2'd3 == fv_idx);
           if (q_index > 0) assert (fv_age + 4 <= fv_q_age[fv_slot-1'b1]);
@@ -481,6 +498,20 @@ module mrt_lrx_fv #(
   // judges good payload flits with a legal stack by their sequence number.
   wire fv_judged = u_dut.lrx_decide_dec && u_dut.lrx_good_dec && fv_payload_dec && fv_stack_ok_dec;
 
+  // Nullified flits. The cut CRC checks may report the complement for any
+  // flit, clean or corrected, and the harness carries that result, as the
+  // checks gave it, to the decision on its own.
+  wire fv_head_fix = fv_q_any && fv_q_fix[fv_q_head];
+  wire fv_rs_ok_dec = fv_head_fix ? fv_fix_rs_ok : fv_q_any ? fv_q_clean[fv_q_head] : fdec_clean;
+  wire fv_crc_ok_dec = fv_head_fix ? u_dut.lrx_fix_crc_ok_s11 :
+      fv_q_any ? fv_q_crc_ok[fv_q_head] : u_dut.lrx_crc_ok_s2;
+  wire fv_crc_null_dec = fv_head_fix ? u_dut.lrx_fix_crc_null_s11 :
+      fv_q_any ? fv_q_crc_null[fv_q_head] : u_dut.lrx_crc_null_s2;
+  wire fv_null_dec = u_dut.lrx_decide_dec && u_dut.lrx_formed_dec && fv_rs_ok_dec &&
+      !fv_crc_ok_dec && fv_crc_null_dec;
+  wire [1:0] fv_type_dec = fv_hdr_dec[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W];
+  wire fv_known_dec = fv_type_dec == MRT_TYPE_PAYLOAD || fv_type_dec == MRT_TYPE_NOP;
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
@@ -551,6 +582,23 @@ module mrt_lrx_fv #(
       // no second NAK while in NAK state
       assert (!(lrx_nak_req && !fv_nak_req_q && fv_nak_state_q));
 
+      // A nullified flit is never kept, raises no NAK, leaves the NAK state
+      // and E alone and is neither an error nor a duplicate. Its ACK, NAK and
+      // credit fields are used as from a NOP when its type is known, and
+      // ignored when it is reserved.
+      if (fv_null_dec) begin
+        assert (lrx_commit_valid && !lrx_commit_keep);
+        assert (!u_dut.lrx_nak_event_dec && !u_dut.lrx_nak_clear_dec);
+        assert (u_dut.lrx_nak_state_dec == lrx_nak_state);
+        assert (!u_dut.lrx_duplicate_dec && !u_dut.lrx_gap_dec && !u_dut.lrx_nop_behind_dec);
+        assert (!u_dut.lrx_crc_fail_dec && !u_dut.lrx_type_bad_dec && !u_dut.lrx_stack_bad_dec);
+        assert (lrx_rxack_valid == fv_known_dec);
+        assert (!fv_known_dec || (lrx_rxack_seq == fv_hdr_dec[MRT_HDR_ACK_LSB+:SW] &&
+                                  lrx_rxack_nak == fv_hdr_dec[MRT_HDR_NAK_BIT]));
+        assert (fv_known_dec || (!lrx_cr_valid && !u_dut.lrx_cr_bad_dec));
+      end
+      assert (!u_dut.lrx_null_dec || fv_null_dec);
+
       // The harness sends no too-early closing beat (tag MRT_TAG_EARLY_CLOSE),
       // so the framing event logic stays idle. Stating it keeps the
       // induction out of states no input can reach.
@@ -567,11 +615,13 @@ module mrt_lrx_fv #(
         cover (lrx_commit_keep && fv_expected == {SW{1'b1}});
         cover (fv_judged && fv_dist_dec >= SEQ_HALF && fv_seq_dec > fv_expected);
         cover (fv_judged && fv_ahead_dec && fv_seq_dec < fv_expected);
+        cover (fv_null_dec && lrx_rxack_nak && lrx_nak_state && fv_dist_dec == {SW{1'b0}});
       end
       if (COVER_SET == 1) begin
         cover (lrx_commit_keep && fv_expected == SEQ_TWO && fv_pending == 3'd2);
         cover (lrx_commit_keep && fv_q_any && fv_q_fix[fv_q_head] && fv_q_count == WAIT_MAX);
         cover (lrx_commit_keep && fv_q_any && !fv_q_fix[fv_q_head] && fv_pending == 3'd2);
+        cover (fv_null_dec && fv_head_fix && fv_known_dec);
       end
       if (COVER_SET == 2) begin
         cover (COPY_MAX != 0 && fv_unacked != {SW{1'b0}} && fv_unacked_age == ACK_BOUND - 1'b1);

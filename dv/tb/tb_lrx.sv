@@ -49,7 +49,8 @@ module tb_lrx;
   localparam int EV_NOP_SEQ = 9;
   localparam int EV_DUP = 10;
   localparam int EV_FRAMING = 11;
-  localparam int EVENTS = 12;
+  localparam int EV_NULL = 12;
+  localparam int EVENTS = 13;
   localparam int EV_ERROR_MASK = 11'b111_1111_1100;
 
   string ev_names[EVENTS] = '{
@@ -64,7 +65,8 @@ module tb_lrx;
       "credit",
       "nop_seq",
       "duplicate",
-      "framing"
+      "framing",
+      "nullified"
   };
 
   // run options
@@ -87,6 +89,7 @@ module tb_lrx;
   int stack_pct = 0;
   int credit_err_pct = 0;
   int nop_seq_pct = 0;
+  int null_pct = 0;
   int credit_rate = 300;  // per mille per cycle and stack
   int outage_rate = 0;  // per ten thousand per cycle
   int clear_pct = 0;
@@ -154,6 +157,7 @@ module tb_lrx;
   logic lrx_err_nop_seq;
   logic lrx_err_framing;
   logic lrx_duplicate;
+  logic lrx_nullified;
   logic [31:0] lrx_err_hdr;
 
   mrt_lrx #(
@@ -210,6 +214,7 @@ module tb_lrx;
       .lrx_err_nop_seq      (lrx_err_nop_seq),
       .lrx_err_framing      (lrx_err_framing),
       .lrx_duplicate        (lrx_duplicate),
+      .lrx_nullified        (lrx_nullified),
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (lrx_corrected_count),
       .lrx_fix_lane_valid   (lrx_fix_lane_valid),
@@ -267,6 +272,13 @@ module tb_lrx;
     return sealed;
   endfunction
 
+  // the CRC field complemented, as a cut-through sender marks a flit it drops
+  function automatic logic [FLIT_W-1:0] nullify(input logic [FLIT_W-1:0] flit);
+    logic [FLIT_W-1:0] marked = flit;
+    marked[8*CRC_BYTE+:32] = ~ref_crc(flit);
+    return marked;
+  endfunction
+
   function automatic logic [31:0] make_hdr(
       input logic [1:0] kind, input logic [1:0] stack, input logic [7:0] seq, input logic [7:0] ack,
       input logic nak, input logic [1:0] cr_stack, input logic [7:0] cr_count);
@@ -312,6 +324,7 @@ module tb_lrx;
     bit lose;
     bit bad_crc;
     bit unclean;
+    bit nullified;
     int fix;
   } item_t;
 
@@ -495,6 +508,30 @@ module tb_lrx;
     return out;
   endfunction
 
+  // A nullified flit takes no sequence number from the sender, so its
+  // sequence field may be anything: the next one, E, or a stale one.
+  int null_made = 0;
+
+  task automatic make_null_flit();
+    logic [31:0] hdr;
+    logic [1:0] kind = chance(50) ? TYPE_PAYLOAD : TYPE_NOP;
+    logic [7:0] seq = chance(50) ? snd_next : 8'(next_rand());
+    if (chance(type_pct)) kind = 2'd2 + 2'(below(2));
+    hdr = random_fields(make_hdr(kind, 2'(below(MAX_STACKS)), seq, 0, 0, 0, 0));
+    flits_made++;
+    null_made++;
+    if (chance(skip_pct)) push_skip();
+    begin
+      logic [FLIT_W-1:0] flit = nullify(body(hdr));
+      int fix = FIX_NONE;
+      int malformed = chance(malformed_pct) ? below(MAL_KINDS) : -1;
+      bit unclean = chance(unclean_pct);
+      if (!unclean && chance(fix_pct)) fix = chance(miscorrect_pct) ? FIX_WRONG : FIX_TRUE;
+      if (fix == FIX_NONE && chance(crc_pct)) flit[below(8*(CRC_BYTE+4))] ^= 1'b1;
+      push_flit(flit, unclean, malformed, fix);
+    end
+  endtask
+
   // next flit of the random sender
   task automatic make_flit();
     logic [31:0] hdr;
@@ -503,6 +540,11 @@ module tb_lrx;
     bit replaying = (snd_replay != snd_next);
     int outstanding = int'(8'(snd_next - (lrx_ack_seq + 8'd1)));
     int malformed = -1;
+
+    if (null_pct > 0 && chance(null_pct)) begin
+      make_null_flit();
+      return;
+    end
 
     // go back on a NAK after the round trip, or after a long silence
     if (rewind_at >= 0 && cycle >= rewind_at) begin
@@ -583,6 +625,7 @@ module tb_lrx;
     if (item.lose) return;
     begin
       logic [FLIT_W-1:0] flit = body(item.hdr);
+      if (item.nullified) flit = nullify(flit);
       if (item.bad_crc) flit[8*CRC_BYTE+3] ^= 1'b1;
       push_flit(flit, item.unclean, -1, item.fix);
     end
@@ -597,6 +640,7 @@ module tb_lrx;
     bit formed;
     bit cut;
     bit crc_good;
+    bit crc_null;
     bit clean;
     bit wait_fix;
     bit rs_ok;
@@ -663,6 +707,7 @@ module tb_lrx;
       end
       record.clean = !beat.unclean && beat.fix_kind == FIX_NONE;
       record.crc_good = 0;
+      record.crc_null = 0;
       record.hdr = 'x;
       record.fix_count = 0;
       record.fix_bytes = '0;
@@ -682,6 +727,7 @@ module tb_lrx;
         for (int slot = 0; slot < record.fix_count; slot++)
           flit[8*record.fix_bytes[8*slot+:8]+:8] ^= record.fix_values[8*slot+:8];
         record.crc_good = (ref_crc(flit) == flit[8*CRC_BYTE+:32]);
+        record.crc_null = (~ref_crc(flit) == flit[8*CRC_BYTE+:32]);
         record.hdr = flit[31:0];
       end
       // decided in arrival order, a waiting flit nine cycles after its verdict
@@ -707,6 +753,22 @@ module tb_lrx;
     end
   endfunction
 
+  // credit field of a flit whose fields are read: news when 1 to 127 ahead
+  function automatic void credit_field(input logic [1:0] cr_stack, input logic [7:0] cr_count,
+                                       inout logic [EVENTS-1:0] events, output bit cr_news);
+    cr_news = 0;
+    if (int'(cr_stack) >= NUM_STACKS) events[EV_CREDIT] = 1;
+    else begin
+      int step = int'(8'(cr_count - ref_credit[cr_stack]));
+      if (step >= 128) events[EV_CREDIT] = 1;
+      else if (step > 0) cr_news = 1;
+    end
+  endfunction
+
+  int null_fixed = 0;
+  int null_nak = 0;
+  int null_reserved = 0;
+
   // the decision of one flit, written from the rules as specified
   task automatic decide(input record_t record, output bit raise);
     bit nak = 0;
@@ -731,6 +793,18 @@ module tb_lrx;
       end else if (!record.rs_ok) begin
         nak = 1;
         events[EV_UNCORR] = 1;
+      end else if (!record.crc_good && record.crc_null) begin
+        // nullified: no NAK, E and NAK state kept, fields as from a NOP
+        events[EV_NULL] = 1;
+        if (record.wait_fix) null_fixed++;
+        if (kind != TYPE_NOP && kind != TYPE_PAYLOAD) begin
+          null_reserved++;
+        end else begin
+          fields = 1;
+          events[EV_GOOD] = 1;
+          if (record.hdr[20]) null_nak++;
+          credit_field(cr_stack, cr_count, events, cr_news);
+        end
       end else if (!record.crc_good) begin
         nak = 1;
         events[EV_CRC] = 1;
@@ -740,12 +814,7 @@ module tb_lrx;
       end else begin
         fields = 1;
         events[EV_GOOD] = 1;
-        if (int'(cr_stack) >= NUM_STACKS) events[EV_CREDIT] = 1;
-        else begin
-          int step = int'(8'(cr_count - ref_credit[cr_stack]));
-          if (step >= 128) events[EV_CREDIT] = 1;
-          else if (step > 0) cr_news = 1;
-        end
+        credit_field(cr_stack, cr_count, events, cr_news);
         distance = int'(8'(seq - ref_expected));
         if (kind == TYPE_PAYLOAD && int'(stack) >= NUM_STACKS) begin
           nak = 1;
@@ -770,7 +839,7 @@ module tb_lrx;
     end
 
     if (record.formed && record.wait_fix && lrx_enable && !record.cut && record.rs_ok) begin
-      if (record.crc_good) corrected_flits++;
+      if (record.crc_good || record.crc_null) corrected_flits++;
       else miscorrected_flits++;
     end
     if (lrx_commit_fix !== (record.wait_fix && record.rs_ok))
@@ -781,8 +850,8 @@ module tb_lrx;
     if (lrx_commit_fix === 1'b1 && lrx_commit_fix_hdr !== record.hdr)
       fail($sformatf("commit_fix header %08x, expected %08x", lrx_commit_fix_hdr, record.hdr));
     exp_corrected = '0;
-    if (lrx_enable && !record.cut && record.wait_fix && record.rs_ok && record.crc_good &&
-        record.formed) begin
+    if (lrx_enable && !record.cut && record.wait_fix && record.rs_ok &&
+        (record.crc_good || record.crc_null) && record.formed) begin
       exp_corrected = 3'(record.fix_count);
       for (int slot = 0; slot < record.fix_count; slot++)
         exp_lanes.push_back(int'(record.fix_bytes[8*slot+:8] % 64) / 4);
@@ -826,6 +895,7 @@ module tb_lrx;
 
     // registered events of the previous decision
     seen = {
+      lrx_nullified,
       lrx_err_framing,
       lrx_duplicate,
       lrx_err_nop_seq,
@@ -1066,6 +1136,21 @@ module tb_lrx;
     item.lose = lose;
     item.bad_crc = bad_crc;
     item.unclean = 0;
+    item.nullified = 0;
+    item.fix = fix;
+    script.push_back(item);
+  endfunction
+
+  function automatic void add_null(input logic [1:0] kind, input logic [7:0] seq, input bit nak,
+                                   input int fix = FIX_NONE);
+    item_t item;
+    item.wait_only = 0;
+    item.pattern = "";
+    item.hdr = make_hdr(kind, 0, seq, 8'(next_rand()), nak, 0, 0);
+    item.lose = 0;
+    item.bad_crc = 0;
+    item.unclean = 0;
+    item.nullified = 1;
     item.fix = fix;
     script.push_back(item);
   endfunction
@@ -1176,6 +1261,31 @@ module tb_lrx;
     add_flit(TYPE_NOP, 4);
   endfunction
 
+  // Nullified flits between good ones are never kept and raise no NAK. One
+  // carries a NAK for the sender, one is corrected first and one has a
+  // reserved type. In NAK state, a nullified NOP with seq == E leaves the
+  // state set and a nullified copy of the expected flit is not kept, so only
+  // the good retransmission clears it.
+  function automatic void build_nullified();
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1);
+    add_null(TYPE_PAYLOAD, 2, 0);
+    add_flit(TYPE_PAYLOAD, 2);
+    add_null(TYPE_NOP, 3, 1);
+    add_null(TYPE_PAYLOAD, 3, 0, FIX_TRUE);
+    add_null(2'd2, 3, 1);
+    add_flit(TYPE_PAYLOAD, 3, 1);
+    add_flit(TYPE_PAYLOAD, 4);
+    add_wait(30);
+    add_null(TYPE_NOP, 3, 0);
+    add_null(TYPE_PAYLOAD, 3, 1, FIX_TRUE);
+    add_flit(TYPE_NOP, 4);
+    add_wait(30);
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_PAYLOAD, 4);
+    add_flit(TYPE_NOP, 5);
+  endfunction
+
   // the edges of the window: 127 ahead is a gap, 128 away is behind
   function automatic void build_bounds();
     for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
@@ -1246,6 +1356,12 @@ module tb_lrx;
         fail($sformatf("testbench CRC disagrees with vector %0d", index));
       end
       if (vectors != 0) push_flit(table_flits[index], 0, -1);
+      // the same flit nullified: CRC field complemented from the vector
+      if (vectors == 2) begin
+        logic [FLIT_W-1:0] marked = table_flits[index];
+        marked[8*CRC_BYTE+:32] = ~marked[8*CRC_BYTE+:32];
+        push_flit(marked, 0, -1);
+      end
     end
   endtask
 
@@ -1271,6 +1387,7 @@ module tb_lrx;
     void'($value$plusargs("stack_pct=%d", stack_pct));
     void'($value$plusargs("credit_err_pct=%d", credit_err_pct));
     void'($value$plusargs("nop_seq_pct=%d", nop_seq_pct));
+    void'($value$plusargs("null_pct=%d", null_pct));
     void'($value$plusargs("credit_rate=%d", credit_rate));
     void'($value$plusargs("outage_rate=%d", outage_rate));
     void'($value$plusargs("clear_pct=%d", clear_pct));
@@ -1299,6 +1416,10 @@ module tb_lrx;
       "bounds": begin
         scripted = 1;
         build_bounds();
+      end
+      "nullified": begin
+        scripted = 1;
+        build_nullified();
       end
       "start_cut": begin
         scripted  = 1;
@@ -1377,6 +1498,12 @@ module tb_lrx;
     $display("commits with the replay ring busy %0d, idle %0d", busy_commits, idle_commits);
     $display("corrected flits %0d (%0d with a header byte), miscorrections caught %0d",
              corrected_flits, hdr_fixes_made, miscorrected_flits);
+    $display("nullified flits %0d (made %0d), corrected %0d, with a NAK %0d, reserved type %0d",
+             event_count[EV_NULL], null_made, null_fixed, null_nak, null_reserved);
+    if ($test$plusargs("need_null_fix") && null_fixed == 0) fail("no corrected nullified flit");
+    if ($test$plusargs("need_null_nak") && null_nak == 0) fail("no nullified flit with a NAK");
+    if ($test$plusargs("need_null_reserved") && null_reserved == 0)
+      fail("no nullified flit of a reserved type");
     if ($test$plusargs("need_fix") && corrected_flits == 0) fail("no corrected flit decided");
     if ($test$plusargs("need_miscorrect") && miscorrected_flits == 0)
       fail("no miscorrection decided");
@@ -1396,6 +1523,15 @@ module tb_lrx;
              ));
       if (event_count[EV_GAP] != 2 || event_count[EV_DUP] != 2 || event_count[EV_NOP_SEQ] != 1)
         fail("bounds: wrong classes");
+    end
+    if (test == "nullified") begin
+      if (nak_count != 1 || keep_count != 5 || event_count[EV_NULL] != 6 || ref_nak_state)
+        fail($sformatf(
+             "nullified: %0d NAKs, %0d commits, %0d nullified, expected 1, 5 and 6 with NAK state clear",
+             nak_count, keep_count, event_count[EV_NULL]));
+      if (null_fixed != 2 || null_nak != 2 || null_reserved != 1)
+        fail($sformatf("nullified: %0d corrected, %0d with a NAK, %0d reserved, expected 2, 2 and 1",
+                       null_fixed, null_nak, null_reserved));
     end
     if (test == "start_cut") begin
       if (nak_count != 0 || keep_count != 4)
