@@ -50,12 +50,14 @@ module mrt_csr #(
     sts_a_state,
     sts_a_width8,
     sts_a_kept,
+    sts_a_null_ok,
     sts_a_eb_fill,
     sts_a_rx_lanes,
     sts_a_tx_lanes,
     sts_b_state,
     sts_b_width8,
     sts_b_kept,
+    sts_b_null_ok,
     sts_b_eb_fill,
     sts_b_rx_lanes,
     sts_b_tx_lanes,
@@ -66,12 +68,14 @@ module mrt_csr #(
     evt_a_lane_add,
     evt_a_lane_errors,
     evt_a_dropped_both,
+    evt_a_nullified,
     evt_b,
     evt_b_corrected,
     evt_b_lane,
     evt_b_lane_add,
     evt_b_lane_errors,
     evt_b_dropped_both,
+    evt_b_nullified,
     irq_evt,
     err_a_valid,
     err_a_code,
@@ -170,12 +174,14 @@ module mrt_csr #(
   input wire [MRT_STATUS_STATE_W-1:0] sts_a_state;
   input wire sts_a_width8;
   input wire sts_a_kept;
+  input wire sts_a_null_ok;
   input wire [MRT_STATUS_EB_FILL_W-1:0] sts_a_eb_fill;
   input wire [MRT_LANE_MASK_W-1:0] sts_a_rx_lanes;
   input wire [MRT_LANE_MASK_W-1:0] sts_a_tx_lanes;
   input wire [MRT_STATUS_STATE_W-1:0] sts_b_state;
   input wire sts_b_width8;
   input wire sts_b_kept;
+  input wire sts_b_null_ok;
   input wire [MRT_STATUS_EB_FILL_W-1:0] sts_b_eb_fill;
   input wire [MRT_LANE_MASK_W-1:0] sts_b_rx_lanes;
   input wire [MRT_LANE_MASK_W-1:0] sts_b_tx_lanes;
@@ -191,11 +197,13 @@ module mrt_csr #(
   input wire evt_a_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_a_lane_errors;
   input wire evt_a_dropped_both;
+  input wire evt_a_nullified;
   input wire [MRT_CORRECTED_W-1:0] evt_b_corrected;
   input wire [MRT_LANE_COUNTERS-1:0] evt_b_lane;
   input wire evt_b_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_b_lane_errors;
   input wire evt_b_dropped_both;
+  input wire evt_b_nullified;
 
   // interrupt events and error log
   input wire [MRT_IRQ_W-1:0] irq_evt;
@@ -342,12 +350,14 @@ module mrt_csr #(
     csr_a_status_view[MRT_STATUS_STATE_LSB+:MRT_STATUS_STATE_W]     = sts_a_state;
     csr_a_status_view[MRT_STATUS_WIDTH8_BIT]                        = sts_a_width8;
     csr_a_status_view[MRT_STATUS_KEPT_BIT]                          = sts_a_kept;
+    csr_a_status_view[MRT_STATUS_NULL_OK_BIT]                       = sts_a_null_ok;
     csr_a_status_view[MRT_STATUS_EB_FILL_LSB+:MRT_STATUS_EB_FILL_W] = sts_a_eb_fill;
 
     csr_b_status_view                                               = {MRT_REG_W{1'b0}};
     csr_b_status_view[MRT_STATUS_STATE_LSB+:MRT_STATUS_STATE_W]     = sts_b_state;
     csr_b_status_view[MRT_STATUS_WIDTH8_BIT]                        = sts_b_width8;
     csr_b_status_view[MRT_STATUS_KEPT_BIT]                          = sts_b_kept;
+    csr_b_status_view[MRT_STATUS_NULL_OK_BIT]                       = sts_b_null_ok;
     csr_b_status_view[MRT_STATUS_EB_FILL_LSB+:MRT_STATUS_EB_FILL_W] = sts_b_eb_fill;
   end
 
@@ -618,6 +628,37 @@ module mrt_csr #(
     end
   endgenerate
 
+  // nullified flit counters
+  wire                 csr_null_clear_a;
+  wire                 csr_null_clear_b;
+  wire [MRT_CNT_W-1:0] csr_null_a_value;
+  wire [MRT_CNT_W-1:0] csr_null_b_value;
+
+  assign csr_null_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_NULLIFIED);
+  assign csr_null_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_NULLIFIED);
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_null_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_null_clear_a),
+      .cnt_inc    (evt_a_nullified),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_null_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_null_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_null_clear_b),
+      .cnt_inc    (evt_b_nullified),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_null_b_value)
+  );
+
   // read data and decode
   reg [MRT_REG_W-1:0] csr_rdata;
   reg                 csr_hit;
@@ -684,6 +725,14 @@ module mrt_csr #(
         MRT_REG_ERRLOG_CODE:    csr_rdata = csr_log_view;
         MRT_REG_ERRLOG_DETAIL: begin
           csr_rdata     = csr_log_detail_q;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_NULLIFIED: begin
+          csr_rdata     = csr_null_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_NULLIFIED: begin
+          csr_rdata     = csr_null_b_value;
           csr_read_only = 1'b1;
         end
         default:                csr_hit = 1'b0;

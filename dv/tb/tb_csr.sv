@@ -36,6 +36,7 @@ module tb_csr;
   localparam bit [11:0] ERRLOG_CODE = 12'h08C;
   localparam bit [11:0] ERRLOG_DETAIL = 12'h090;
   localparam bit [11:0] HOP_BASE[2] = '{12'h100, 12'h140};
+  localparam bit [11:0] NULLIFIED[2] = '{12'h180, 12'h190};
   localparam bit [11:0] LANE_BASE[2] = '{12'h200, 12'h280};
 
   localparam bit [31:0] ID_VALUE = 32'h4D52_5401;
@@ -110,6 +111,7 @@ module tb_csr;
   logic [  3:0] sts_state            [2] = '{4'd0, 4'd0};
   logic         sts_width8           [2] = '{1'b0, 1'b0};
   logic         sts_kept             [2] = '{1'b0, 1'b0};
+  logic         sts_null_ok          [2] = '{1'b0, 1'b0};
   logic [  4:0] sts_eb_fill          [2] = '{5'd0, 5'd0};
   logic [ 17:0] sts_rx_lanes         [2] = '{18'd0, 18'd0};
   logic [ 17:0] sts_tx_lanes         [2] = '{18'd0, 18'd0};
@@ -121,6 +123,7 @@ module tb_csr;
   logic         evt_lane_add         [2] = '{1'b0, 1'b0};
   logic [197:0] evt_lane_errors      [2] = '{198'd0, 198'd0};
   logic         evt_dropped_both     [2] = '{1'b0, 1'b0};
+  logic         evt_nullified        [2] = '{1'b0, 1'b0};
   logic [ 13:0] irq_evt = '0;
   logic         err_valid            [2] = '{1'b0, 1'b0};
   logic [  7:0] err_code             [2] = '{8'd0, 8'd0};
@@ -183,12 +186,14 @@ module tb_csr;
       .sts_a_state       (sts_state[0]),
       .sts_a_width8      (sts_width8[0]),
       .sts_a_kept        (sts_kept[0]),
+      .sts_a_null_ok     (sts_null_ok[0]),
       .sts_a_eb_fill     (sts_eb_fill[0]),
       .sts_a_rx_lanes    (sts_rx_lanes[0]),
       .sts_a_tx_lanes    (sts_tx_lanes[0]),
       .sts_b_state       (sts_state[1]),
       .sts_b_width8      (sts_width8[1]),
       .sts_b_kept        (sts_kept[1]),
+      .sts_b_null_ok     (sts_null_ok[1]),
       .sts_b_eb_fill     (sts_eb_fill[1]),
       .sts_b_rx_lanes    (sts_rx_lanes[1]),
       .sts_b_tx_lanes    (sts_tx_lanes[1]),
@@ -199,12 +204,14 @@ module tb_csr;
       .evt_a_lane_add    (evt_lane_add[0]),
       .evt_a_lane_errors (evt_lane_errors[0]),
       .evt_a_dropped_both(evt_dropped_both[0]),
+      .evt_a_nullified   (evt_nullified[0]),
       .evt_b             (evt[1]),
       .evt_b_corrected   (evt_corrected[1]),
       .evt_b_lane        (evt_lane[1]),
       .evt_b_lane_add    (evt_lane_add[1]),
       .evt_b_lane_errors (evt_lane_errors[1]),
       .evt_b_dropped_both(evt_dropped_both[1]),
+      .evt_b_nullified   (evt_nullified[1]),
       .irq_evt           (irq_evt),
       .err_a_valid       (err_valid[0]),
       .err_a_code        (err_code[0]),
@@ -267,6 +274,7 @@ module tb_csr;
   bit [31:0] m_log_detail;
   longint m_hop[2][16];
   longint m_lane[2][18];
+  longint m_null[2];
   bit m_a_retrain, m_b_retrain, m_wake;
   bit m_irq_pin;
   bit m_irq_sent[2];
@@ -291,6 +299,7 @@ module tb_csr;
     m_log_detail = '0;
     foreach (m_hop[p, i]) m_hop[p][i] = 0;
     foreach (m_lane[p, i]) m_lane[p][i] = 0;
+    m_null = '{0, 0};
     m_a_retrain = 1'b0;
     m_b_retrain = 1'b0;
     m_wake = 1'b0;
@@ -328,6 +337,7 @@ module tb_csr;
     int port, index;
     bit counter = 1'b0;
     bit lane = 1'b0;
+    bit null_counter = 1'b0;
 
     if (addr >= 12'h100 && addr < 12'h180) begin
       port = (addr >= 12'h140) ? 1 : 0;
@@ -361,8 +371,20 @@ module tb_csr;
         A_STATUS, B_STATUS: begin
           port = (addr == B_STATUS) ? 1 : 0;
           value = {
-            19'd0, sts_eb_fill[port], 2'd0, sts_kept[port], sts_width8[port], sts_state[port]
+            19'd0,
+            sts_eb_fill[port],
+            1'd0,
+            sts_null_ok[port],
+            sts_kept[port],
+            sts_width8[port],
+            sts_state[port]
           };
+          read_only = 1'b1;
+        end
+        NULLIFIED[0], NULLIFIED[1]: begin
+          port = (addr == NULLIFIED[1]) ? 1 : 0;
+          value = 32'(m_null[port]);
+          null_counter = 1'b1;
           read_only = 1'b1;
         end
         A_RX_LANES: begin
@@ -405,6 +427,7 @@ module tb_csr;
       rdata = value;
       if (counter) m_hop[port][index] = 0;
       if (lane) m_lane[port][index] = 0;
+      if (null_counter) m_null[port] = 0;
       return;
     end
     if (read_only) return;
@@ -534,6 +557,7 @@ module tb_csr;
       m_hop[p][0] = saturate(m_hop[p][0] + evt_corrected[p]);
       for (int i = 1; i < 16; i++) m_hop[p][i] = saturate(m_hop[p][i] + evt[p][i]);
       m_hop[p][15] = saturate(m_hop[p][15] + evt_dropped_both[p]);
+      m_null[p] = saturate(m_null[p] + evt_nullified[p]);
       for (int l = 0; l < 18; l++) begin
         longint add = evt_lane[p][l];
         if (evt_lane_add[p]) add += evt_lane_errors[p][11*l+:11];
@@ -739,6 +763,7 @@ module tb_csr;
     evt_lane = '{18'd0, 18'd0};
     evt_lane_add = '{1'b0, 1'b0};
     evt_dropped_both = '{1'b0, 1'b0};
+    evt_nullified = '{1'b0, 1'b0};
     irq_evt = '0;
     err_valid = '{1'b0, 1'b0};
   endtask
@@ -750,7 +775,7 @@ module tb_csr;
     case (addr)
       ID, PARAM, CTRL, SKIP_INTERVAL, REPLAY_TIMEOUT, RETRAIN_CFG, DRR_QUANTUM, POOL_CAP, LP_CFG,
       A_STATUS, A_RX_LANES, A_TX_LANES, B_STATUS, B_RX_LANES, B_TX_LANES, LP_STATUS,
-      IRQ_STATUS, IRQ_ENABLE, IRQ_DEST, ERRLOG_CODE, ERRLOG_DETAIL:
+      IRQ_STATUS, IRQ_ENABLE, IRQ_DEST, ERRLOG_CODE, ERRLOG_DETAIL, NULLIFIED[0], NULLIFIED[1]:
       return 1'b1;
       default: ;
     endcase
@@ -784,6 +809,8 @@ module tb_csr;
     apb_check(IRQ_DEST, 32'h0000_0001, "IRQ_DEST reset");
     apb_check(ERRLOG_CODE, 0, "ERRLOG_CODE reset");
     apb_check(ERRLOG_DETAIL, 0, "ERRLOG_DETAIL reset");
+    apb_check(NULLIFIED[0], 0, "A_NULLIFIED reset");
+    apb_check(NULLIFIED[1], 0, "B_NULLIFIED reset");
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < 16; i++) apb_check(HOP_BASE[p] + 12'(4 * i), 0, "counter reset");
       for (int l = 0; l < 18; l++) apb_check(LANE_BASE[p] + 12'(4 * l), 0, "lane counter reset");
@@ -893,6 +920,7 @@ module tb_csr;
         sts_state[p] = 4'($urandom);
         sts_width8[p] = 1'($urandom);
         sts_kept[p] = 1'($urandom);
+        sts_null_ok[p] = 1'($urandom);
         sts_eb_fill[p] = 5'($urandom);
         sts_rx_lanes[p] = 18'($urandom);
         sts_tx_lanes[p] = 18'($urandom);
@@ -909,8 +937,17 @@ module tb_csr;
     sts_state[0] = 4'd5;
     sts_width8[0] = 1'b1;
     sts_kept[0] = 1'b0;
+    sts_null_ok[0] = 1'b0;
     sts_eb_fill[0] = 5'd17;
     apb_check(A_STATUS, 32'h0000_1115, "A_STATUS fields");
+    sts_null_ok[0] = 1'b1;
+    apb_check(A_STATUS, 32'h0000_1155, "A_STATUS NULL_OK");
+    sts_state[1] = 4'd5;
+    sts_width8[1] = 1'b0;
+    sts_kept[1] = 1'b1;
+    sts_null_ok[1] = 1'b1;
+    sts_eb_fill[1] = 5'd8;
+    apb_check(B_STATUS, 32'h0000_0865, "B_STATUS NULL_OK and kept");
   endtask
 
   // counters: increments, clear on read, the same-cycle rule and saturation
@@ -1001,6 +1038,50 @@ module tb_csr;
     penable = 1'b0;
     expect_eq("DROPPED read in a double drop cycle", rdata, 0);
     apb_check(HOP_BASE[1] + 12'h03C, 32'd2, "DROPPED after the same-cycle double drop");
+
+    // NULLIFIED: counts, clears on read, same-cycle rule, saturation
+    @(negedge clk);
+    evt_nullified = '{1'b1, 1'b0};
+    repeat (3) @(negedge clk);
+    evt_nullified = '{1'b0, 1'b1};
+    repeat (5) @(negedge clk);
+    evt_nullified = '{1'b0, 1'b0};
+    apb_check(NULLIFIED[0], 32'd3, "A_NULLIFIED after three events");
+    apb_check(NULLIFIED[1], 32'd5, "B_NULLIFIED after five events");
+    apb_check(NULLIFIED[0], 0, "A_NULLIFIED cleared");
+    apb_check(HOP_BASE[0] + 12'h020, 0, "A DUPLICATES untouched by NULLIFIED");
+    @(negedge clk);
+    apb_setup(1'b0, NULLIFIED[1], 0, 0);
+    evt_nullified[1] = 1'b1;
+    @(negedge clk);
+    evt_nullified[1] = 1'b0;
+    apb_finish(rdata, err_dummy, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("B_NULLIFIED read in its event cycle", rdata, 0);
+    apb_check(NULLIFIED[1], 1, "B_NULLIFIED after the same-cycle event");
+    @(negedge clk);
+    dut.u_null_a.cnt_value_q = 32'hFFFF_FFFE;
+    m_null[0] = 32'hFFFF_FFFE;
+    evt_nullified[0] = 1'b1;
+    repeat (4) @(negedge clk);
+    evt_nullified[0] = 1'b0;
+    apb_check(NULLIFIED[0], 32'hFFFF_FFFF, "A_NULLIFIED saturated");
+    @(negedge clk);
+    dut.u_null_b.cnt_value_q = 32'hFFFF_FFFF;
+    m_null[1] = 32'hFFFF_FFFF;
+    @(negedge clk);
+    apb_setup(1'b0, NULLIFIED[1], 0, 0);
+    evt_nullified[1] = 1'b1;
+    @(negedge clk);
+    evt_nullified[1] = 1'b0;
+    apb_finish(rdata, err_dummy, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("saturated B_NULLIFIED read", rdata, 32'hFFFF_FFFF);
+    apb_check(NULLIFIED[1], 1, "B_NULLIFIED after saturated read");
+    apb(1'b1, NULLIFIED[0], 32'hFFFF_FFFF, 4'hF, rdata, err_dummy);
+    expect_eq("PSLVERR on write to A_NULLIFIED", err_dummy, 1);
   endtask
 
   // interrupts: W1C, the same-cycle rule and the pin
@@ -1643,6 +1724,7 @@ module tb_csr;
         evt_lane[p] = 18'($urandom) & 18'($urandom) & 18'($urandom);
         evt_lane_add[p] = ($urandom_range(15) == 0);
         for (int l = 0; l < 18; l++) evt_lane_errors[p][11*l+:11] = 11'($urandom);
+        evt_nullified[p] = ($urandom_range(7) == 0);
         err_valid[p]  = ($urandom_range(40) == 0);
         err_code[p]   = 8'($urandom_range(13, 1));
         err_detail[p] = $urandom;
@@ -1650,6 +1732,7 @@ module tb_csr;
           sts_state[p] = 4'($urandom_range(7));
           sts_eb_fill[p] = 5'($urandom);
           sts_rx_lanes[p] = 18'($urandom);
+          sts_null_ok[p] = 1'($urandom);
         end
       end
       irq_evt  = ($urandom_range(10) == 0) ? 14'(1 << $urandom_range(13)) : 14'd0;
@@ -1680,6 +1763,8 @@ module tb_csr;
         12'h024,
         12'h0FC,
         12'h180,
+        12'h190,
+        12'h184,
         12'h248
     };
     case ($urandom_range(

@@ -28,6 +28,8 @@ localparam [11:0] MRT_REG_ERRLOG_CODE = 12'h08C;
 localparam [11:0] MRT_REG_ERRLOG_DETAIL = 12'h090;
 localparam [11:0] MRT_REG_A_COUNTERS = 12'h100;
 localparam [11:0] MRT_REG_B_COUNTERS = 12'h140;
+localparam [11:0] MRT_REG_A_NULLIFIED = 12'h180;
+localparam [11:0] MRT_REG_B_NULLIFIED = 12'h190;
 localparam [11:0] MRT_REG_A_LANE_COUNTERS = 12'h200;
 localparam [11:0] MRT_REG_B_LANE_COUNTERS = 12'h280;
 
@@ -87,6 +89,7 @@ localparam MRT_STATUS_STATE_LSB = 0;
 localparam MRT_STATUS_STATE_W = 4;
 localparam MRT_STATUS_WIDTH8_BIT = 4;
 localparam MRT_STATUS_KEPT_BIT = 5;
+localparam MRT_STATUS_NULL_OK_BIT = 6;
 localparam MRT_STATUS_EB_FILL_LSB = 8;
 localparam MRT_STATUS_EB_FILL_W = 5;
 

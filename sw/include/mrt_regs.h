@@ -26,6 +26,8 @@
 #define MRT_ERRLOG_DETAIL          0x090u
 #define MRT_A_COUNTERS             0x100u
 #define MRT_B_COUNTERS             0x140u
+#define MRT_A_NULLIFIED            0x180u
+#define MRT_B_NULLIFIED            0x190u
 #define MRT_A_LANE_COUNTERS        0x200u
 #define MRT_B_LANE_COUNTERS        0x280u
 
@@ -34,6 +36,7 @@
 #define MRT_LANE_COUNTERS          18u
 #define MRT_COUNTER(port, i)       (MRT_A_COUNTERS + 0x40u * (port) + 4u * (i))
 #define MRT_LANE_COUNTER(port, l)  (MRT_A_LANE_COUNTERS + 0x80u * (port) + 4u * (l))
+#define MRT_NULLIFIED(port)        (MRT_A_NULLIFIED + 0x10u * (port))
 
 #define MRT_CNT_CORRECTED          0u
 #define MRT_CNT_CRC_FAIL           1u
@@ -113,6 +116,7 @@
 #define MRT_STATUS_STATE_MASK      0x0000000Fu
 #define MRT_STATUS_WIDTH8          (1u << 4)
 #define MRT_STATUS_KEPT            (1u << 5)
+#define MRT_STATUS_NULL_OK         (1u << 6)
 #define MRT_STATUS_EB_FILL_SHIFT   8u
 #define MRT_STATUS_EB_FILL_MASK    0x00001F00u
 
