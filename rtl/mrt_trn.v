@@ -42,6 +42,7 @@ module mrt_trn (
     trn_active,
     trn_width8,
     trn_kept,
+    trn_nbr_null_ok,
     trn_rx_lanes,
     trn_hop_clear,
     trn_retrain_start,
@@ -138,6 +139,7 @@ module mrt_trn (
   output reg trn_active;
   output reg trn_width8;
   output wire trn_kept;
+  output reg trn_nbr_null_ok;
   output wire [MRT_PHYS_LANES-1:0] trn_rx_lanes;
   output reg trn_hop_clear;
   output reg trn_retrain_start;
@@ -168,6 +170,10 @@ module mrt_trn (
         kind,
         MRT_SB_OP_TRN
       };
+      // NULL_OK shares bit 5 with the lane mask of TRN_LANES
+      if (kind == MRT_TRN_DETECT) begin
+        trn_message[MRT_SB_CLIENT_BODY_LSB+MRT_SB_TRN_NULL_OK_BIT] = 1'b1;
+      end
     end
   endfunction
 
@@ -241,6 +247,7 @@ module mrt_trn (
 
   reg                      trn_nbr_detect;
   reg                      trn_nbr_kept;
+  reg                      trn_nbr_null_ok_held;
   reg                      trn_nbr_lanes;
   reg  [        LANES-1:0] trn_nbr_mask;
   reg                      trn_nbr_aligned;
@@ -264,13 +271,15 @@ module mrt_trn (
     if (!rst_n) begin
       trn_nbr_detect  <= 1'b0;
       trn_nbr_kept    <= 1'b0;
+      trn_nbr_null_ok_held <= 1'b0;
       trn_nbr_lanes   <= 1'b0;
       trn_nbr_mask    <= {LANES{1'b0}};
       trn_nbr_aligned <= 1'b0;
     end else begin
       if (trn_rx_detect) begin
         trn_nbr_detect <= 1'b1;
-        trn_nbr_kept   <= sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_TRN_KEPT_BIT];
+        trn_nbr_kept <= sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_TRN_KEPT_BIT];
+        trn_nbr_null_ok_held <= sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_TRN_NULL_OK_BIT];
       end else if (trn_rx_down || trn_consume_detect || trn_enter_active) begin
         trn_nbr_detect <= 1'b0;
       end
@@ -616,7 +625,24 @@ module mrt_trn (
     end
   end
 
-  assign trn_kept  = trn_kept_state;
+  assign trn_kept = trn_kept_state;
+
+  // neighbor accepts nullified flits
+  // Every TRN_DETECT sets it at once. A fresh link-up clears the hop state
+  // after the TRN_DETECT that started it, so it takes that message's bit
+  // again there instead of dropping to 0.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_nbr_null_ok <= 1'b0;
+    end else if (trn_lose_state || trn_rx_down) begin
+      trn_nbr_null_ok <= 1'b0;
+    end else if (trn_rx_detect) begin
+      trn_nbr_null_ok <= sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_TRN_NULL_OK_BIT];
+    end else if (trn_fresh_now) begin
+      trn_nbr_null_ok <= trn_nbr_null_ok_held;
+    end
+  end
+
   assign trn_state = (trn_retraining && (trn_step != MRT_LS_ACTIVE)) ? MRT_LS_RETRAIN : trn_step;
 
   // event pulses

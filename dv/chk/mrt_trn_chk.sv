@@ -66,6 +66,10 @@ module mrt_trn_chk (
   a_msg_opcode :
   assert property (trn_sb_tx_valid |-> trn_sb_tx_msg[3:0] inside {4'h5, 4'h6});
 
+  // every TRN_DETECT offers NULL_OK (body bit 5)
+  a_detect_null_ok :
+  assert property (trn_sb_tx_valid && trn_sb_tx_msg[7:0] == 8'h05 |-> trn_sb_tx_msg[9]);
+
   // event pulses
   a_clear_pulse :
   assert property (trn_hop_clear |=> !trn_hop_clear);

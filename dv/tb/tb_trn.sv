@@ -93,6 +93,11 @@ module tb_trn;
   logic [        51:0] sb_fwd_msg   [SIDES];
   logic                sb_err       [SIDES];
 
+  // A side with strip_null set sees its neighbor's TRN_DETECT with NULL_OK
+  // (body bit 5, message bit 9) cleared, as from a neighbor without it.
+  bit                  strip_null   [SIDES] = '{0, 0};
+  logic [        51:0] trn_rx_msg   [SIDES];
+
   logic                enable       [SIDES];
   logic                force_retrain[SIDES];
   logic [         7:0] err_limit    [SIDES];
@@ -126,6 +131,7 @@ module tb_trn;
   logic                active       [SIDES];
   logic                width8       [SIDES];
   logic                kept         [SIDES];
+  logic                null_ok      [SIDES];
   logic [        17:0] rx_lanes     [SIDES];
   logic                hop_clear    [SIDES];
   logic                retrain_start[SIDES];
@@ -165,6 +171,9 @@ module tb_trn;
         .sb_err         (sb_err[s])
     );
 
+    assign trn_rx_msg[s] = (strip_null[s] && sb_trn_msg[s][7:0] == 8'h05) ?
+        (sb_trn_msg[s] & ~(52'd1 << 9)) : sb_trn_msg[s];
+
     mrt_trn u_trn (
         .clk                  (clk),
         .rst_n                (trn_rst_n[s]),
@@ -199,11 +208,12 @@ module tb_trn;
         .trn_sb_tx_msg        (trn_sb_msg[s]),
         .sb_trn_tx_ready      (sb_trn_ready[s]),
         .sb_trn_rx_valid      (sb_trn_valid[s]),
-        .sb_trn_rx_msg        (sb_trn_msg[s]),
+        .sb_trn_rx_msg        (trn_rx_msg[s]),
         .trn_state            (state[s]),
         .trn_active           (active[s]),
         .trn_width8           (width8[s]),
         .trn_kept             (kept[s]),
+        .trn_nbr_null_ok      (null_ok[s]),
         .trn_rx_lanes         (rx_lanes[s]),
         .trn_hop_clear        (hop_clear[s]),
         .trn_retrain_start    (retrain_start[s]),
@@ -374,7 +384,10 @@ module tb_trn;
       if (sb_trn_valid[s] && sb_trn_msg[s][3:0] == 4'h5) begin
         // body bits a kind does not define are zero
         case (sb_trn_msg[s][7:4])
-          4'd0: if (sb_trn_msg[s][51:9] != 0) fail("DETECT with stray body bits");
+          4'd0: begin
+            if (sb_trn_msg[s][51:10] != 0) fail("DETECT with stray body bits");
+            if (!sb_trn_msg[s][9]) fail($sformatf("side %0d: DETECT without NULL_OK", 1 - s));
+          end
           4'd1:
           if (sb_trn_msg[s][51:27] != 0 || sb_trn_msg[s][8]) fail("LANES with stray body bits");
           4'd2, 4'd3: if (sb_trn_msg[s][51:8] != 0) fail("ALIGNED or DOWN with a body");
@@ -431,6 +444,9 @@ module tb_trn;
       end
       if (!active[x] || !kept[x])
         fail($sformatf("%s: side %0d not active with kept state", label, x));
+      if (null_ok[x] !== !strip_null[x])
+        fail($sformatf("%s: side %0d NULL_OK %0b with the neighbor sending %0b", label, x,
+                       null_ok[x], !strip_null[x]));
       if (width8[x] !== (width == 8))
         fail($sformatf("%s: side %0d width8 %0b for width %0d", label, x, width8[x], width));
       if (last_mask_rx[x] !== mask)
@@ -574,6 +590,7 @@ module tb_trn;
 
     case (scen)
       "straight", "retrain", "triggers", "fresh", "limit", "timeout", "lowpower": ;
+      "null_ok": strip_null[1] = 1;
       "spares": begin
         dead[0][3]  = 1;
         dead[0][12] = 1;
@@ -723,9 +740,12 @@ module tb_trn;
       end
 
       "fresh": begin
-        // B loses its state: both ends clear, A reports the link down
+        // B loses its state: both ends clear, A reports the link down. B now
+        // sends NULL_OK = 0, and its own copy starts at 0 after its reset.
+        strip_null[0] = 1;
         trn_rst_n[1] <= 1'b0;
         repeat (10) @(posedge clk);
+        if (null_ok[1] !== 1'b0) fail("fresh B: NULL_OK not 0 in reset");
         trn_rst_n[1] <= 1'b1;
         wait_down("fresh B", 0, 20_000);
         wait_active("fresh B", 100_000);
@@ -756,6 +776,8 @@ module tb_trn;
                "limit: B fatal %0d link down %0d TRN_DOWN %0d", n_fatal[1], n_down[1], n_down_rx[1]
                ));
         if (kept[0] || kept[1]) fail("limit: kept state survived link down");
+        if (null_ok[0] || null_ok[1])
+          fail($sformatf("limit: NULL_OK %0b %0b after link down", null_ok[0], null_ok[1]));
         // both come back without kept state and clear once more at DETECT
         wait_active("limit recovery", 100_000);
         check_link("limit recovery");
@@ -764,6 +786,22 @@ module tb_trn;
         if (n_retrain[0] != 2 || n_retrain[1] != 2)
           fail($sformatf("limit: retrain starts %0d %0d", n_retrain[0], n_retrain[1]));
         if (n_down[0] != 1 || n_down[1] != 1) fail("limit: link down reported again");
+      end
+
+      "null_ok": begin
+        // every TRN_DETECT sets NULL_OK again, here at a retrain with state kept
+        strip_null = '{1, 0};
+        pulse_retrain(0);
+        expect_retrain("null_ok swapped", 0, 1, 1, 0, 0);
+        // clearing x_EN keeps the hop state and NULL_OK, and the retrain
+        // that follows takes it from the new TRN_DETECT
+        enable[1] = 1'b0;
+        repeat (200) @(posedge clk);
+        if (null_ok[0] !== 1'b0 || null_ok[1] !== 1'b1)
+          fail($sformatf("null_ok: %0b %0b while B is disabled", null_ok[0], null_ok[1]));
+        strip_null = '{0, 1};
+        enable[1] = 1'b1;
+        expect_retrain("null_ok enable", 1, 1, 1, 1, 1);
       end
 
       "lowpower": begin

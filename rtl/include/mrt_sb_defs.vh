@@ -66,6 +66,7 @@ localparam MRT_SB_SYNC_REPLY_BIT = 0;
 localparam MRT_SB_KIND_LSB = 0;
 localparam MRT_SB_KIND_W = 4;
 localparam MRT_SB_TRN_KEPT_BIT = 4;
+localparam MRT_SB_TRN_NULL_OK_BIT = 5;
 localparam MRT_SB_TRN_MASK_LSB = 5;
 localparam MRT_SB_TRN_MASK_W = 18;
 
