@@ -79,6 +79,7 @@ module mrt_port #(
     sts_state,
     sts_width8,
     sts_kept,
+    sts_null_ok,
     sts_eb_fill,
     sts_rx_lanes,
     sts_tx_lanes,
@@ -88,6 +89,7 @@ module mrt_port #(
     evt_lane_add,
     evt_lane_errors,
     evt_dropped_both,
+    evt_nullified,
     evt_irq,
     err_valid,
     err_code,
@@ -176,6 +178,7 @@ module mrt_port #(
   output wire [MRT_LSTATE_W-1:0] sts_state;
   output wire sts_width8;
   output wire sts_kept;
+  output wire sts_null_ok;
   output wire [MRT_STATUS_EB_FILL_W-1:0] sts_eb_fill;
   output wire [MRT_PHYS_LANES-1:0] sts_rx_lanes;
   output wire [MRT_PHYS_LANES-1:0] sts_tx_lanes;
@@ -185,6 +188,7 @@ module mrt_port #(
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire evt_dropped_both;
+  output wire evt_nullified;
   output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -412,6 +416,7 @@ module mrt_port #(
       .lrx_err_nop_seq      (lrx_err_nop_seq),
       .lrx_err_framing      (lrx_err_framing),
       .lrx_duplicate        (lrx_duplicate),
+      .lrx_nullified        (evt_nullified),
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (evt_corrected),
       .lrx_fix_lane_valid   (lrx_fix_lane_valid),
@@ -617,6 +622,7 @@ module mrt_port #(
       .trn_active           (trn_active),
       .trn_width8           (trn_width8),
       .trn_kept             (sts_kept),
+      .trn_nbr_null_ok      (sts_null_ok),
       .trn_rx_lanes         (sts_rx_lanes),
       .trn_hop_clear        (trn_hop_clear),
       .trn_retrain_start    (trn_retrain_start),

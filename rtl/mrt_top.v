@@ -179,6 +179,8 @@ module mrt_top #(
   wire [        MRT_LSTATE_W-1:0] a_sts_state;
   wire                            a_sts_width8;
   wire                            a_sts_kept;
+  wire                            a_sts_null_ok;
+  wire                            a_evt_nullified;
   wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
@@ -239,6 +241,8 @@ module mrt_top #(
   wire [        MRT_LSTATE_W-1:0] b_sts_state;
   wire                            b_sts_width8;
   wire                            b_sts_kept;
+  wire                            b_sts_null_ok;
+  wire                            b_evt_nullified;
   wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
@@ -319,6 +323,7 @@ module mrt_top #(
       .sts_state            (a_sts_state),
       .sts_width8           (a_sts_width8),
       .sts_kept             (a_sts_kept),
+      .sts_null_ok          (a_sts_null_ok),
       .sts_eb_fill          (a_sts_eb_fill),
       .sts_rx_lanes         (a_sts_rx_lanes),
       .sts_tx_lanes         (a_sts_tx_lanes),
@@ -328,6 +333,7 @@ module mrt_top #(
       .evt_lane_add         (a_evt_lane_add),
       .evt_lane_errors      (a_evt_lane_errors),
       .evt_dropped_both     (a_evt_dropped_both),
+      .evt_nullified        (a_evt_nullified),
       .evt_irq              (a_evt_irq),
       .err_valid            (a_err_valid),
       .err_code             (a_err_code),
@@ -410,6 +416,7 @@ module mrt_top #(
       .sts_state            (b_sts_state),
       .sts_width8           (b_sts_width8),
       .sts_kept             (b_sts_kept),
+      .sts_null_ok          (b_sts_null_ok),
       .sts_eb_fill          (b_sts_eb_fill),
       .sts_rx_lanes         (b_sts_rx_lanes),
       .sts_tx_lanes         (b_sts_tx_lanes),
@@ -419,6 +426,7 @@ module mrt_top #(
       .evt_lane_add         (b_evt_lane_add),
       .evt_lane_errors      (b_evt_lane_errors),
       .evt_dropped_both     (b_evt_dropped_both),
+      .evt_nullified        (b_evt_nullified),
       .evt_irq              (b_evt_irq),
       .err_valid            (b_err_valid),
       .err_code             (b_err_code),
@@ -614,12 +622,14 @@ module mrt_top #(
       .sts_a_state       (a_sts_state),
       .sts_a_width8      (a_sts_width8),
       .sts_a_kept        (a_sts_kept),
+      .sts_a_null_ok     (a_sts_null_ok),
       .sts_a_eb_fill     (a_sts_eb_fill),
       .sts_a_rx_lanes    (a_sts_rx_lanes),
       .sts_a_tx_lanes    (a_sts_tx_lanes),
       .sts_b_state       (b_sts_state),
       .sts_b_width8      (b_sts_width8),
       .sts_b_kept        (b_sts_kept),
+      .sts_b_null_ok     (b_sts_null_ok),
       .sts_b_eb_fill     (b_sts_eb_fill),
       .sts_b_rx_lanes    (b_sts_rx_lanes),
       .sts_b_tx_lanes    (b_sts_tx_lanes),
@@ -630,12 +640,14 @@ module mrt_top #(
       .evt_a_lane_add    (a_evt_lane_add),
       .evt_a_lane_errors (a_evt_lane_errors),
       .evt_a_dropped_both(a_evt_dropped_both),
+      .evt_a_nullified   (a_evt_nullified),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   (b_evt_corrected),
       .evt_b_lane        (b_evt_lane_fix),
       .evt_b_lane_add    (b_evt_lane_add),
       .evt_b_lane_errors (b_evt_lane_errors),
       .evt_b_dropped_both(b_evt_dropped_both),
+      .evt_b_nullified   (b_evt_nullified),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),
