@@ -77,15 +77,6 @@ failing.
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.
-   * - Nullified flits and NULL_OK at the top level
-     - tb_fwd null_a, null_b, null_both_width8, null_nak, null_ok_status and
-       null_ok_zero check that a port drops and counts nullified flits, takes
-       a NAK carried in one (review finding CT-4) and reports the neighbor's
-       NULL_OK in x_STATUS bit 6. They fail against the present RTL, which is
-       at fault because the receive side is not built yet. The retimer sends
-       NULL_OK 0, so the neighbors nullify nothing, A_NULLIFIED and
-       B_NULLIFIED answer PSLVERR, and x_STATUS bit 6 reads 0. All six are
-       listed as known failing.
    * - Layout of most units not run
      - make pnr lays out every unit of syn/pnr_blocks.txt, but so far only
        mrt_sb, mrt_lpc, mrt_trn and mrt_txs have been routed, and mrt_rply,

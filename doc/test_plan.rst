@@ -498,6 +498,20 @@ side of cut-through (review findings CT-1 to CT-3) is not exercised here.
        load. The retimer must replay within the bound of 26 cycles from the
        NAK flit, count one NAK_RCVD and no TIMEOUTS at port A, and send no
        NAK to A.
+   * - null_idle
+     - IDLE_LIMIT
+     - IDLE_LIMIT is set to 256 slots and neighbor A nullifies every payload
+       flit for 4,096 cycles while it always has one to send, so nothing
+       but nullified flits reach port A. Hop A must not retrain, and port A
+       must see no replay timeout, because the ACKs toward A ride in those
+       flits. A_NULLIFIED must equal the number sent.
+   * - null_reserved
+     - Reserved type
+     - Neighbor A sends 20 nullified flits of type 3 among light traffic,
+       each with the NAK bit set, an ACK 100 past the last one sent and a
+       credit count 100 higher than the last one. Port A must count all 20
+       in A_NULLIFIED and take none of their fields (no NAK_RCVD, no
+       REPLAYS, nothing in the error log, no credit overrun at A).
    * - null_ok_status
      - Capability exchange
      - x_STATUS.NULL_OK (bit 6) reads 1 on both ports after link-up. It

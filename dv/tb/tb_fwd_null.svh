@@ -2,11 +2,18 @@
 
 // registers
 localparam bit [11:0] NL_CTRL = 12'h008;
+localparam bit [11:0] NL_RETRAIN_CFG = 12'h014;
+localparam bit [11:0] NL_ERRLOG_CODE = 12'h08C;
 localparam bit [11:0] NL_STATUS[2] = '{12'h040, 12'h050};
 localparam bit [11:0] NL_NULLIFIED[2] = '{12'h180, 12'h190};
 localparam bit [31:0] NL_CTRL_B_RETRAIN = 32'h0000_0203;
+localparam bit [31:0] NL_RETRAIN_CFG_DEFAULT = 32'h1000_0408;
+localparam bit [31:0] NL_RETRAIN_CFG_IDLE256 = 32'h0100_0408;
+localparam int NL_IDLE_SLOTS = 256;
+localparam int NL_RESERVED_COUNT = 20;
 localparam int NL_STATUS_NULL_OK = 6;
 localparam int NL_CNT_NAK_RCVD = 4;
+localparam int NL_CNT_REPLAYS = 5;
 
 // waits in cycles
 localparam int NL_QUIET = 500;
@@ -27,6 +34,7 @@ class null_tests;
   static task automatic nl_check_status(input int port, input string when);
     bit [31:0] word;
     apb_read(NL_STATUS[port], word);
+    $display("%0t %s: %s_STATUS 0x%08h", $realtime, when, port_name(port), word);
     check(word[3:0] == 4'(ST_ACTIVE), $sformatf(
           "%s: %s_STATUS state %0d, not ACTIVE", when, port_name(port), word[3:0]));
     check(int'(word[NL_STATUS_NULL_OK]) == null_ok_sent(port), $sformatf(
@@ -254,11 +262,107 @@ class null_tests;
             ));
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // nothing but nullified flits from neighbor A for four times IDLE_LIMIT
+  // ------------------------------------------------------------------------------------------
+  // With every payload flit nullified, A sends nothing else while it has a flit to send, so
+  // the retimer sees no good flit at all and must still not retrain on IDLE_LIMIT (256 slots).
+  // Neighbor B sends light traffic toward A meanwhile.
+  static task automatic run_null_idle();
+    bit [31:0] word;
+    longint sent_before[3];
+    int retrains;
+    int downs;
+    nl_check_offer("link-up");
+    apb_write(NL_RETRAIN_CFG, NL_RETRAIN_CFG_IDLE256);
+    read_counter(0, CNT_RETRAINS, word);
+    read_counter(0, CNT_TIMEOUTS, word);
+    for (int s = 0; s < NUM_STACKS; s++) lb.rate[s] = 100;
+    repeat (NL_QUIET) @(posedge clk);
+
+    sent_before = '{la.sent_new, la.sent_replay, la.sent_nop};
+    retrains = u_nbr_a.retrains;
+    downs = la.downs;
+    la.nullify_percent = 100;
+    la.saturate = 1'b1;
+    repeat (4 * NL_IDLE_SLOTS * 4) @(posedge clk);
+    la.saturate = 1'b0;
+    la.nullify_percent = 0;
+    check(la.sent_new == sent_before[0] && la.sent_replay == sent_before[1] &&
+              la.sent_nop == sent_before[2], $sformatf(
+          "neighbor A sent %0d new, %0d replayed and %0d NOP flits that were not nullified",
+          la.sent_new - sent_before[0],
+          la.sent_replay - sent_before[1],
+          la.sent_nop - sent_before[2]
+          ));
+    $display("%0t neighbor A sent %0d nullified flits in a row", $realtime, la.sent_null);
+    repeat (NL_SETTLE) @(posedge clk);
+
+    read_counter(0, CNT_RETRAINS, word);
+    check(word == 0 && u_nbr_a.retrains == retrains && la.downs == downs, $sformatf(
+          "hop A retrained with only nullified flits arriving (RETRAINS %0d)", word));
+
+    // the ACKs toward A came in those flits alone
+    read_counter(0, CNT_TIMEOUTS, word);
+    check(word == 0, $sformatf("port A: TIMEOUTS %0d with the ACKs in nullified flits", word));
+    apb_read(NL_NULLIFIED[0], word);
+    check(word == 32'(la.sent_null), $sformatf(
+          "A_NULLIFIED %0d, neighbor A sent %0d nullified flits", word, la.sent_null));
+    apb_write(NL_RETRAIN_CFG, NL_RETRAIN_CFG_DEFAULT);
+    la.add_payloads(0, 50);
+    drain();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // nullified flits of a reserved type with every field wrong
+  // ------------------------------------------------------------------------------------------
+  // Neighbor A sends 20 of them among light traffic both ways. Each has the NAK bit set, an ACK
+  // 100 past the one last sent and a credit count of the last stack 100 higher. Taken, they
+  // would start a replay, log a protocol error or let the retimer overrun A's buffer.
+  static task automatic run_null_reserved();
+    bit [31:0] word;
+    bit [31:0] naks_in;
+    bit [31:0] replays;
+    nl_check_offer("link-up");
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      la.rate[s] = 320 / NUM_STACKS;
+      lb.rate[s] = 320 / NUM_STACKS;
+    end
+    wait_delivered(flits / 4);
+    apb_write(NL_ERRLOG_CODE, 32'h8000_0000);
+    read_counter(0, NL_CNT_NAK_RCVD, word);
+    read_counter(0, NL_CNT_REPLAYS, word);
+    apb_read(NL_NULLIFIED[0], word);
+
+    la.null_reserved = NL_RESERVED_COUNT;
+    while (la.null_reserved > 0) @(posedge clk);
+    wait_delivered(flits / 2);
+
+    read_counter(0, NL_CNT_NAK_RCVD, naks_in);
+    read_counter(0, NL_CNT_REPLAYS, replays);
+    check(naks_in == 0 && replays == 0, $sformatf(
+          "port A: NAK_RCVD %0d, REPLAYS %0d after nullified flits of type 3", naks_in, replays));
+    apb_read(NL_ERRLOG_CODE, word);
+    check(word == 0, $sformatf("ERRLOG_CODE 0x%08h after nullified flits of type 3", word));
+    apb_read(NL_NULLIFIED[0], word);
+    check(word == NL_RESERVED_COUNT, $sformatf(
+          "A_NULLIFIED %0d, neighbor A sent %0d nullified flits of type 3", word,
+          NL_RESERVED_COUNT));
+    check(la.sent_null_reserved == NL_RESERVED_COUNT, $sformatf(
+          "neighbor A sent %0d nullified flits of type 3", la.sent_null_reserved));
+    check(la.naks_received == 0, $sformatf(
+          "neighbor A received %0d NAKs", la.naks_received));
+    wait_delivered(flits);
+    drain();
+  endtask
+
   static task automatic run_null_group(input string name, output bit found);
     found = 1'b1;
     case (name)
       "null_flow": run_null_flow();
       "null_nak": run_null_nak();
+      "null_idle": run_null_idle();
+      "null_reserved": run_null_reserved();
       "null_ok_status": run_null_ok_status();
       default: found = 1'b0;
     endcase

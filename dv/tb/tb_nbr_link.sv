@@ -44,6 +44,7 @@ class tb_nbr_link extends tb_nbr_link_base;
   int nullify_percent;  // share of payload flits sent nullified, needs peer_null_ok
   int null_naks;  // nullify this many of the next flits that carry a NAK
   bit null_force;  // nullify even toward an end that sent NULL_OK 0, to test its receive side
+  int null_reserved;  // send this many NOP slots as nullified flits of type 3, fields out of range
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -116,6 +117,7 @@ class tb_nbr_link extends tb_nbr_link_base;
   longint injected;
   longint sent_null;
   longint sent_null_naks;
+  longint sent_null_reserved;
   bit [31:0] null_nak_header;
   int errors;
   longint most_unacked;
@@ -149,6 +151,7 @@ class tb_nbr_link extends tb_nbr_link_base;
       $display("%s: %0d %% of payload flits nullified", label, nullify_percent);
     null_naks = 0;
     null_force = $test$plusargs({label, "_null_force"});
+    null_reserved = 0;
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -183,6 +186,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     injected = 0;
     sent_null = 0;
     sent_null_naks = 0;
+    sent_null_reserved = 0;
     null_nak_header = 32'd0;
     errors = 0;
     most_unacked = 0;
@@ -396,6 +400,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     bit corrupt;
     bit nullified;
     bit null_nak;
+    bit reserved;
     int rr_before;
     longint ack;
     int chosen;
@@ -437,6 +442,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     // slot go to the next flit sent, which carries the same payload.
     corrupt = 1'b0;
     nullified = 1'b0;
+    reserved = 1'b0;
     null_nak = (peer_null_ok || null_force) && null_naks > 0 && shown.naks != naks_wire;
     if (replay_next < next_seq) begin
       position = int'(replay_next - oldest);
@@ -485,6 +491,12 @@ class tb_nbr_link extends tb_nbr_link_base;
         sent_nop++;
         if (null_nak) begin
           nullified = 1'b1;
+        end else if (null_reserved > 0 && (peer_null_ok || null_force) &&
+                     shown.naks == naks_wire) begin
+          null_reserved--;
+          sent_null_reserved++;
+          nullified = 1'b1;
+          reserved  = 1'b1;
         end else if (bad_nops > 0) begin
           bad_nops--;
           corrupt = 1'b1;
@@ -509,7 +521,7 @@ class tb_nbr_link extends tb_nbr_link_base;
       end
     end
     ack_before = ack_wire;
-    while (ack_wire < ack) begin
+    while (!reserved && ack_wire < ack) begin
       ack_wire++;
       if (commit_stack.size() > 0) begin
         if (sb != null) sb.ack_sent(port, commit_stack[0]);
@@ -531,10 +543,21 @@ class tb_nbr_link extends tb_nbr_link_base;
     if (fault == FAULT_NAK) nak = 1'b1;
     if (fault == FAULT_NOP_BEHIND) seq = 8'(oldest - 1);
 
+    // Nothing of a reserved type may be taken, so its ACK, NAK and credit are made wrong, and
+    // ack_wire and credit_wire keep the last true fields.
+    if (reserved) begin
+      kind = 2'd3;
+      ack_field = 8'(ack_wire) + 8'd100;
+      nak = 1'b1;
+    end
+
     // the count carried by a credit fault is not ours, so credit_wire keeps the last true one
     if (fault == FAULT_CREDIT) begin
       cr_stack = fault_cr_stack;
       count_field = 8'(credit_wire[fault_cr_base]) + offset;
+    end else if (reserved) begin
+      cr_stack = 2'(num_stacks - 1);
+      count_field = 8'(credit_wire[num_stacks-1]) + 8'd100;
     end else begin
       cr_stack = pick_credit_stack();
       credit_stack = cr_stack;
@@ -548,7 +571,7 @@ class tb_nbr_link extends tb_nbr_link_base;
       fault_slot.push_back(slot);
     end
     if (nullified) begin
-      if (nak) null_nak_header = flit[31:0];
+      if (nak && !reserved) null_nak_header = flit[31:0];
       flit = tb_pkg::flit_set_null(flit);
       sent_null++;
     end else begin
@@ -762,8 +785,8 @@ class tb_nbr_link extends tb_nbr_link_base;
     $display("%s: NAK sent %0d received %0d, timeouts %0d, duplicates %0d, gaps %0d, injected %0d",
              name, naks_sent, naks_received, timeouts, duplicates, gaps, injected);
     if (sent_null + longint'(rx_nullified) > 0)
-      $display("%s: nullified sent %0d (%0d with a NAK) received %0d", name, sent_null,
-               sent_null_naks, rx_nullified);
+      $display("%s: nullified sent %0d (%0d with a NAK, %0d of type 3) received %0d", name,
+               sent_null, sent_null_naks, sent_null_reserved, rx_nullified);
   endfunction
 
 endclass
