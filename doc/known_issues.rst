@@ -466,3 +466,31 @@ failing.
        link-down bit of port B enabled. tb_fwd link_down and link_down_busy
        keep the wide window, so a flit that lands and is dropped during the
        flush is not reported there.
+   * - Nullified flits at the top level
+     - The behavioral neighbors of tb_fwd and tb_top send TRN_DETECT with
+       NULL_OK = 0 and never send a nullified flit. The receive rules are
+       checked in tb_lrx and the mrt_lrx proof, NULL_OK in tb_trn and the
+       status bit and counters in tb_csr, but no run carries a nullified
+       flit or NULL_OK through mrt_port and mrt_top. That wiring is checked
+       by lint and elab only, and x_STATUS.NULL_OK reads 0 in every
+       top-level run.
+   * - Counting choices for nullified flits
+     - Three cases are not settled by the rules the receive side was built
+       from, and mrt_lrx decides them as follows. The symbols corrected in a
+       nullified flit whose corrected CRC field is the exact complement
+       count in CORRECTED and in the lane counters, because the CRC check
+       agrees with the correction. A credit count outside the window in a
+       nullified payload flit or NOP counts in PROTO_ERR and is logged with
+       code 0x08, as it would be for a NOP. A nullified flit of a reserved
+       type counts in NULLIFIED but not as a good flit for IDLE_LIMIT, in the
+       same way as a good flit of a reserved type. tb_lrx expects these
+       outcomes, so a different reading in the specification means changing
+       both.
+   * - No mutant rows for the nullified-flit code
+     - scripts/mutants.py draw can narrow a draw to units (--units) and RTL
+       files (--files), but not to lines that are new since a commit, so no
+       row was drawn for this code. A draw over the whole files would mostly
+       hit old lines. The script would need an option such as ``--since
+       <commit>`` that keeps only the candidate lines on the new side of
+       ``git diff -U0 <commit>`` for each file, written into the ``drawn
+       with`` comment of the table so that the draw can be repeated.

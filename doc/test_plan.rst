@@ -292,6 +292,46 @@ with its first transmissions per stack since the hop was cleared.
      - mrt_lrx_chk
      - tb_lrx/corrected_header, tb_fwd/fix_credit
 
+Nullified flits
+~~~~~~~~~~~~~~~
+
+A nullified flit carries the complement of its CRC. Every port takes it
+whatever the mode, drops it without a NAK and uses only its ACK, NAK and
+credit fields, unless its type is reserved. The tb_lrx runs nullified,
+nullified_random, nullified_back_to_back, nullified_vectors and
+nullified_outages mix such flits with good, bad, corrected and duplicate ones
+(the vectors run complements the CRC field of each zlib vector). tb_trn
+null_ok and the NULL_OK checks added to the other tb_trn scenarios cover the
+capability bit, and tb_csr the new status bit and counters. The runs column
+of these points was measured on the five nullified runs of tb_lrx alone,
+built with coverage, and not on the selection used for the rest of the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_nullified``
+     - a nullified payload flit or NOP decided
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_nak``
+     - a nullified flit whose NAK bit is taken
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_reserved``
+     - a nullified flit of a reserved type, dropped with its fields ignored
+     - mrt_lrx_chk
+     - tb_lrx/nullified_outages, tb_lrx/nullified_random, tb_lrx/nullified
+   * - ``cp_nullified_fixed``
+     - a nullified flit recognised by the linear CRC update after correction
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+
 Elastic buffer
 ~~~~~~~~~~~~~~
 
@@ -503,6 +543,17 @@ induction invariants and have no checker twin.
      - mrt_lrx_chk a_nak_once, which also lets a too-early closing beat
        start a new NAK state in the cycle a decision clears the old one (the
        proof drives no such beat)
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - A nullified flit, clean or corrected, is decided but never kept,
+       raises no NAK, leaves the NAK state and E alone, and is neither an
+       error nor a duplicate.
+     - mrt_lrx_chk a_null_not_kept, a_null_no_nak, a_null_expected_holds,
+       a_null_no_error
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - The ACK and NAK fields of a nullified payload flit or NOP go to the
+       replay ring as from a NOP, and a nullified flit of a reserved type
+       gives no ACK, NAK or credit.
+     - mrt_lrx_chk a_null_fields
    * - mrt_lrx ack8, ack3
      - A kept flit that finds no copy waiting is named by the ACK at most 6
        cycles after its decision.
@@ -560,10 +611,13 @@ rules of mrt_fdec (result 8 cycles after a fixable verdict, at most four
 distinct positions, zero count for an uncorrectable flit). The CRC of the
 flit and the correction check mrt_lrx_fix are cut, so their CRC results are
 free, and the harness gives mrt_lrx_fix its port timing (the patched header
-and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Its sfb stub writes kept
-flits in order, in tasks ack8 and ack3 no later than the sfb copy engine
-does: 5 cycles after the decision or 4 cycles after the previous write,
-whichever is later. The 17-cycle bound is the 11-cycle decision of a
+and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Because
+the CRC results are free, any flit may come out nullified, clean or
+corrected. The harness keeps the results it saw for each flit and works out
+on its own which decision is a nullified one, so the unit's queue must carry
+them correctly. Its sfb stub writes kept flits in order, in tasks ack8 and
+ack3 no later than the sfb copy engine does: 5 cycles after the decision or 4
+cycles after the previous write, whichever is later. The 17-cycle bound is the 11-cycle decision of a
 corrected flit plus that copy time and one cycle to the ACK, and it holds for
 every flit behind a correction because closing beats are at least four
 cycles apart. The copy time itself is not proved. It is checked end to end by
@@ -577,9 +631,11 @@ has corrections live and reaches a commit at E = 2 with two writes pending, a
 corrected flit committed with three flits waiting behind it, and a clean flit
 committed from behind a correction with two writes pending. Two writes
 pending need commits in consecutive cycles, and only the flits released by a
-correction give that, so these covers are in cover_fix. cover_ack reaches a
-kept flit still unacknowledged 16 cycles after its closing beat, the last
-cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
+correction give that, so these covers are in cover_fix. cover_seq also
+reaches a nullified flit with its NAK bit set that arrives in NAK state with
+the sequence number E, and cover_fix a nullified flit of a known type after
+correction. cover_ack reaches a kept flit still unacknowledged 16 cycles
+after its closing beat, the last cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
 to 17 (sby option ``skip``), because the first closing beat comes at step 5
 and no flit can be that old earlier. It is the longest task of ``make
 formal``, at about 380 s of process time.
