@@ -467,13 +467,16 @@ failing.
        keep the wide window, so a flit that lands and is dropped during the
        flush is not reported there.
    * - Nullified flits at the top level
-     - The behavioral neighbors of tb_fwd and tb_top send TRN_DETECT with
-       NULL_OK = 0 and never send a nullified flit. The receive rules are
-       checked in tb_lrx and the mrt_lrx proof, NULL_OK in tb_trn and the
-       status bit and counters in tb_csr, but no run carries a nullified
-       flit or NULL_OK through mrt_port and mrt_top. That wiring is checked
-       by lint and elab only, and x_STATUS.NULL_OK reads 0 in every
-       top-level run.
+     - The behavioral neighbors send TRN_DETECT with NULL_OK = 1 by default
+       and can send nullified flits. The tb_fwd null runs carry them through
+       mrt_port and mrt_top, and read x_STATUS.NULL_OK and the NULLIFIED
+       counters (see the test plan). Every top-level run keeps CT_CTRL at 0,
+       so the retimer never sends a nullified flit there, and the tb_fwd
+       port check still counts any nullified flit it sends as a CRC error.
+       That check must change when the transmit side of cut-through lands.
+       Two receive cases have no top-level run: a nullified flit with
+       corrected symbols, and a credit or ACK outside the window carried in
+       a nullified flit. Both are left to the tb_lrx nullified runs.
    * - Counting choices for nullified flits
      - Three cases are not settled by the rules the receive side was built
        from, and mrt_lrx decides them as follows. The symbols corrected in a

@@ -491,8 +491,8 @@ latency at the ends of the elastic buffer depth and the replay bound.
      - The same at 8 lanes, over the 8 cycles of the slot.
      - 32 cycles
 
-Nullified flits
----------------
+Nullified flits at the ports
+----------------------------
 
 A nullified flit carries the complement of its CRC in the CRC field, and every
 port must drop it without a NAK, count it in its NULLIFIED register and take
