@@ -1098,6 +1098,68 @@ earliest and is complete a cycle after that. We reach 10, because
 9 needs the commit itself to reach ``mrt_txs``, which is a change to
 ``mrt_sfb``.
 
+Cut-through mode
+----------------
+
+Cut-through lets ``mrt_txs`` start a flit while it is still landing, so the
+wait for the verdict and the commit overlaps the flit's own beats on the
+wire. Everything upstream of the decision stays as it is. ``mrt_lrx`` still
+checks and decides every flit, ``mrt_sfb`` still stores it and only then
+lets the ACK go upstream, and ``mrt_rply`` still keeps it for replay. What a
+cut-through adds is a tentative copy on the downstream wire that ``mrt_txs``
+settles at its last beat, good when the flit was kept clean and nullified
+otherwise.
+
+The receive side is the same in both modes. ``mrt_lrx`` compares the CRC it
+computes with the CRC field and with its complement in the CRC step. A
+nullified flit gets no decision that touches E, the NAK state, credit or the
+landing ring's commit, and its ACK, NAK and credit fields go to
+``mrt_rply`` and ``mrt_txs`` exactly as those of a good NOP would.
+``mrt_trn`` sends NULL_OK = 1 in every TRN_DETECT and keeps the neighbor's
+bit, and ``mrt_port`` counts NULLIFIED.
+
+The transmit start touches three units.
+
+========= ===============================================================
+Unit      Change
+========= ===============================================================
+mrt_txs   start rules, a tentative slot that holds the next sequence
+          number without taking it, a CRC over the beats it sends, and the
+          decision at beat 3 between the header delta and the complemented
+          CRC
+mrt_sfb   a stream of landing rows to the read port as they are written,
+          no patch record on a slot that is not decided, and a kept flit
+          held out of its stack queue until the tentative copy is settled
+mrt_ftx   nothing new, because a nullified flit is an ordinary flit to the
+          RS encoder and the scrambler
+========= ===============================================================
+
+We never derive the nullified CRC from the received CRC field. The incoming
+flit may be nullified itself, and the complement of its field with the
+header delta on top is then a valid CRC for bytes the retimer dropped
+(design review CT-1). ``mrt_txs`` therefore runs its own CRC over the beats
+it hands to ``mrt_ftx``, zero-filled beats included. Beat 3 holds both the
+last 52 CRC bytes and the field itself, so its CRC terms must be ready a
+stage ahead of the field. That is the stage the start rule lines the last
+beat up against.
+
+A kept flit that is being cut through must not be picked again from its
+stack queue (CT-2). ``mrt_sfb`` keeps its entry out of the queue from the
+commit. When the copy is settled good, ``mrt_txs`` pushes the entry on the
+replay ring as if it had popped it, and when it is nullified the entry goes
+to the head of its queue, ahead of anything of its stack committed since.
+
+The beats come straight from the landing rows through the read port, one per
+beat time, while no other read holds the port. The slot is not decided yet,
+and the patch record in place is the previous flit's, so the select must
+apply none (CT-3). A beat that misses its time goes out as zeros, and the
+copy is then nullified anyway, so the transmitter never waits on the receive
+side.
+
+The transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
+built yet (known issues). The transmit pipeline model already has the
+tentative flit, see the models document.
+
 Wrappers
 --------
 

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added the
 cases R-1 to R-5, a review of the elastic buffer redesign the cases EB-1
-to EB-5, and a review of the smaller landing storage the cases LS-1 to LS-3.
+to EB-5, a review of the smaller landing storage the cases LS-1 to LS-3, and a
+review of the cut-through plan the cases CT-1 to CT-5.
 Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
@@ -270,3 +271,67 @@ known-issues list carries the feature it waits for.
        frame_eb_over_a, frame_eb_under_b, frame_eb_over_width8,
        frame_garbage_a, frame_garbage_width8_b and frame_word_drop (no good
        flit lost or duplicated, counters and log)
+
+   * - CT-1
+     - A cut-through flit is nullified by complementing the CRC field it
+       received, with the header delta applied. When the incoming flit was
+       itself nullified, the result is a valid CRC, and the downstream
+       neighbor commits a flit that the retimer dropped.
+     - high
+     - The nullified CRC is the complement of a CRC that mrt_txs computes
+       over the bytes it sent, never derived from the incoming field.
+     - hop model hop_cut (neighbor A nullifies a flit that port B cuts
+       through). Not yet run at the RTL (planned: tb_txs ct_null_in, and
+       tb_fwd ct_null_upstream with neighbor A nullifying flits at random).
+
+   * - CT-2
+     - A kept flit that is still being cut through stays in its stack queue,
+       is chosen again by the round robin and reaches the neighbor twice
+       when the cut-through copy ends good.
+     - high
+     - The flit is held out of its stack queue from its commit until its
+       last beat. A good copy counts as sent from the queue, and a nullified
+       one puts the flit back at the head of its queue, ahead of later
+       flits of its stack.
+     - transmit pipeline model run txpipe_ct (no flit delivered twice), hop
+       model hop_cut (exactly once and in order per stack). Not yet run at
+       the RTL (planned: tb_txs ct_hold, and tb_fwd ct_random with
+       corrections and drops on hop A).
+
+   * - CT-3
+     - A landing slot read before its decision applies the patch record of
+       the slot's previous flit, so the cut-through beats carry that flit's
+       header and error values.
+     - medium
+     - A read of a slot that is not decided applies no patch record.
+     - transmit pipeline model run txpipe_ct (a read of an undecided slot
+       takes no record). Not yet run at the RTL (planned: mrt_sfb_chk
+       assertion on undecided reads, tb_sfb ct_undecided_read with a
+       corrected flit ahead in the same slot).
+
+   * - CT-4
+     - A NAK that goes out in a nullified flit is lost if the receiver
+       ignores the flit's fields, because the sender has already cleared its
+       NAK request. The hop then waits for the replay timer.
+     - medium
+     - A receiver takes the ACK, NAK and credit fields of a nullified
+       payload flit or NOP as from a good NOP.
+     - hop model hop_null (any flit may be nullified, NAK state always
+       clears). Not yet run at the RTL (planned: tb_lrx null_fields, and
+       tb_fwd ct_nak with NAKs from neighbor B during cut-through flits).
+
+   * - CT-5
+     - The latency limits of 24, 28 and 36 cycles apply at every transmit
+       slot phase at both widths and in both modes. At 8 lanes clean flits
+       still take up to 26 and 27 cycles at slot phases 0 and 3, and the
+       NOP hold that lines up a cut-through start is the one these flits
+       rely on.
+     - medium
+     - Belongs to the release. mrt_txs holds back a NOP on offer once a
+       flit is chosen at 8 lanes, and cut-through adds only one-beat skip
+       sets to that hold. The cuts still open are in the known issues.
+     - tb_fwd land_phase_width8_skew0, land_phase_width8_skew_max,
+       latency_eb4_width8, latency_eb16_width8 and fix_latency_width8,
+       which fail on the RTL (known failing). Not yet run: a duplicate
+       replay run at 8 lanes (planned: tb_fwd dup_replay_width8, neighbor A
+       replays flits the retimer already holds, between new ones).

@@ -513,7 +513,7 @@ A port retrains its hop when, in ACTIVE:
   frees a flit, or a flit newly committed from the hop while no flit toward
   it waits for acknowledgment),
 * no good flit, NOP or payload, has arrived for RETRAIN_CFG.IDLE_LIMIT flit
-  slots,
+  slots (a nullified flit counts as good here),
 * a used lane loses its detect status, or the receive front end loses
   alignment (including a reset of x_rx_rst_n),
 * software writes CTRL.x_RETRAIN, or
@@ -631,7 +631,8 @@ link-up. NOPs are never stored for replay. A sender never has more than 127
 payload flits unacknowledged.
 
 The receiver keeps E, the next expected sequence number. A flit is good when
-its RS check passes (after correction) and its CRC is right. For a good flit,
+its RS check passes (after correction) and its CRC is right. A nullified flit
+(see Nullified flits) is not classified here. For a good flit,
 d = (seq - E) mod 256 classifies it:
 
 ========= ================= ========================================================
@@ -708,6 +709,53 @@ each other in the retimer, because the transmitter interleaves stacks by
 deficit round robin and a stack without downstream credit must not block the
 others.
 
+Nullified flits
+~~~~~~~~~~~~~~~
+
+A sender can cancel a flit it has already started by nullifying it at its
+last beat. A nullified flit carries in its CRC field (bytes 244 to 247,
+little-endian) the bitwise complement of the CRC of its bytes 0 to 243 as
+sent. Its RS parity is encoded over the flit as sent, CRC field included, so
+the receiver decodes and corrects it like any other flit.
+
+After RS correction the receiver compares the CRC field with the CRC it
+computes. A field equal to the CRC is a good flit as before. A field equal to
+the complement of the CRC marks the flit nullified, and any other value is a
+CRC failure. For a nullified flit the receiver:
+
+* drops its payload and its sequence number silently, so it sends no NAK,
+  leaves E and the NAK state alone, uses no credit, commits nothing, does not
+  count it as a duplicate and logs no error,
+* takes its ACK, NAK and credit fields as from a good NOP when its type is
+  payload or NOP, with the same window checks and protocol errors,
+* ignores every field of a nullified flit of a reserved type,
+* counts it in the NULLIFIED counter of the port (A_NULLIFIED or
+  B_NULLIFIED), and
+* treats it as a good flit for the IDLE_LIMIT retrain trigger.
+
+An RS uncorrectable flit stays an error whatever its CRC field holds.
+
+The ACK, NAK and credit fields of a nullified flit are real. A NAK that its
+sender had pending may have gone out in a nullified flit, and the sender does
+not send it again, so a receiver that ignored these fields would wait for the
+replay timer.
+
+A port sends nullified flits only to a neighbor that accepts them. Each end
+announces this in bit 5 (NULL_OK) of the TRN_DETECT body, and the retimer
+sends 1 on both ports. A port keeps the NULL_OK bit of the last TRN_DETECT
+it received and uses it from then on. The kept value is 0 after reset and is
+cleared whenever the hop's link-layer state is cleared (a fresh link-up, or a
+link down sent or received). At a fresh link-up the clear comes before the
+bit of that link-up's TRN_DETECT is taken, so the hop ends up with the
+neighbor's new value. The kept value reads in x_STATUS bit 6. A neighbor
+that sent NULL_OK = 0 is never sent a nullified flit, and the retimer then
+does not cut through toward it (see Cut-through mode).
+
+A nullified flit does not take a sequence number. For example, port B sends
+payload flit 41, then starts a flit with seq 42 and nullifies it. Neighbor B
+drops it and still expects 42. It takes the flit's ACK of 17 as if a NOP had
+carried it, and commits the next payload flit with seq 42 as new.
+
 Transmit scheduling
 ~~~~~~~~~~~~~~~~~~~
 
@@ -749,6 +797,8 @@ sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted  
 NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
 closing beat too early           no flit ends, NAK, PROTO_ERR counted             0x0F
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
+nullified flit                   payload and seq dropped, no NAK, NULLIFIED       none
+                                 counted
 ================================ ================================================ =========
 
 A closing beat (a flit beat with index 3) ends a flit only when at least
@@ -772,12 +822,16 @@ elastic buffer error that caused it is counted already. A closing beat that
 comes before the first beat 0 of an active period ends a flit that started
 before it and is dropped without a NAK. A flit is checked in
 this order, and only the first failing check counts: RS, CRC, type, stack,
-sequence number, credit. A corrected flit passes the RS check, and every
-later check, as well as the header in the error log, uses its corrected
-bytes. The credit field of a good flit is checked and
-counted on its own. The ACK, NAK and credit fields are read from every good
-NOP or payload flit, including gaps, duplicates and flits dropped for credit
-or stack, but never from a flit of a reserved type.
+sequence number, credit. The nullified test sits in the CRC step, after RS.
+A CRC field equal to the complement of the computed CRC ends the checks
+there, so a nullified flit is never judged by type, stack, sequence number or
+credit, and only its ACK, NAK and credit fields are used. A corrected flit
+passes the RS check, and every later check, as well as the header in the
+error log, uses its corrected bytes. The credit field of a good flit is
+checked and counted on its own. The ACK, NAK and credit fields are read from
+every good NOP or payload flit, including gaps, duplicates and flits dropped
+for credit or stack, and from every nullified NOP or payload flit, but never
+from a flit of a reserved type.
 
 The first error of a kind listed with a log code is written to the error log
 when the log is empty, and the matching interrupt status bit is set. None of
@@ -876,7 +930,8 @@ others            reserved: dropped, acknowledged, SB_ERR counted
 ====== ============= ==========================================================
 Kind   TRN message   Body bits
 ====== ============= ==========================================================
-0      TRN_DETECT    [4] kept
+0      TRN_DETECT    [4] kept, [5] NULL_OK (1: the sender accepts nullified
+                     flits)
 1      TRN_LANES     [22:5] good lane mask, indexed by the receiver's view of
                      the sender's transmit lanes
 2      TRN_ALIGNED   none
@@ -917,8 +972,11 @@ Address      Name             Access Reset      Fields
 0x01C        POOL_CAP         RW     see text   [8s+7:8s] pool cap of stack s
 0x020        LP_CFG           RW     0x00000400 [15:0] pending request timeout in units
                                                 of 16 cycles
+0x024        CT_CTRL          RW     0          [0] AB_EN, [1] BA_EN (cut-through mode per
+                                                direction)
 0x040        A_STATUS         RO     0          [3:0] link state, [4] width 8, [5] kept,
-                                                [12:8] elastic buffer fill in half beats
+                                                [6] NULL_OK, [12:8] elastic buffer fill
+                                                in half beats
 0x044        A_RX_LANES       RO     0          [17:0] good receive lanes of the last
                                                 lane test, bit P for physical lane P
 0x048        A_TX_LANES       RO     0          [17:0] transmit lanes in use
@@ -937,6 +995,12 @@ Address      Name             Access Reset      Fields
                                                 or sfb entry and sequence number)
 0x100-0x13C  A counters       RC     0          per-hop counters of port A (below)
 0x140-0x17C  B counters       RC     0          per-hop counters of port B
+0x180        A_NULLIFIED      RC     0          nullified flits received on port A
+0x184        A_CT_GOOD        RC     0          cut-through flits sent good on port A
+0x188        A_CT_NULL        RC     0          cut-through flits sent nullified on port A
+0x190        B_NULLIFIED      RC     0          as A_NULLIFIED, port B
+0x194        B_CT_GOOD        RC     0          as A_CT_GOOD, port B
+0x198        B_CT_NULL        RC     0          as A_CT_NULL, port B
 0x200-0x244  A lane counters  RC     0          one per physical receive lane 0 to 17
 0x280-0x2C4  B lane counters  RC     0          one per physical receive lane 0 to 17
 ============ ================ ====== ========== ============================================
@@ -952,7 +1016,8 @@ Clearing CTRL.x_EN takes the port to DOWN at once and keeps the hop's state,
 so enabling it again starts a retrain. x_RETRAIN is ignored unless the port is
 ACTIVE. The state field of x_STATUS reads RETRAIN from a retrain trigger until
 ACTIVE, including the wait in DOWN after a failed retrain attempt. Its kept
-bit is 1 from the first ACTIVE until the hop's state is cleared.
+bit is 1 from the first ACTIVE until the hop's state is cleared, and its
+NULL_OK bit is the neighbor's NULL_OK as described under Nullified flits.
 
 For codes 0x01 to 0x06, 0x08 and 0x0E, ERRLOG_DETAIL holds the 32-bit header
 of the flit that raised the error. For code 0x0C it holds the sfb entry of the
@@ -1003,6 +1068,8 @@ i  Name           Counts
 15 DROPPED        flits discarded at link down
 == ============== =====================================================
 
+The counters at 0x180 to 0x198 behave like the per-hop counters.
+
 Lane counters count, per physical receive lane, the words in error seen
 during lane tests plus the symbols counted in CORRECTED that were carried on
 that lane. Flit byte p is carried on beat lane (p mod 64) / 4, which is
@@ -1041,6 +1108,9 @@ sent of the same stack in one cycle         allowed it. The new count applies fr
 Credit grant and commit of the same stack   Both take effect. The invariants of Credits
 in one cycle                                hold at every cycle.
 LP_REQ from both neighbors in one cycle     Treated as both pending. Order is free.
+CT_CTRL write while a cut-through flit      The flit ends as it started. The new
+is on the wire                              enable applies from the next flit
+                                            boundary of the transmit port.
 ========================================== ==========================================
 
 Targets and how they are measured
@@ -1083,3 +1153,116 @@ SKIP_INTERVAL    Largest offset
 2,048            439 ppm
 4,096            219 ppm
 ================ ==================
+
+Cut-through mode
+----------------
+
+In store-and-forward mode, the default, a flit goes out on the other port
+only after its verdict and commit. In cut-through mode the transmit port may
+start a flit while the flit is still arriving on the other port, and decides
+at its last beat whether it goes out good or nullified. CT_CTRL.AB_EN turns
+the mode on for the direction A to B, sent on port B, and BA_EN for B to A,
+sent on port A. Nothing else changes. Every flit is still checked, decided,
+stored, acknowledged upstream only once it is in the store-and-forward
+buffer, and kept for replay. The neighbor sees the same good flits, in the
+same order and with the same sequence numbers, as in store-and-forward mode,
+and in between some nullified flits that carry only ACK, NAK and credit
+fields.
+
+Start rules
+~~~~~~~~~~~
+
+The transmit port of the direction X to Y may start a flit that is arriving
+on port X as a cut-through flit only when all of these hold at its start:
+
+* the mode is on for the direction and the neighbor on port Y has sent
+  NULL_OK = 1,
+* nothing else can use the slot: no replay is pending or running, no flit is
+  chosen or held in a flit buffer, and no stack queue holds a flit that the
+  round robin could pick (a stack without downstream credit does not count),
+* no earlier flit of the direction is still undecided in the landing storage,
+  and the stack queue of the arriving flit is empty,
+* the stack ID in the arriving header has a downstream credit, where a
+  cut-through flit still on the wire counts as using one, and the replay
+  ring has a free slot.
+
+Beats are contiguous within a flit on receive and on transmit, and skip sets
+go only between flits. The start is therefore fixed by one rule: the last beat
+must reach the stage in which the transmitter finalizes the CRC field no
+earlier than the flit's decision. To line the start up, the transmitter may
+hold back a NOP and send one-beat skip sets instead, as it already does in
+store-and-forward mode at 8 lanes. The flit goes out with the next sequence
+number of the hop, the current ACK and credit fields, and the header delta
+applied to its CRC, like any new flit.
+
+The transmitter reads the beats through the store-and-forward buffer's read
+port as they are written into the landing storage, while that port has no
+other read. A read of a landing slot that is not decided yet applies no
+patch record, because the record in place still belongs to the slot's
+previous flit. A beat that cannot be delivered in time goes out as zeros,
+and the flit is then nullified.
+
+Last beat
+~~~~~~~~~
+
+A cut-through flit is sent good only if all of these hold:
+
+* it was committed and kept with no correction, under the stack ID it was
+  started with,
+* every beat reached the transmitter in time, and
+* no NAK, replay timeout, retrain, link down or low-power entry of the
+  transmit hop came while it was sent.
+
+A good cut-through flit carries the linear CRC update alone. It counts
+exactly like a flit sent from its stack queue: it takes the sequence number,
+a downstream credit and the round robin deficit, and it is pushed on the
+replay ring with its store-and-forward entry. That entry never enters its
+stack queue.
+
+Every other cut-through flit is nullified. Its CRC field is the complement of
+a CRC that the transmitter computes over the bytes it actually sent, which
+may be uncorrected or zero-filled. It is never derived from the incoming CRC
+field, because that field may itself be nullified and its complement would
+then be a valid CRC. A nullified flit changes nothing in the transmitter: the
+sequence number, credits, deficit and replay ring stay as they were. A kept
+flit is held out of its stack queue from its commit until the last beat of
+its cut-through copy. If that copy is nullified, the flit then joins its
+queue ahead of every later flit of its stack and goes out from there as
+usual.
+
+For example, with AB_EN set and port B sending NOPs, a payload flit of stack
+2 arrives on port A with a symbol error in its payload. Port B starts it with
+seq 42. The flit is corrected and kept, but port B has sent the uncorrected
+bytes, so it nullifies the flit at its last beat and counts it in B_CT_NULL.
+The kept flit joins the stack 2 queue at its head and goes out as a
+store-and-forward flit, again with seq 42 and with the corrected bytes.
+
+Mode changes and resets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of CT_CTRL takes effect at a flit boundary of the transmit port, so a
+flit on the wire ends in the mode it started in. A retrain, link down or
+reset of either hop in the middle of a cut-through flit nullifies it, or
+stops the transmit port where that event already stops it. For low-power
+entry, a cut-through flit on the wire counts as a flit the retimer holds, so
+the entry check fails.
+
+Counting
+~~~~~~~~
+
+=============== ==============================================================
+Counter         Counts
+=============== ==============================================================
+x_CT_GOOD       cut-through flits sent good on port x, which FLITS_TX counts
+                as well
+x_CT_NULL       cut-through flits sent nullified on port x. FLITS_TX counts
+                the flit when it later goes out from its stack queue.
+x_NULLIFIED     nullified flits received on port x, from the neighbor
+=============== ==============================================================
+
+Latency
+~~~~~~~
+
+Every target under Targets holds in both modes. With cut-through on, a clean
+flit with empty queues should take at most 18 cycles at 16 lanes and 20 at 8
+lanes, at every transmit slot phase, counted like the forwarding latency.

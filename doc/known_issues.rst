@@ -466,3 +466,16 @@ failing.
        link-down bit of port B enabled. tb_fwd link_down and link_down_busy
        keep the wide window, so a flit that lands and is dropped during the
        flush is not reported there.
+   * - Cut-through transmit start not built
+     - The transmit side of the specification's cut-through mode is not in
+       the RTL. mrt_txs has no start
+       rules, no tentative slot, no CRC over the beats it sends and no
+       decision at the last beat, mrt_sfb neither streams undecided landing
+       rows to its read port nor holds a flit out of its stack queue, and
+       CT_CTRL (0x024) and the CT_GOOD and CT_NULL counters (0x184, 0x188,
+       0x194, 0x198) are unmapped, so they read 0 with PSLVERR. Every flit
+       therefore goes out store-and-forward, and the latency goal of 18
+       cycles at 16 lanes and 20 at 8 lanes is not measured. The transmit
+       pipeline model has the tentative flit, but the trace check against
+       the RTL runs with it left out, and the tests of the design review
+       rows CT-1 to CT-4 are not written yet.
