@@ -63,7 +63,9 @@ module mrt_lrx (
     lrx_err_hdr,
     lrx_corrected_count,
     lrx_fix_lane_valid,
-    lrx_fix_lane
+    lrx_fix_lane,
+    lrx_hold_valid,
+    lrx_hold_stack
 );
 
   parameter NUM_STACKS = 4;
@@ -88,6 +90,9 @@ module mrt_lrx (
   localparam PEND_SLOT_W = MRT_LAND_SLOT_W;
   localparam PEND_PTR_W = PEND_SLOT_W + 1;
   localparam [PEND_PTR_W-1:0] PEND_ONE = 1;
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_LIMIT = 4'd11;
+  localparam HOLD_HDR_W = MRT_HDR_SEQ_LSB + SEQ_W;
 
   input wire clk;
   input wire rst_n;
@@ -156,6 +161,10 @@ module mrt_lrx (
   output reg [MRT_FIX_COUNT_W-1:0] lrx_corrected_count;
   output wire lrx_fix_lane_valid;
   output wire [MRT_BEAT_LANE_W-1:0] lrx_fix_lane;
+
+  // landing flit for the far transmit port
+  output reg lrx_hold_valid;
+  output reg [MRT_STACK_W-1:0] lrx_hold_stack;
 
   // beat decode
   wire             lrx_flit_beat;
@@ -697,6 +706,87 @@ module mrt_lrx (
       end else begin
         lrx_timer_count <= lrx_timer_count + 1'b1;
       end
+    end
+  end
+
+  // landing flit that the far port may send next
+  // A flit counts from the cycle after its beat 0 until the cycle of its
+  // decision, so the hold drops in the cycle its committed flit shows in the
+  // queue or, after a drop, at once. A beat stream that stalls inside a flit
+  // gives up the hold after AGE_LIMIT cycles.
+  reg [AGE_W-1:0] lrx_hold_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_hold_age <= {AGE_W{1'b0}};
+    end else if (lrx_first) begin
+      lrx_hold_age <= {AGE_W{1'b0}};
+    end else if (lrx_hold_age != AGE_LIMIT) begin
+      lrx_hold_age <= lrx_hold_age + 1'b1;
+    end
+  end
+
+  function sendable;
+    input [HOLD_HDR_W-1:0] hdr;
+    input [SEQ_W-1:0] expected;
+    input [MRT_MAX_STACKS-1:0] credit_ok;
+    begin
+      sendable = (hdr[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] == MRT_TYPE_PAYLOAD) &
+          STACK_LEGAL[hdr[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W]] &
+          (hdr[MRT_HDR_SEQ_LSB+:SEQ_W] == expected) &
+          credit_ok[hdr[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W]];
+    end
+  endfunction
+
+  wire lrx_sendable_rx;
+  wire lrx_sendable_s1;
+  wire lrx_sendable_s2;
+  wire lrx_sendable_head;
+  wire lrx_hold_rx;
+  wire lrx_hold_s1;
+  wire lrx_hold_s2;
+  wire lrx_hold_head;
+  wire lrx_hold_next;
+  reg [MRT_STACK_W-1:0] lrx_hold_stack_next;
+
+  assign lrx_sendable_rx = sendable(lrx_hdr_held[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
+  assign lrx_sendable_s1 = sendable(lrx_hdr_s1[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
+  assign lrx_sendable_s2 = sendable(lrx_hdr_s2[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
+  assign lrx_sendable_head = sendable(
+      lrx_pend_hdr[lrx_head_slot][HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all
+  );
+
+  // per stage, a flit that is not decided in this cycle
+  assign lrx_hold_rx = lrx_sendable_rx & (lrx_frame_run != {IDX_W{1'b0}}) & (lrx_hold_age != AGE_LIMIT);
+  assign lrx_hold_s1 = lrx_sendable_s1 & lrx_close_s1 & lrx_formed_s1 & ~lrx_cut_s1;
+  assign lrx_hold_s2 = lrx_sendable_s2 & lrx_push_s2 & lrx_formed_s2 & ~lrx_cut_s2 &
+      (lrx_new_wait_s2 | (lrx_new_clean_s2 & lrx_crc_ok_s2));
+  assign lrx_hold_head = lrx_sendable_head & lrx_head_valid & ~lrx_pop &
+      lrx_pend_formed[lrx_head_slot] & ~lrx_pend_cut[lrx_head_slot] &
+      (lrx_head_wait | (lrx_pend_clean[lrx_head_slot] & lrx_pend_crc_ok[lrx_head_slot]));
+  assign lrx_hold_next = lrx_enable & ~lrx_clear &
+      (lrx_hold_rx | lrx_hold_s1 | lrx_hold_s2 | lrx_hold_head);
+
+  // oldest flit first
+  always @* begin
+    if (lrx_hold_head) begin
+      lrx_hold_stack_next = lrx_pend_hdr[lrx_head_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+    end else if (lrx_hold_s2) begin
+      lrx_hold_stack_next = lrx_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+    end else if (lrx_hold_s1) begin
+      lrx_hold_stack_next = lrx_hdr_s1[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+    end else begin
+      lrx_hold_stack_next = lrx_hdr_held[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_hold_valid <= 1'b0;
+      lrx_hold_stack <= {MRT_STACK_W{1'b0}};
+    end else begin
+      lrx_hold_valid <= lrx_hold_next;
+      lrx_hold_stack <= lrx_hold_stack_next;
     end
   end
 
