@@ -23,6 +23,8 @@ module mrt_txs (
     lrx_rxack_nak,
     lrx_timeout,
     txs_cr_count,
+    lrx_hold_valid,
+    lrx_hold_stack,
     sfb_q_valid,
     sfb_q_head,
     txs_q_pop,
@@ -111,6 +113,10 @@ module mrt_txs (
   input wire lrx_rxack_nak;
   input wire lrx_timeout;
   input wire [NS*CW-1:0] txs_cr_count;
+
+  // far receiver: a flit for this port has landed and is not decided yet
+  input wire lrx_hold_valid;
+  input wire [STW-1:0] lrx_hold_stack;
 
   // sfb feeding this port
   input wire [NS-1:0] sfb_q_valid;
@@ -276,9 +282,7 @@ module mrt_txs (
   wire [NS-1:0] txs_stack_ready;
   wire txs_pick_valid;
   wire [STW-1:0] txs_pick_stack;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [NS-1:0] txs_credit_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire txs_take;
   wire txs_alloc;
   wire [EW-1:0] txs_pick_entry;
@@ -313,6 +317,18 @@ module mrt_txs (
       .drr_pick_valid (txs_pick_valid),
       .drr_pick_stack (txs_pick_stack)
   );
+
+  wire [MRT_MAX_STACKS-1:0] txs_credit_ok_all;
+
+  generate
+    for (stack = 0; stack < MRT_MAX_STACKS; stack = stack + 1) begin : g_credit_pad
+      if (stack < NS) begin : g_used
+        assign txs_credit_ok_all[stack] = txs_credit_ok[stack];
+      end else begin : g_unused
+        assign txs_credit_ok_all[stack] = 1'b0;
+      end
+    end
+  endgenerate
 
   assign txs_pick_entry = txs_q_head_all[EW*txs_pick_stack+:EW];
   assign txs_take = txs_pick_valid & txs_can_read;
@@ -535,7 +551,52 @@ module mrt_txs (
   // or while a replay is pending. A NOP would hold the slot for a whole flit
   // time, so the wire waits on skip sets instead, and a NOP never announces a
   // sequence number out of order.
-  assign txs_nop_ok = ~(|txs_buf_valid_q) & ~txs_pick_valid & ~rply_replay_valid & ~rply_replay_start;
+  wire txs_slot_free;
+
+  assign txs_slot_free = ~(|txs_buf_valid_q) & ~txs_pick_valid & ~rply_replay_valid & ~rply_replay_start;
+
+  // hold for a landing flit
+  // While the far receiver has a flit for us that we could send at once, no
+  // NOP starts and the slot waits on skip sets. After a hold that ended
+  // without a flit we let one NOP through whenever the ACK, a NAK or a credit
+  // count has news, so back-to-back holds of dropped flits cannot starve them.
+  localparam [SW-1:0] ACK_AFTER_CLEAR = {SW{1'b1}};
+
+  reg [SW-1:0] txs_ack_sent_q;
+  reg txs_news_q;
+  reg txs_hold_q;
+  reg txs_hold_owed_q;
+  wire txs_hold_want;
+  wire txs_hold;
+
+  assign txs_hold_want = lrx_hold_valid & txs_credit_ok_all[lrx_hold_stack] & ~rply_full & txs_slot_free;
+  assign txs_hold = txs_hold_want & ~(txs_hold_owed_q & txs_news_q);
+  assign txs_nop_ok = txs_slot_free & ~txs_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_ack_sent_q  <= ACK_AFTER_CLEAR;
+      txs_news_q      <= 1'b0;
+      txs_hold_q      <= 1'b0;
+      txs_hold_owed_q <= 1'b0;
+    end else if (txs_clear || !txs_enable) begin
+      txs_ack_sent_q  <= ACK_AFTER_CLEAR;
+      txs_news_q      <= 1'b0;
+      txs_hold_q      <= 1'b0;
+      txs_hold_owed_q <= 1'b0;
+    end else begin
+      if (txs_hdr_taken) begin
+        txs_ack_sent_q <= txs_out_data_q[MRT_HDR_ACK_LSB+:MRT_HDR_ACK_W];
+      end
+      txs_news_q <= (lrx_ack_seq != txs_ack_sent_q) | txs_cr_found | txs_nak_flag;
+      txs_hold_q <= txs_hold_want;
+      if (txs_hold_q && !txs_hold_want && txs_slot_free) begin
+        txs_hold_owed_q <= 1'b1;
+      end else if (txs_hdr_taken) begin
+        txs_hold_owed_q <= 1'b0;
+      end
+    end
+  end
 
   always @(*) begin
     if (txs_skip_due) begin
