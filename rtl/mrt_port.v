@@ -31,12 +31,16 @@ module mrt_port #(
     lrx_commit_fix_bytes,
     lrx_commit_fix_values,
     lrx_commit_fix_hdr,
+    lrx_hold_valid,
+    lrx_hold_stack,
     rxbuf_credit_ok,
     rxbuf_commit_done,
     rxbuf_cr_count,
     port_rxbuf_clear,
     txbuf_q_valid,
     txbuf_q_head,
+    txbuf_hold_valid,
+    txbuf_hold_stack,
     txs_q_pop,
     txs_q_stack,
     txs_rd_valid,
@@ -124,6 +128,8 @@ module mrt_port #(
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_bytes;
   output wire [MRT_FIX_W-1:0] lrx_commit_fix_values;
   output wire [MRT_HDR_W-1:0] lrx_commit_fix_hdr;
+  output wire lrx_hold_valid;
+  output wire [MRT_STACK_W-1:0] lrx_hold_stack;
   input wire [NUM_STACKS-1:0] rxbuf_credit_ok;
   input wire rxbuf_commit_done;
   input wire [NUM_STACKS*MRT_SEQ_W-1:0] rxbuf_cr_count;
@@ -131,6 +137,8 @@ module mrt_port #(
   // transmit side from the buffer that feeds this port
   input wire [NUM_STACKS-1:0] txbuf_q_valid;
   input wire [NUM_STACKS*ENTRY_W-1:0] txbuf_q_head;
+  input wire txbuf_hold_valid;
+  input wire [MRT_STACK_W-1:0] txbuf_hold_stack;
   output wire txs_q_pop;
   output wire [MRT_STACK_W-1:0] txs_q_stack;
   output wire txs_rd_valid;
@@ -415,7 +423,9 @@ module mrt_port #(
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (evt_corrected),
       .lrx_fix_lane_valid   (lrx_fix_lane_valid),
-      .lrx_fix_lane         (lrx_fix_lane)
+      .lrx_fix_lane         (lrx_fix_lane),
+      .lrx_hold_valid       (lrx_hold_valid),
+      .lrx_hold_stack       (lrx_hold_stack)
   );
 
   // replay ring
@@ -507,6 +517,8 @@ module mrt_port #(
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (lrx_timeout),
       .txs_cr_count     (rxbuf_cr_count),
+      .lrx_hold_valid   (txbuf_hold_valid),
+      .lrx_hold_stack   (txbuf_hold_stack),
       .sfb_q_valid      (txbuf_q_valid),
       .sfb_q_head       (txbuf_q_head),
       .txs_q_pop        (txs_q_pop),

@@ -144,6 +144,8 @@ module mrt_top #(
   wire [           MRT_FIX_W-1:0] a_lrx_commit_fix_bytes;
   wire [           MRT_FIX_W-1:0] a_lrx_commit_fix_values;
   wire [           MRT_HDR_W-1:0] a_lrx_commit_fix_hdr;
+  wire                            a_lrx_hold_valid;
+  wire [         MRT_STACK_W-1:0] a_lrx_hold_stack;
   wire [          NUM_STACKS-1:0] a_rxbuf_credit_ok;
   wire                            a_rxbuf_commit_done;
   wire [NUM_STACKS*MRT_SEQ_W-1:0] a_rxbuf_cr_count;
@@ -204,6 +206,8 @@ module mrt_top #(
   wire [           MRT_FIX_W-1:0] b_lrx_commit_fix_bytes;
   wire [           MRT_FIX_W-1:0] b_lrx_commit_fix_values;
   wire [           MRT_HDR_W-1:0] b_lrx_commit_fix_hdr;
+  wire                            b_lrx_hold_valid;
+  wire [         MRT_STACK_W-1:0] b_lrx_hold_stack;
   wire [          NUM_STACKS-1:0] b_rxbuf_credit_ok;
   wire                            b_rxbuf_commit_done;
   wire [NUM_STACKS*MRT_SEQ_W-1:0] b_rxbuf_cr_count;
@@ -282,12 +286,16 @@ module mrt_top #(
       .lrx_commit_fix_bytes (a_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(a_lrx_commit_fix_values),
       .lrx_commit_fix_hdr   (a_lrx_commit_fix_hdr),
+      .lrx_hold_valid       (a_lrx_hold_valid),
+      .lrx_hold_stack       (a_lrx_hold_stack),
       .rxbuf_credit_ok      (a_rxbuf_credit_ok),
       .rxbuf_commit_done    (a_rxbuf_commit_done),
       .rxbuf_cr_count       (a_rxbuf_cr_count),
       .port_rxbuf_clear     (a_port_rxbuf_clear),
       .txbuf_q_valid        (a_txbuf_q_valid),
       .txbuf_q_head         (a_txbuf_q_head),
+      .txbuf_hold_valid     (b_lrx_hold_valid),
+      .txbuf_hold_stack     (b_lrx_hold_stack),
       .txs_q_pop            (a_txs_q_pop),
       .txs_q_stack          (a_txs_q_stack),
       .txs_rd_valid         (a_txs_rd_valid),
@@ -373,12 +381,16 @@ module mrt_top #(
       .lrx_commit_fix_bytes (b_lrx_commit_fix_bytes),
       .lrx_commit_fix_values(b_lrx_commit_fix_values),
       .lrx_commit_fix_hdr   (b_lrx_commit_fix_hdr),
+      .lrx_hold_valid       (b_lrx_hold_valid),
+      .lrx_hold_stack       (b_lrx_hold_stack),
       .rxbuf_credit_ok      (b_rxbuf_credit_ok),
       .rxbuf_commit_done    (b_rxbuf_commit_done),
       .rxbuf_cr_count       (b_rxbuf_cr_count),
       .port_rxbuf_clear     (b_port_rxbuf_clear),
       .txbuf_q_valid        (b_txbuf_q_valid),
       .txbuf_q_head         (b_txbuf_q_head),
+      .txbuf_hold_valid     (a_lrx_hold_valid),
+      .txbuf_hold_stack     (a_lrx_hold_stack),
       .txs_q_pop            (b_txs_q_pop),
       .txs_q_stack          (b_txs_q_stack),
       .txs_rd_valid         (b_txs_rd_valid),
