@@ -33,7 +33,16 @@ module mrt_lrx_chk #(
     input logic [           3:0] lrx_pend_rd,
     input logic                  lrx_push_s2,
     input logic                  lrx_fix_accept,
-    input logic [           2:0] lrx_lane_left
+    input logic [           2:0] lrx_lane_left,
+    input logic                  lrx_hold_valid,
+    input logic                  lrx_hold_expired,
+    input logic [           1:0] lrx_frame_run,
+    input logic [          31:0] lrx_hdr_held,
+    input logic                  lrx_close_s1,
+    input logic [          31:0] lrx_hdr_s1,
+    input logic                  lrx_close_s2,
+    input logic [          31:0] lrx_hdr_s2,
+    input logic [          31:0] lrx_head_hdr
 );
 
   localparam int TAG_SKIP = 2;
@@ -447,6 +456,49 @@ module mrt_lrx_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       lrx_commit_valid && cov_cr_valid && (fix_hdr[2] || fix_hdr[3]));
 
+  // hold for the far port: only a payload flit at E that is still on its way
+  // holds, so a duplicate or a flit behind a gap never does
+  function automatic bit at_expected(logic [31:0] hdr);
+    return hdr[1:0] == 2'd1 && hdr[11:4] == lrx_expected;
+  endfunction
+
+  logic hold_flit_at_e;
+  logic hold_flit_at_e_q;
+  logic hold_may_end_q;
+
+  assign hold_flit_at_e = (lrx_frame_run != 2'd0 && at_expected(lrx_hdr_held)) ||
+      (lrx_close_s1 && at_expected(lrx_hdr_s1)) || (lrx_close_s2 && at_expected(lrx_hdr_s2)) ||
+      (lrx_head_valid && at_expected(lrx_head_hdr));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_flit_at_e_q <= 1'b0;
+      hold_may_end_q   <= 1'b0;
+    end else begin
+      hold_flit_at_e_q <= hold_flit_at_e;
+      hold_may_end_q <= lrx_commit_valid || fdec_verdict_valid || rxeb_rd_valid || !lrx_enable ||
+          lrx_clear || lrx_hold_expired;
+    end
+  end
+
+  a_hold_at_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid |-> hold_flit_at_e_q)
+  else $error("mrt_lrx: hold without a payload flit at the expected sequence number");
+
+  // a hold ends at a decision, a verdict, a beat that breaks the flit, a
+  // stalled stream or the end of the active period, never on its own
+  a_hold_ends_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(lrx_hold_valid) |-> hold_may_end_q)
+  else $error("mrt_lrx: hold ended without a decision");
+
+  cp_hold_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lrx_hold_valid && lrx_commit_valid && lrx_commit_keep);
+
+  cp_hold_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lrx_hold_valid && lrx_commit_valid && !lrx_commit_keep);
+
 endmodule
 
 bind mrt_lrx mrt_lrx_chk #(
@@ -483,5 +535,14 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_pend_rd       (lrx_pend_rd),
     .lrx_push_s2       (lrx_push_s2),
     .lrx_fix_accept    (lrx_fix_accept),
-    .lrx_lane_left     (u_fix.lrx_lane_left)
+    .lrx_lane_left     (u_fix.lrx_lane_left),
+    .lrx_hold_valid    (lrx_hold_valid),
+    .lrx_hold_expired  (lrx_hold_age == AGE_LIMIT),
+    .lrx_frame_run     (lrx_frame_run),
+    .lrx_hdr_held      (lrx_hdr_held),
+    .lrx_close_s1      (lrx_close_s1),
+    .lrx_hdr_s1        (lrx_hdr_s1),
+    .lrx_close_s2      (lrx_close_s2),
+    .lrx_hdr_s2        (lrx_hdr_s2),
+    .lrx_head_hdr      (lrx_pend_hdr[lrx_head_slot])
 );

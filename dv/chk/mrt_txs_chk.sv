@@ -9,6 +9,11 @@ module mrt_txs_chk #(
     input logic                    txs_width8,
     input logic [NUM_STACKS*8-1:0] cfg_drr_quantum,
     input logic                    lrx_nak_req,
+    input logic [             7:0] lrx_ack_seq,
+    input logic                    lrx_hold_valid,
+    input logic [             1:0] lrx_hold_stack,
+    input logic                    txs_news_q,
+    input logic                    rply_full,
     input logic                    lrx_rxack_valid,
     input logic                    lrx_rxack_nak,
     input logic                    lrx_timeout,
@@ -26,6 +31,7 @@ module mrt_txs_chk #(
     input logic [             1:0] txs_beat_type,
     input logic [             7:0] txs_beat_seq,
     input logic                    txs_beat_nak,
+    input logic [             7:0] txs_beat_ack,
     input logic                    rply_replay_start,
     input logic                    rply_replay_valid,
     input logic [             7:0] rply_replay_seq,
@@ -268,6 +274,77 @@ module mrt_txs_chk #(
           txs_buf_valid_q == 2'b00 && !txs_pick_valid && !rply_replay_valid && !rply_replay_start)
   else $error("mrt_txs: NOP taken at 8 lanes while a chosen flit or a replay waits");
 
+  // hold for a landing flit
+  // The checker decides from its own credit count, slot state and ACK record
+  // whether a hold is on. Only the credit news flag is taken from the RTL.
+  localparam int HOLD_MAX = 40;
+  localparam int NEWS_BOUND = 20;
+
+  logic [7:0] chk_ack_sent;
+  logic chk_slot_free;
+  logic chk_hold_want;
+  logic chk_hold_want_q;
+  logic chk_owed;
+  logic chk_hold;
+  int chk_hold_len;
+  int chk_news_wait;
+
+  assign chk_slot_free = txs_buf_valid_q == 2'b00 && !txs_pick_valid && !rply_replay_valid &&
+      !rply_replay_start;
+  assign chk_hold_want = lrx_hold_valid && int'(lrx_hold_stack) < NS &&
+      chk_limit[lrx_hold_stack] != chk_used[lrx_hold_stack] && !rply_full && chk_slot_free;
+  assign chk_hold = chk_hold_want && !(chk_owed && txs_news_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ack_sent <= 8'hFF;
+      chk_hold_want_q <= 1'b0;
+      chk_owed <= 1'b0;
+      chk_hold_len <= 0;
+      chk_news_wait <= 0;
+    end else if (txs_clear || !txs_enable) begin
+      chk_ack_sent <= 8'hFF;
+      chk_hold_want_q <= 1'b0;
+      chk_owed <= 1'b0;
+      chk_hold_len <= 0;
+      chk_news_wait <= 0;
+    end else begin
+      if (chk_hdr_taken) chk_ack_sent <= txs_beat_ack;
+      chk_hold_want_q <= chk_hold_want;
+      if (chk_hold_want_q && !chk_hold_want && chk_slot_free) chk_owed <= 1'b1;
+      else if (chk_hdr_taken) chk_owed <= 1'b0;
+      chk_hold_len <= lrx_hold_valid ? chk_hold_len + 1 : 0;
+      if (chk_hdr_taken || !chk_owed || lrx_ack_seq == chk_ack_sent) chk_news_wait <= 0;
+      else chk_news_wait <= chk_news_wait + 1;
+    end
+  end
+
+  a_hold_no_nop :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_nop_start |-> !chk_hold)
+  else $error("mrt_txs: NOP started while a landing flit holds the slot");
+
+  a_hold_nop_taken8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_width8 && chk_hdr_taken && txs_beat_type == 2'd0 |-> !chk_hold)
+  else $error("mrt_txs: NOP taken at 8 lanes while a landing flit holds the slot");
+
+  // the far receiver decides every flit in bounded time
+  a_hold_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_hold_len <= HOLD_MAX)
+  else $error("mrt_txs: landing flit held the slot for %0d cycles", chk_hold_len);
+
+  // after a hold without a flit, a new ACK goes out within about one NOP slot
+  a_hold_ack_news :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_news_wait <= NEWS_BOUND)
+  else $error("mrt_txs: ACK waited %0d cycles after a hold without a flit", chk_news_wait);
+
+  cp_hold_nop_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_hold && txs_load_start && txs_start_kind == 2'd2);
+
+  cp_hold_ack_news :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_owed && chk_nop_start);
+
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
@@ -340,6 +417,11 @@ bind mrt_txs mrt_txs_chk #(
     .txs_width8       (txs_width8),
     .cfg_drr_quantum  (cfg_drr_quantum),
     .lrx_nak_req      (lrx_nak_req),
+    .lrx_ack_seq      (lrx_ack_seq),
+    .lrx_hold_valid   (lrx_hold_valid),
+    .lrx_hold_stack   (lrx_hold_stack),
+    .txs_news_q       (txs_news_q),
+    .rply_full        (rply_full),
     .lrx_rxack_valid  (lrx_rxack_valid),
     .lrx_rxack_nak    (lrx_rxack_nak),
     .lrx_timeout      (lrx_timeout),
@@ -357,6 +439,7 @@ bind mrt_txs mrt_txs_chk #(
     .txs_beat_type    (txs_beat_data[1:0]),
     .txs_beat_seq     (txs_beat_data[11:4]),
     .txs_beat_nak     (txs_beat_data[20]),
+    .txs_beat_ack     (txs_beat_data[19:12]),
     .rply_replay_start(rply_replay_start),
     .rply_replay_valid(rply_replay_valid),
     .rply_replay_seq  (rply_replay_seq),
