@@ -94,6 +94,8 @@ module tb_txpipe_trace;
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (1'b0),
       .txs_cr_count     (8'd0),
+      .lrx_hold_valid   (1'b0),
+      .lrx_hold_stack   (2'd0),
       .sfb_q_valid      (sfb_q_valid),
       .sfb_q_head       (sfb_q_head),
       .txs_q_pop        (txs_q_pop),

@@ -45,6 +45,8 @@ module tb_txs;
   int acked_heads = 0;
   int worst_case = 0;
   int worst_rounds = 3;
+  int hold_lead = 0;
+  int hold_drop_pct = 0;
 
   // clock and reset
   logic clk;
@@ -73,6 +75,8 @@ module tb_txs;
   logic lrx_rxack_nak = 1'b0;
   logic lrx_timeout = 1'b0;
   logic [NS*8-1:0] txs_cr_count = '0;
+  logic lrx_hold_valid = 1'b0;
+  logic [1:0] lrx_hold_stack = '0;
   logic [NS-1:0] sfb_q_valid = '0;
   logic [NS*EW-1:0] sfb_q_head = '0;
   logic txs_q_pop;
@@ -138,6 +142,8 @@ module tb_txs;
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (lrx_timeout),
       .txs_cr_count     (txs_cr_count),
+      .lrx_hold_valid   (lrx_hold_valid),
+      .lrx_hold_stack   (lrx_hold_stack),
       .sfb_q_valid      (sfb_q_valid),
       .sfb_q_head       (sfb_q_head),
       .txs_q_pop        (txs_q_pop),
@@ -435,6 +441,20 @@ module tb_txs;
   int last_payload = 0;
   int replay_timer = 0;
 
+  // A commit can be announced hold_lead cycles ahead, as the far receiver
+  // does once the flit's header has landed, and some announced flits are
+  // dropped instead. Latency samples whose commit met an active hold are
+  // counted apart.
+  int hold_due = 0;
+  int hold_for = 0;
+  bit hold_drop = 0;
+  int holds = 0;
+  int hold_drops = 0;
+  bit lat_held = 0;
+  int held_best = 1000;
+  int held_worst = 0;
+  int held_count = 0;
+
   // link episodes
   int down = 0;
   int down_until = 0;
@@ -572,7 +592,19 @@ module tb_txs;
     sfb_rd_ready  <= ((cyc + 1) % 2 == rd_phase) && (cyc + 1 - last_accept >= 4);
 
     // commits from upstream
-    if (!produce_stop && !flushed_hold() && worst_case != 2 && chance(
+    if (hold_due != 0) begin
+      if (cyc >= hold_due || flushed_hold()) begin
+        lrx_hold_valid <= 1'b0;
+        hold_due = 0;
+        if (hold_drop || flushed_hold() || free_list.size() == 0) begin
+          hold_drops++;
+          lat_waiting = 0;
+        end else begin
+          if (latency_mode) lat_held = u_txs.txs_hold;
+          commit(hold_for);
+        end
+      end
+    end else if (!produce_stop && !flushed_hold() && worst_case != 2 && chance(
             load_pct
         ) && free_list.size() > 0) begin
       logic [1:0] stack;
@@ -581,9 +613,19 @@ module tb_txs;
           (!latency_mode || (stack_q[stack].size() == 0 && idle_for_latency()))) begin
         if (latency_mode) begin
           lat_waiting = 1;
-          lat_seen_cycle = cyc + 1;
+          lat_seen_cycle = cyc + 1 + hold_lead;
+          lat_held = 1'b0;
         end
-        commit(int'(stack));
+        if (hold_lead > 0) begin
+          lrx_hold_valid <= 1'b1;
+          lrx_hold_stack <= stack;
+          hold_due = cyc + hold_lead;
+          hold_for = int'(stack);
+          hold_drop = chance(hold_drop_pct);
+          holds++;
+        end else begin
+          commit(int'(stack));
+        end
       end
     end
 
@@ -719,6 +761,11 @@ module tb_txs;
               lat_count++;
               if (lat < lat_best) lat_best = lat;
               if (lat > lat_worst) lat_worst = lat;
+              if (lat_held) begin
+                held_count++;
+                if (lat < held_best) held_best = lat;
+                if (lat > held_worst) held_worst = lat;
+              end
             end
           end
         end
@@ -1414,6 +1461,8 @@ module tb_txs;
     void'($value$plusargs("min_acked_heads=%d", min_acked_heads));
     void'($value$plusargs("worst_case=%d", worst_case));
     void'($value$plusargs("worst_rounds=%d", worst_rounds));
+    void'($value$plusargs("hold_lead=%d", hold_lead));
+    void'($value$plusargs("hold_drop_pct=%d", hold_drop_pct));
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
@@ -1540,6 +1589,20 @@ module tb_txs;
       if (fresh_reads == 0) fail("no read in the first cycle the queue showed the entry");
       if (lat_best != best) fail($sformatf("best latency is not %0d cycles", best));
       if (lat_worst > worst) fail($sformatf("latency over %0d cycles", worst));
+    end
+    if (hold_lead > 0) begin
+      $display("holds %0d, %0d of them without a flit", holds, hold_drops);
+      if (hold_drops == 0 && hold_drop_pct > 0) fail("no hold ended without a flit");
+    end
+    if (latency_mode && hold_lead > 0) begin
+      int held_limit;
+      // Under a hold no NOP is in flight, so only the read phase, the ready
+      // phase at 8 lanes and one interval skip set remain.
+      held_limit = (lanes == 16) ? 5 : 7;
+      $display("queue to first beat under a hold over %0d flits: best %0d, worst %0d", held_count,
+               held_best, held_worst);
+      if (held_count < 20) fail("too few latency samples under a hold");
+      if (held_worst > held_limit) fail($sformatf("latency under a hold over %0d cycles", held_limit));
     end
     if (drr_check) begin
       int quantum_sum;
