@@ -741,36 +741,54 @@ module mrt_lrx (
   wire lrx_sendable_rx;
   wire lrx_sendable_s1;
   wire lrx_sendable_s2;
-  wire lrx_sendable_head;
   wire lrx_hold_rx;
   wire lrx_hold_s1;
   wire lrx_hold_s2;
-  wire lrx_hold_head;
   wire lrx_hold_next;
+  wire [PEND_PTR_W-1:0] lrx_pend_count;
+  reg [PEND_SLOTS-1:0] lrx_hold_pend;
+  reg lrx_hold_queued;
+  reg [MRT_STACK_W-1:0] lrx_hold_queued_stack;
   reg [MRT_STACK_W-1:0] lrx_hold_stack_next;
+  integer hold_slot;
 
   assign lrx_sendable_rx = sendable(lrx_hdr_held[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
   assign lrx_sendable_s1 = sendable(lrx_hdr_s1[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
   assign lrx_sendable_s2 = sendable(lrx_hdr_s2[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
-  assign lrx_sendable_head = sendable(
-      lrx_pend_hdr[lrx_head_slot][HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all
-  );
+  assign lrx_pend_count = lrx_pend_wr - lrx_pend_rd;
 
   // per stage, a flit that is not decided in this cycle
   assign lrx_hold_rx = lrx_sendable_rx & (lrx_frame_run != {IDX_W{1'b0}}) & (lrx_hold_age != AGE_LIMIT);
   assign lrx_hold_s1 = lrx_sendable_s1 & lrx_close_s1 & lrx_formed_s1 & ~lrx_cut_s1;
   assign lrx_hold_s2 = lrx_sendable_s2 & lrx_push_s2 & lrx_formed_s2 & ~lrx_cut_s2 &
       (lrx_new_wait_s2 | (lrx_new_clean_s2 & lrx_crc_ok_s2));
-  assign lrx_hold_head = lrx_sendable_head & lrx_head_valid & ~lrx_pop &
-      lrx_pend_formed[lrx_head_slot] & ~lrx_pend_cut[lrx_head_slot] &
-      (lrx_head_wait | (lrx_pend_clean[lrx_head_slot] & lrx_pend_crc_ok[lrx_head_slot]));
-  assign lrx_hold_next = lrx_enable & ~lrx_clear &
-      (lrx_hold_rx | lrx_hold_s1 | lrx_hold_s2 | lrx_hold_head);
 
-  // oldest flit first
+  // Every queue entry counts, not only the head, because a flit at E can sit
+  // behind a NOP or a duplicate that waits for its correction.
   always @* begin
-    if (lrx_hold_head) begin
-      lrx_hold_stack_next = lrx_pend_hdr[lrx_head_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+    lrx_hold_queued = 1'b0;
+    lrx_hold_queued_stack = {MRT_STACK_W{1'b0}};
+    for (hold_slot = 0; hold_slot < PEND_SLOTS; hold_slot = hold_slot + 1) begin
+      lrx_hold_pend[hold_slot] =
+          ({1'b0, hold_slot[PEND_SLOT_W-1:0] - lrx_head_slot} < lrx_pend_count) &
+          ~(lrx_pop & (hold_slot[PEND_SLOT_W-1:0] == lrx_head_slot)) &
+          lrx_pend_formed[hold_slot] & ~lrx_pend_cut[hold_slot] &
+          (lrx_pend_wait[hold_slot] | (lrx_pend_clean[hold_slot] & lrx_pend_crc_ok[hold_slot])) &
+          sendable(lrx_pend_hdr[hold_slot][HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
+      if (lrx_hold_pend[hold_slot] && !lrx_hold_queued) begin
+        lrx_hold_queued = 1'b1;
+        lrx_hold_queued_stack = lrx_pend_hdr[hold_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+      end
+    end
+  end
+
+  assign lrx_hold_next = lrx_enable & ~lrx_clear &
+      (lrx_hold_rx | lrx_hold_s1 | lrx_hold_s2 | lrx_hold_queued);
+
+  // older stages first
+  always @* begin
+    if (lrx_hold_queued) begin
+      lrx_hold_stack_next = lrx_hold_queued_stack;
     end else if (lrx_hold_s2) begin
       lrx_hold_stack_next = lrx_hdr_s2[MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
     end else if (lrx_hold_s1) begin

@@ -42,7 +42,7 @@ module mrt_lrx_chk #(
     input logic [          31:0] lrx_hdr_s1,
     input logic                  lrx_close_s2,
     input logic [          31:0] lrx_hdr_s2,
-    input logic [          31:0] lrx_head_hdr
+    input logic [          31:0] lrx_pend_hdr     [8]
 );
 
   localparam int TAG_SKIP = 2;
@@ -463,21 +463,35 @@ module mrt_lrx_chk #(
   endfunction
 
   logic hold_flit_at_e;
+  logic hold_queued_at_e;
   logic hold_flit_at_e_q;
   logic hold_may_end_q;
+  logic hold_may_end_q2;
+  logic [NUM_STACKS-1:0] hold_credit_q;
+
+  always_comb begin
+    hold_queued_at_e = 1'b0;
+    for (int k = 0; k < 4'(lrx_pend_wr - lrx_pend_rd); k++) begin
+      if (at_expected(lrx_pend_hdr[3'(lrx_pend_rd + 4'(k))])) hold_queued_at_e = 1'b1;
+    end
+  end
 
   assign hold_flit_at_e = (lrx_frame_run != 2'd0 && at_expected(lrx_hdr_held)) ||
       (lrx_close_s1 && at_expected(lrx_hdr_s1)) || (lrx_close_s2 && at_expected(lrx_hdr_s2)) ||
-      (lrx_head_valid && at_expected(lrx_head_hdr));
+      hold_queued_at_e;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_flit_at_e_q <= 1'b0;
       hold_may_end_q   <= 1'b0;
+      hold_may_end_q2  <= 1'b0;
+      hold_credit_q    <= '0;
     end else begin
       hold_flit_at_e_q <= hold_flit_at_e;
+      hold_credit_q    <= sfb_credit_ok;
+      hold_may_end_q2  <= hold_may_end_q;
       hold_may_end_q <= lrx_commit_valid || fdec_verdict_valid || rxeb_rd_valid || !lrx_enable ||
-          lrx_clear || lrx_hold_expired;
+          lrx_clear || lrx_hold_expired || sfb_credit_ok != hold_credit_q;
     end
   end
 
@@ -485,10 +499,12 @@ module mrt_lrx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid |-> hold_flit_at_e_q)
   else $error("mrt_lrx: hold without a payload flit at the expected sequence number");
 
-  // a hold ends at a decision, a verdict, a beat that breaks the flit, a
-  // stalled stream or the end of the active period, never on its own
+  // A hold ends at a decision, a verdict, a beat that breaks the flit, a lost
+  // credit, a stalled stream or the end of the active period, never on its
+  // own. A beat acts through the framing count, so it may lie two cycles back.
   a_hold_ends_at_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(lrx_hold_valid) |-> hold_may_end_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(lrx_hold_valid) |-> hold_may_end_q || hold_may_end_q2)
   else $error("mrt_lrx: hold ended without a decision");
 
   cp_hold_clean :
@@ -544,5 +560,5 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_hdr_s1        (lrx_hdr_s1),
     .lrx_close_s2      (lrx_close_s2),
     .lrx_hdr_s2        (lrx_hdr_s2),
-    .lrx_head_hdr      (lrx_pend_hdr[lrx_head_slot])
+    .lrx_pend_hdr      (lrx_pend_hdr)
 );
