@@ -278,7 +278,7 @@ module mrt_txs_chk #(
   // The checker decides from its own credit count, slot state and ACK record
   // whether a hold is on. Only the credit news flag is taken from the RTL.
   localparam int HOLD_MAX = 40;
-  localparam int NEWS_BOUND = 20;
+  localparam int NEWS_BOUND = 16;  // beats taken by mrt_ftx
 
   logic [7:0] chk_ack_sent;
   logic chk_slot_free;
@@ -315,7 +315,7 @@ module mrt_txs_chk #(
       else if (chk_hdr_taken) chk_owed <= 1'b0;
       chk_hold_len <= lrx_hold_valid ? chk_hold_len + 1 : 0;
       if (chk_hdr_taken || !chk_owed || lrx_ack_seq == chk_ack_sent) chk_news_wait <= 0;
-      else chk_news_wait <= chk_news_wait + 1;
+      else if (ftx_beat_ready) chk_news_wait <= chk_news_wait + 1;
     end
   end
 
@@ -333,10 +333,10 @@ module mrt_txs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_hold_len <= HOLD_MAX)
   else $error("mrt_txs: landing flit held the slot for %0d cycles", chk_hold_len);
 
-  // after a hold without a flit, a new ACK goes out within about one NOP slot
+  // after a hold without a flit, a new ACK goes out within about one flit time
   a_hold_ack_news :
   assert property (@(posedge clk) disable iff (!rst_n) chk_news_wait <= NEWS_BOUND)
-  else $error("mrt_txs: ACK waited %0d cycles after a hold without a flit", chk_news_wait);
+  else $error("mrt_txs: ACK waited %0d beats after a hold without a flit", chk_news_wait);
 
   cp_hold_nop_held :
   cover property (@(posedge clk) disable iff (!rst_n)
