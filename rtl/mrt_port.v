@@ -49,6 +49,13 @@ module mrt_port #(
     txbuf_rd_valid,
     txbuf_rd_idx,
     txbuf_rd_data,
+    txbuf_ct_valid,
+    txbuf_ct_first,
+    txbuf_ct_decided,
+    txbuf_ct_clean,
+    txbuf_ct_entry,
+    txs_ct_want,
+    txs_ct_good,
     txbuf_dropped,
     rply_free_valid,
     rply_free_entry,
@@ -80,6 +87,7 @@ module mrt_port #(
     cfg_replay_timeout,
     cfg_skip_interval,
     cfg_drr_quantum,
+    cfg_ct_en,
     sts_state,
     sts_width8,
     sts_kept,
@@ -94,6 +102,8 @@ module mrt_port #(
     evt_lane_errors,
     evt_dropped_both,
     evt_nullified,
+    evt_ct_good,
+    evt_ct_null,
     evt_irq,
     err_valid,
     err_code,
@@ -149,6 +159,13 @@ module mrt_port #(
   input wire txbuf_rd_valid;
   input wire [MRT_BEAT_IDX_W-1:0] txbuf_rd_idx;
   input wire [MRT_BEAT_W-1:0] txbuf_rd_data;
+  input wire txbuf_ct_valid;
+  input wire txbuf_ct_first;
+  input wire txbuf_ct_decided;
+  input wire txbuf_ct_clean;
+  input wire [ENTRY_W-1:0] txbuf_ct_entry;
+  output wire txs_ct_want;
+  output wire txs_ct_good;
   input wire txbuf_dropped;
   output wire rply_free_valid;
   output wire [ENTRY_W-1:0] rply_free_entry;
@@ -183,6 +200,7 @@ module mrt_port #(
   input wire [MRT_REPLAY_TIMEOUT_W-1:0] cfg_replay_timeout;
   input wire [MRT_SKIP_INTERVAL_W-1:0] cfg_skip_interval;
   input wire [NUM_STACKS*MRT_STACK_FIELD_W-1:0] cfg_drr_quantum;
+  input wire cfg_ct_en;
   output wire [MRT_LSTATE_W-1:0] sts_state;
   output wire sts_width8;
   output wire sts_kept;
@@ -197,6 +215,8 @@ module mrt_port #(
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire evt_dropped_both;
   output wire evt_nullified;
+  output wire evt_ct_good;
+  output wire evt_ct_null;
   output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -522,6 +542,8 @@ module mrt_port #(
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (lrx_timeout),
       .txs_cr_count     (rxbuf_cr_count),
+      .cfg_ct_en        (cfg_ct_en),
+      .trn_nbr_null_ok  (sts_null_ok),
       .lrx_hold_valid   (txbuf_hold_valid),
       .lrx_hold_stack   (txbuf_hold_stack),
       .sfb_q_valid      (txbuf_q_valid),
@@ -534,6 +556,13 @@ module mrt_port #(
       .sfb_rd_valid     (txbuf_rd_valid),
       .sfb_rd_idx       (txbuf_rd_idx),
       .sfb_rd_data      (txbuf_rd_data),
+      .txs_ct_want      (txs_ct_want),
+      .txs_ct_good      (txs_ct_good),
+      .sfb_ct_valid     (txbuf_ct_valid),
+      .sfb_ct_first     (txbuf_ct_first),
+      .sfb_ct_decided   (txbuf_ct_decided),
+      .sfb_ct_clean     (txbuf_ct_clean),
+      .sfb_ct_entry     (txbuf_ct_entry),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),
@@ -552,7 +581,9 @@ module mrt_port #(
       .txs_beat_data    (txs_beat_data),
       .txs_ev_flit      (txs_ev_flit),
       .txs_ev_nop       (txs_ev_nop),
-      .txs_ev_replay    (txs_ev_replay)
+      .txs_ev_replay    (txs_ev_replay),
+      .txs_ev_ct_good   (evt_ct_good),
+      .txs_ev_ct_null   (evt_ct_null)
   );
 
   // transmit back end

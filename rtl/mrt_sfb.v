@@ -5,6 +5,8 @@
 // RAM writes a beat pair in even cycles and reads one in odd cycles, so one
 // flit goes in and one comes out every four cycles. A read of an entry whose
 // copy is not written yet is served from its landing slot with the same timing.
+// A flit being cut through streams to the read port as it lands, and once kept
+// it stays out of its stack queue until mrt_txs has settled the copy.
 module mrt_sfb #(
     parameter NUM_STACKS = 4,
     parameter SFB_DEPTH  = 64
@@ -33,6 +35,13 @@ module mrt_sfb #(
     sfb_rd_valid,
     sfb_rd_idx,
     sfb_rd_data,
+    txs_ct_want,
+    txs_ct_good,
+    sfb_ct_valid,
+    sfb_ct_first,
+    sfb_ct_decided,
+    sfb_ct_clean,
+    sfb_ct_entry,
     sfb_cr_count,
     rply_free_valid,
     rply_free_entry,
@@ -89,6 +98,13 @@ module mrt_sfb #(
   output reg sfb_rd_valid;
   output reg [IDX_W-1:0] sfb_rd_idx;
   output reg [MRT_BEAT_W-1:0] sfb_rd_data;
+  input wire txs_ct_want;
+  input wire txs_ct_good;
+  output reg sfb_ct_valid;
+  output wire sfb_ct_first;
+  output reg sfb_ct_decided;
+  output reg sfb_ct_clean;
+  output reg [ENTRY_W-1:0] sfb_ct_entry;
   output wire [NUM_STACKS*MRT_SEQ_W-1:0] sfb_cr_count;
   input wire rply_free_valid;
   input wire [ENTRY_W-1:0] rply_free_entry;
@@ -134,6 +150,11 @@ module mrt_sfb #(
   wire                   sfb_land_rd_busy;
   wire [     WORD_W-1:0] sfb_land_rd_word;
   wire                   sfb_land_kept;
+  wire                   sfb_ct_on;
+  wire                   sfb_ct_beat;
+  wire                   sfb_ct_dec;
+  wire [MRT_STACK_W-1:0] sfb_ct_stack;
+  wire                   sfb_ct_broken;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                   sfb_land_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -178,8 +199,55 @@ module mrt_sfb #(
       .sfb_land_rd_busy     (sfb_land_rd_busy),
       .sfb_land_rd_word     (sfb_land_rd_word),
       .sfb_land_kept        (sfb_land_kept),
-      .sfb_land_overflow    (sfb_land_overflow)
+      .sfb_land_overflow    (sfb_land_overflow),
+      .sfb_ct_want          (txs_ct_want),
+      .sfb_ct_port_busy     (sfb_rd_busy),
+      .sfb_ct_on            (sfb_ct_on),
+      .sfb_ct_beat          (sfb_ct_beat),
+      .sfb_ct_first         (sfb_ct_first),
+      .sfb_ct_dec           (sfb_ct_dec),
+      .sfb_ct_stack         (sfb_ct_stack),
+      .sfb_ct_broken        (sfb_ct_broken)
   );
+
+  // cut-through decision and the entry held out of its queue
+  // The decision goes to mrt_txs a cycle after the commit. A kept flit of
+  // the stream is held out of its queue from the commit on. When the stream
+  // ends without a good copy, or the hop it feeds goes down, it joins its
+  // queue at the head, ahead of anything of its stack committed since.
+  reg                    sfb_ct_held_q;
+  reg  [MRT_STACK_W-1:0] sfb_ct_held_stack_q;
+  wire                   sfb_ct_hold_s0;
+  wire                   sfb_front_valid;
+
+  assign sfb_ct_hold_s0  = sfb_ct_dec & ~sfb_ct_decided & sfb_keep_s0 & ~sfb_flush;
+  assign sfb_front_valid = sfb_ct_held_q & (~txs_ct_want | sfb_flush) & ~txs_ct_good;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_ct_decided      <= 1'b0;
+      sfb_ct_clean        <= 1'b0;
+      sfb_ct_entry        <= {ENTRY_W{1'b0}};
+      sfb_ct_held_q       <= 1'b0;
+      sfb_ct_held_stack_q <= {MRT_STACK_W{1'b0}};
+    end else begin
+      if (!sfb_ct_on) begin
+        sfb_ct_decided <= 1'b0;
+        sfb_ct_clean   <= 1'b0;
+      end else if (sfb_ct_dec && !sfb_ct_decided) begin
+        sfb_ct_decided <= 1'b1;
+        sfb_ct_clean <= sfb_ct_hold_s0 & ~lrx_commit_fix & (lrx_commit_stack == sfb_ct_stack) &
+            ~sfb_ct_broken;
+        sfb_ct_entry <= sfb_alloc_entry_s0;
+      end
+      if (sfb_ct_hold_s0) begin
+        sfb_ct_held_q       <= 1'b1;
+        sfb_ct_held_stack_q <= lrx_commit_stack;
+      end else if (sfb_ct_held_q && (!txs_ct_want || sfb_flush)) begin
+        sfb_ct_held_q <= 1'b0;
+      end
+    end
+  end
 
   // free list and stack queues
   wire [COUNT_W-1:0] sfb_free_count;
@@ -195,6 +263,10 @@ module mrt_sfb #(
       .sfb_keep_s0       (sfb_keep_s0),
       .sfb_alloc_stack_s0(lrx_commit_stack),
       .sfb_alloc_entry_s0(sfb_alloc_entry_s0),
+      .sfb_hold_s0       (sfb_ct_hold_s0),
+      .sfb_front_valid   (sfb_front_valid),
+      .sfb_front_stack   (sfb_ct_held_stack_q),
+      .sfb_front_entry   (sfb_ct_entry),
       .sfb_free_any      (sfb_free_any),
       .sfb_q_valid       (sfb_q_valid),
       .sfb_q_head        (sfb_q_head),
@@ -240,7 +312,8 @@ module mrt_sfb #(
 
   // Landing slots still waiting for a decision are not counted, because NOPs
   // pass through them all the time. Entries cover every kept flit.
-  assign sfb_empty = (sfb_free_count == COUNT_FULL) & ~sfb_land_kept;
+  // A flit streaming for a cut-through copy counts as held as well.
+  assign sfb_empty = (sfb_free_count == COUNT_FULL) & ~sfb_land_kept & ~sfb_ct_on;
 
   // read requests: word 0 in the accepting cycle, word 1 two cycles later
   wire sfb_rd_word0;
@@ -292,14 +365,16 @@ module mrt_sfb #(
       .rdata(sfb_ram_rdata)
   );
 
-  // read beats
+  // read beats, and stream beats while no read holds the port
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfb_rd_valid <= 1'b0;
+      sfb_ct_valid <= 1'b0;
       sfb_rd_idx   <= {IDX_W{1'b0}};
     end else begin
       sfb_rd_valid <= sfb_rd_busy;
-      sfb_rd_idx   <= sfb_rd_beat;
+      sfb_ct_valid <= sfb_ct_beat;
+      sfb_rd_idx   <= sfb_ct_beat ? rxeb_rd_tag[IDX_W-1:0] : sfb_rd_beat;
     end
   end
 
@@ -310,6 +385,8 @@ module mrt_sfb #(
   always @(posedge clk) begin
     if (sfb_rd_busy) begin
       sfb_rd_data <= sfb_rd_beat[0] ? sfb_rd_word[WORD_W-1:MRT_BEAT_W] : sfb_rd_word[MRT_BEAT_W-1:0];
+    end else if (sfb_ct_beat) begin
+      sfb_rd_data <= rxeb_rd_data;
     end
   end
 

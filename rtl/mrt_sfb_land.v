@@ -5,7 +5,9 @@
 // one beat-pair select applies the record on the way out. The RAM copy takes
 // the select in even cycles and the landing reads of mrt_txs in odd cycles.
 // Slots are released in ring order once the copy is written and no landing
-// read still has to fetch from them.
+// read still has to fetch from them. For a cut-through copy the beats of one
+// flit go to the read port as they land, straight from the receive beat, so
+// no patch record is ever applied to a slot that is not decided.
 module mrt_sfb_land #(
     parameter ENTRY_W = 6,
     parameter LAND_SLOTS = 8,
@@ -37,7 +39,15 @@ module mrt_sfb_land #(
     sfb_land_rd_busy,
     sfb_land_rd_word,
     sfb_land_kept,
-    sfb_land_overflow
+    sfb_land_overflow,
+    sfb_ct_want,
+    sfb_ct_port_busy,
+    sfb_ct_on,
+    sfb_ct_beat,
+    sfb_ct_first,
+    sfb_ct_dec,
+    sfb_ct_stack,
+    sfb_ct_broken
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused here
@@ -83,6 +93,14 @@ module mrt_sfb_land #(
   output reg [WORD_W-1:0] sfb_land_rd_word;
   output wire sfb_land_kept;
   output wire sfb_land_overflow;
+  input wire sfb_ct_want;
+  input wire sfb_ct_port_busy;
+  output wire sfb_ct_on;
+  output wire sfb_ct_beat;
+  output wire sfb_ct_first;
+  output wire sfb_ct_dec;
+  output reg [MRT_STACK_W-1:0] sfb_ct_stack;
+  output reg sfb_ct_broken;
 
   // ring pointers: fill, decide, write, release (oldest first: rel, wrt, dec, fill)
   reg  [     PTR_W-1:0] sfb_fill_ptr;
@@ -373,5 +391,56 @@ module mrt_sfb_land #(
   end
 
   assign sfb_find_hit = |sfb_find_match;
+
+  // landing stream
+  // A stream starts at a beat 0 while mrt_txs wants one and the read port
+  // has no read beat in the next cycle, and follows that slot until its
+  // closing beat. A beat that lands while a read holds the port is lost to
+  // the stream. Beats out of order, a skip beat, an early closing beat or an
+  // overflow inside the flit mark the stream broken, so its flit never
+  // passes, because the slot may then hold beats of two flits.
+  reg              sfb_ct_on_q;
+  reg              sfb_ct_open_q;
+  reg  [PTR_W-1:0] sfb_ct_ptr_q;
+  reg  [IDX_W-1:0] sfb_ct_idx_q;
+  wire             sfb_ct_start;
+  wire             sfb_ct_next;
+  wire             sfb_ct_odd;
+
+  assign sfb_ct_on = sfb_ct_on_q & sfb_ct_want;
+  assign sfb_ct_start = sfb_ct_want & ~sfb_ct_on_q & sfb_beat_write & (sfb_beat_idx == {IDX_W{1'b0}}) &
+      ~sfb_ct_port_busy;
+  assign sfb_ct_next = sfb_ct_on & sfb_ct_open_q & sfb_beat_write & (sfb_beat_idx == sfb_ct_idx_q);
+  assign sfb_ct_odd = sfb_ct_on & sfb_ct_open_q & rxeb_rd_valid & ~sfb_ct_next;
+  assign sfb_ct_beat = sfb_ct_start | (sfb_ct_next & ~sfb_ct_port_busy);
+  assign sfb_ct_first = sfb_dec_ptr == sfb_ct_ptr_q;
+  assign sfb_ct_dec = sfb_ct_on & lrx_commit_valid & sfb_ct_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_ct_on_q   <= 1'b0;
+      sfb_ct_open_q <= 1'b0;
+      sfb_ct_broken <= 1'b0;
+      sfb_ct_ptr_q  <= {PTR_W{1'b0}};
+      sfb_ct_idx_q  <= {IDX_W{1'b0}};
+      sfb_ct_stack  <= {MRT_STACK_W{1'b0}};
+    end else if (sfb_ct_start) begin
+      sfb_ct_on_q   <= 1'b1;
+      sfb_ct_open_q <= 1'b1;
+      sfb_ct_broken <= 1'b0;
+      sfb_ct_ptr_q  <= sfb_fill_ptr;
+      sfb_ct_idx_q  <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+      sfb_ct_stack  <= rxeb_rd_data[MRT_HDR_STACK_LSB+:MRT_STACK_W];
+    end else if (!sfb_ct_on) begin
+      sfb_ct_on_q   <= 1'b0;
+      sfb_ct_open_q <= 1'b0;
+    end else if (sfb_ct_next) begin
+      sfb_ct_open_q <= sfb_beat_idx != IDX_CLOSE;
+      sfb_ct_idx_q  <= sfb_ct_idx_q + 1'b1;
+    end else if (sfb_ct_odd) begin
+      sfb_ct_open_q <= 1'b0;
+      sfb_ct_broken <= 1'b1;
+    end
+  end
 
 endmodule

@@ -4,7 +4,9 @@
 // Freed entries go back to the tail of the free list, one per cycle, either
 // from mrt_rply or from the flush drain. At a flush each queue notes how many
 // flits it holds, and the drain pops exactly that many heads in idle cycles,
-// so flits committed later stay queued behind them.
+// so flits committed later stay queued behind them. A commit can be held out
+// of its queue (a flit being cut through) and later pushed at the head of its
+// queue. A front push in a flush cycle is dropped like the flits queued then.
 module mrt_sfb_queue #(
     parameter NUM_STACKS = 4,
     parameter SFB_DEPTH = 64,
@@ -16,6 +18,10 @@ module mrt_sfb_queue #(
     sfb_keep_s0,
     sfb_alloc_stack_s0,
     sfb_alloc_entry_s0,
+    sfb_hold_s0,
+    sfb_front_valid,
+    sfb_front_stack,
+    sfb_front_entry,
     sfb_free_any,
     sfb_q_valid,
     sfb_q_head,
@@ -48,6 +54,10 @@ module mrt_sfb_queue #(
   input wire sfb_keep_s0;
   input wire [MRT_STACK_W-1:0] sfb_alloc_stack_s0;
   output wire [ENTRY_W-1:0] sfb_alloc_entry_s0;
+  input wire sfb_hold_s0;
+  input wire sfb_front_valid;
+  input wire [MRT_STACK_W-1:0] sfb_front_stack;
+  input wire [ENTRY_W-1:0] sfb_front_entry;
   output wire sfb_free_any;
   output wire [NUM_STACKS-1:0] sfb_q_valid;
   output wire [NUM_STACKS*ENTRY_W-1:0] sfb_q_head;
@@ -111,7 +121,8 @@ module mrt_sfb_queue #(
     end
   end
 
-  assign sfb_drain = sfb_flush_active & sfb_drain_found & ~txs_q_pop & ~rply_free_valid;
+  assign sfb_drain = sfb_flush_active & sfb_drain_found & ~txs_q_pop & ~rply_free_valid &
+      ~sfb_front_valid;
 
   // one pop per cycle
   wire                   sfb_pop;
@@ -154,9 +165,20 @@ module mrt_sfb_queue #(
   // Links and owners carry no meaning until written. The tail of an empty
   // queue is stale and may name an entry that now sits in another queue, so
   // only a non-empty queue gets a new link.
+  // A front push links to the old head, or to a flit pushed at the tail of
+  // the empty queue in the same cycle.
+  wire sfb_queue_s0;
+  wire sfb_front_alone;
+
+  assign sfb_queue_s0 = sfb_keep_s0 & ~sfb_hold_s0;
+  assign sfb_front_alone = sfb_queue_s0 & (sfb_alloc_stack_s0 == sfb_front_stack) & ~sfb_alloc_link;
+
   always @(posedge clk) begin
     if (sfb_keep_s0) sfb_owner[sfb_alloc_entry_s0] <= sfb_alloc_stack_s0;
-    if (sfb_keep_s0 & sfb_alloc_link) sfb_next[sfb_alloc_tail] <= sfb_alloc_entry_s0;
+    if (sfb_queue_s0 & sfb_alloc_link) sfb_next[sfb_alloc_tail] <= sfb_alloc_entry_s0;
+    if (sfb_front_valid) begin
+      sfb_next[sfb_front_entry] <= sfb_front_alone ? sfb_alloc_entry_s0 : sfb_head[sfb_front_stack];
+    end
   end
 
   // per stack head, tail and count
@@ -168,15 +190,20 @@ module mrt_sfb_queue #(
       reg  [COUNT_W-1:0] sfb_count_q;
       reg  [COUNT_W-1:0] sfb_drop_q;
       wire               sfb_push_here;
+      wire               sfb_front_here;
       wire               sfb_pop_here;
       wire               sfb_take_new;
       wire               sfb_drop_pop;
+      wire [COUNT_W-1:0] sfb_count_next;
 
-      assign sfb_push_here = sfb_keep_s0 & (sfb_alloc_stack_s0 == lane);
+      assign sfb_push_here = sfb_queue_s0 & (sfb_alloc_stack_s0 == lane);
+      assign sfb_front_here = sfb_front_valid & (sfb_front_stack == lane);
       assign sfb_pop_here = sfb_pop & (sfb_pop_stack == lane) & (sfb_count_q != 0);
       assign sfb_take_new = sfb_push_here &
           (sfb_count_q == (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}}));
       assign sfb_drop_pop = sfb_pop_here & (sfb_drop_q != 0);
+      assign sfb_count_next = sfb_count_q + (sfb_push_here ? COUNT_ONE : {COUNT_W{1'b0}}) +
+          (sfb_front_here ? COUNT_ONE : {COUNT_W{1'b0}}) - (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -184,17 +211,19 @@ module mrt_sfb_queue #(
           sfb_tail_q  <= {ENTRY_W{1'b0}};
           sfb_count_q <= {COUNT_W{1'b0}};
         end else begin
-          if (sfb_push_here) sfb_tail_q <= sfb_alloc_entry_s0;
-          if (sfb_take_new) begin
+          if (sfb_push_here) begin
+            sfb_tail_q <= sfb_alloc_entry_s0;
+          end else if (sfb_front_here && (sfb_count_q == {COUNT_W{1'b0}})) begin
+            sfb_tail_q <= sfb_front_entry;
+          end
+          if (sfb_front_here) begin
+            sfb_head_q <= sfb_front_entry;
+          end else if (sfb_take_new) begin
             sfb_head_q <= sfb_alloc_entry_s0;
           end else if (sfb_pop_here) begin
             sfb_head_q <= sfb_next[sfb_head_q];
           end
-          if (sfb_push_here & ~sfb_pop_here) begin
-            sfb_count_q <= sfb_count_q + COUNT_ONE;
-          end else if (sfb_pop_here & ~sfb_push_here) begin
-            sfb_count_q <= sfb_count_q - COUNT_ONE;
-          end
+          sfb_count_q <= sfb_count_next;
         end
       end
 
@@ -204,7 +233,8 @@ module mrt_sfb_queue #(
         if (!rst_n) begin
           sfb_drop_q <= {COUNT_W{1'b0}};
         end else if (sfb_flush) begin
-          sfb_drop_q <= sfb_count_q - (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}});
+          sfb_drop_q <= sfb_count_q - (sfb_pop_here ? COUNT_ONE : {COUNT_W{1'b0}}) +
+              (sfb_front_here ? COUNT_ONE : {COUNT_W{1'b0}});
         end else if (sfb_drop_pop) begin
           sfb_drop_q <= sfb_drop_q - COUNT_ONE;
         end

@@ -122,6 +122,14 @@ module mrt_top #(
   /* verilator lint_off UNUSEDSIGNAL */  // fields of stacks above NUM_STACKS
   wire [           MRT_REG_W-1:0] cfg_drr_quantum;
   wire [           MRT_REG_W-1:0] cfg_pool_cap;
+
+  // CT_CTRL is not in mrt_csr yet, so both directions stay in
+  // store-and-forward mode and the CT_GOOD and CT_NULL events are not counted.
+  wire                            cfg_ct_ab_en;
+  wire                            cfg_ct_ba_en;
+
+  assign cfg_ct_ab_en = 1'b0;
+  assign cfg_ct_ba_en = 1'b0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [    MRT_LP_TIMEOUT_W-1:0] cfg_lp_timeout;
   wire                            cfg_a_retrain;
@@ -160,6 +168,13 @@ module mrt_top #(
   wire                            a_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] a_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] a_txbuf_rd_data;
+  wire                            a_txbuf_ct_valid;
+  wire                            a_txbuf_ct_first;
+  wire                            a_txbuf_ct_decided;
+  wire                            a_txbuf_ct_clean;
+  wire [             ENTRY_W-1:0] a_txbuf_ct_entry;
+  wire                            a_txs_ct_want;
+  wire                            a_txs_ct_good;
   wire                            a_txbuf_dropped;
   wire                            a_rply_free_valid;
   wire [             ENTRY_W-1:0] a_rply_free_entry;
@@ -183,6 +198,10 @@ module mrt_top #(
   wire                            a_sts_kept;
   wire                            a_sts_null_ok;
   wire                            a_evt_nullified;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            a_evt_ct_good;
+  wire                            a_evt_ct_null;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
@@ -224,6 +243,13 @@ module mrt_top #(
   wire                            b_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] b_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] b_txbuf_rd_data;
+  wire                            b_txbuf_ct_valid;
+  wire                            b_txbuf_ct_first;
+  wire                            b_txbuf_ct_decided;
+  wire                            b_txbuf_ct_clean;
+  wire [             ENTRY_W-1:0] b_txbuf_ct_entry;
+  wire                            b_txs_ct_want;
+  wire                            b_txs_ct_good;
   wire                            b_txbuf_dropped;
   wire                            b_rply_free_valid;
   wire [             ENTRY_W-1:0] b_rply_free_entry;
@@ -247,6 +273,10 @@ module mrt_top #(
   wire                            b_sts_kept;
   wire                            b_sts_null_ok;
   wire                            b_evt_nullified;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            b_evt_ct_good;
+  wire                            b_evt_ct_null;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
@@ -308,6 +338,13 @@ module mrt_top #(
       .txbuf_rd_valid       (a_txbuf_rd_valid),
       .txbuf_rd_idx         (a_txbuf_rd_idx),
       .txbuf_rd_data        (a_txbuf_rd_data),
+      .txbuf_ct_valid       (a_txbuf_ct_valid),
+      .txbuf_ct_first       (a_txbuf_ct_first),
+      .txbuf_ct_decided     (a_txbuf_ct_decided),
+      .txbuf_ct_clean       (a_txbuf_ct_clean),
+      .txbuf_ct_entry       (a_txbuf_ct_entry),
+      .txs_ct_want          (a_txs_ct_want),
+      .txs_ct_good          (a_txs_ct_good),
       .txbuf_dropped        (a_txbuf_dropped),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -342,6 +379,8 @@ module mrt_top #(
       .evt_lane_errors      (a_evt_lane_errors),
       .evt_dropped_both     (a_evt_dropped_both),
       .evt_nullified        (a_evt_nullified),
+      .evt_ct_good          (a_evt_ct_good),
+      .evt_ct_null          (a_evt_ct_null),
       .evt_irq              (a_evt_irq),
       .err_valid            (a_err_valid),
       .err_code             (a_err_code),
@@ -356,7 +395,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ba_en)
   );
 
   mrt_port #(
@@ -405,6 +445,13 @@ module mrt_top #(
       .txbuf_rd_valid       (b_txbuf_rd_valid),
       .txbuf_rd_idx         (b_txbuf_rd_idx),
       .txbuf_rd_data        (b_txbuf_rd_data),
+      .txbuf_ct_valid       (b_txbuf_ct_valid),
+      .txbuf_ct_first       (b_txbuf_ct_first),
+      .txbuf_ct_decided     (b_txbuf_ct_decided),
+      .txbuf_ct_clean       (b_txbuf_ct_clean),
+      .txbuf_ct_entry       (b_txbuf_ct_entry),
+      .txs_ct_want          (b_txs_ct_want),
+      .txs_ct_good          (b_txs_ct_good),
       .txbuf_dropped        (b_txbuf_dropped),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -439,6 +486,8 @@ module mrt_top #(
       .evt_lane_errors      (b_evt_lane_errors),
       .evt_dropped_both     (b_evt_dropped_both),
       .evt_nullified        (b_evt_nullified),
+      .evt_ct_good          (b_evt_ct_good),
+      .evt_ct_null          (b_evt_ct_null),
       .evt_irq              (b_evt_irq),
       .err_valid            (b_err_valid),
       .err_code             (b_err_code),
@@ -453,7 +502,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ab_en)
   );
 
   // store-and-forward buffers, A to B and B to A
@@ -488,6 +538,13 @@ module mrt_top #(
       .sfb_rd_valid         (b_txbuf_rd_valid),
       .sfb_rd_idx           (b_txbuf_rd_idx),
       .sfb_rd_data          (b_txbuf_rd_data),
+      .txs_ct_want          (b_txs_ct_want),
+      .txs_ct_good          (b_txs_ct_good),
+      .sfb_ct_valid         (b_txbuf_ct_valid),
+      .sfb_ct_first         (b_txbuf_ct_first),
+      .sfb_ct_decided       (b_txbuf_ct_decided),
+      .sfb_ct_clean         (b_txbuf_ct_clean),
+      .sfb_ct_entry         (b_txbuf_ct_entry),
       .sfb_cr_count         (a_rxbuf_cr_count),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -526,6 +583,13 @@ module mrt_top #(
       .sfb_rd_valid         (a_txbuf_rd_valid),
       .sfb_rd_idx           (a_txbuf_rd_idx),
       .sfb_rd_data          (a_txbuf_rd_data),
+      .txs_ct_want          (a_txs_ct_want),
+      .txs_ct_good          (a_txs_ct_good),
+      .sfb_ct_valid         (a_txbuf_ct_valid),
+      .sfb_ct_first         (a_txbuf_ct_first),
+      .sfb_ct_decided       (a_txbuf_ct_decided),
+      .sfb_ct_clean         (a_txbuf_ct_clean),
+      .sfb_ct_entry         (a_txbuf_ct_entry),
       .sfb_cr_count         (b_rxbuf_cr_count),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),

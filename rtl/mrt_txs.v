@@ -4,7 +4,10 @@
 // in front of mrt_ftx picks what starts at each flit boundary only when it
 // loads the first beat, so a flit that lands late can still claim a slot that
 // would have carried a NOP. The header is rewritten on the way out and the CRC
-// is carried across with the header delta.
+// is carried across with the header delta. In cut-through mode a flit that is
+// still landing streams into a free buffer and may start before its decision,
+// which is settled at its last beat: good, or nullified with the complement
+// of the CRC we compute over the bytes we sent.
 module mrt_txs (
     clk,
     rst_n,
@@ -23,6 +26,8 @@ module mrt_txs (
     lrx_rxack_nak,
     lrx_timeout,
     txs_cr_count,
+    cfg_ct_en,
+    trn_nbr_null_ok,
     lrx_hold_valid,
     lrx_hold_stack,
     sfb_q_valid,
@@ -35,6 +40,13 @@ module mrt_txs (
     sfb_rd_valid,
     sfb_rd_idx,
     sfb_rd_data,
+    txs_ct_want,
+    txs_ct_good,
+    sfb_ct_valid,
+    sfb_ct_first,
+    sfb_ct_decided,
+    sfb_ct_clean,
+    sfb_ct_entry,
     txs_push_valid,
     txs_push_entry,
     txs_push_stack,
@@ -53,7 +65,9 @@ module mrt_txs (
     txs_beat_data,
     txs_ev_flit,
     txs_ev_nop,
-    txs_ev_replay
+    txs_ev_replay,
+    txs_ev_ct_good,
+    txs_ev_ct_null
 );
 
   parameter NUM_STACKS = 4;
@@ -93,6 +107,7 @@ module mrt_txs (
   localparam [UNIT_W-1:0] UNIT_NOP = 2'd0;
   localparam [UNIT_W-1:0] UNIT_NEW = 2'd1;
   localparam [UNIT_W-1:0] UNIT_REPLAY = 2'd2;
+  localparam [UNIT_W-1:0] UNIT_CT = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -114,6 +129,10 @@ module mrt_txs (
   input wire lrx_timeout;
   input wire [NS*CW-1:0] txs_cr_count;
 
+  // cut-through enable and the neighbor's NULL_OK
+  input wire cfg_ct_en;
+  input wire trn_nbr_null_ok;
+
   // far receiver: a flit for this port has landed and is not decided yet
   input wire lrx_hold_valid;
   input wire [STW-1:0] lrx_hold_stack;
@@ -129,6 +148,15 @@ module mrt_txs (
   input wire sfb_rd_valid;
   input wire [MRT_BEAT_IDX_W-1:0] sfb_rd_idx;
   input wire [BW-1:0] sfb_rd_data;
+
+  // landing stream for a cut-through copy
+  output reg txs_ct_want;
+  output reg txs_ct_good;
+  input wire sfb_ct_valid;
+  input wire sfb_ct_first;
+  input wire sfb_ct_decided;
+  input wire sfb_ct_clean;
+  input wire [EW-1:0] sfb_ct_entry;
 
   // replay ring
   output wire txs_push_valid;
@@ -154,6 +182,8 @@ module mrt_txs (
   output reg txs_ev_flit;
   output reg txs_ev_nop;
   output reg txs_ev_replay;
+  output reg txs_ev_ct_good;
+  output reg txs_ev_ct_null;
 
   function [CRC_W-1:0] crc_delta;
     input [HW-1:0] diff;
@@ -164,6 +194,86 @@ module mrt_txs (
         if (diff[column]) begin
           crc_delta = crc_delta ^ MRT_CRC_HDR_MAT[CRC_W*column+:CRC_W];
         end
+      end
+    end
+  endfunction
+
+  // CRC of the bytes a cut-through copy sends. Each beat is reduced with a
+  // zero start state, beat 3 with its bytes from 244 on masked, and a fixed
+  // matrix per beat position moves the result to the end of byte 243. Beat 3
+  // is reduced as a whole beat, so its matrix steps the register back over
+  // the 96 masked bits.
+  localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam LAST_BITS = MRT_CRC_BEAT3_LSB;
+
+  `include "mrt_crc_fn.vh"
+
+  function [CRC_W-1:0] zero_back;
+    input [CRC_W-1:0] state;
+    begin
+      zero_back = state[CRC_W-1] ? {state[CRC_W-2:0] ^ CRC_POLY[CRC_W-2:0], 1'b1} :
+          {state[CRC_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // data bit i of a beat leaves POLY stepped by the bits behind it
+  function [BW*CRC_W-1:0] data_columns;
+    input integer bits;
+    integer bit_index;
+    reg [CRC_W-1:0] column;
+    begin
+      column = CRC_POLY;
+      for (bit_index = bits - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        data_columns[CRC_W*bit_index+:CRC_W] = column;
+        column = zero_step(column);
+      end
+    end
+  endfunction
+
+  // columns of the map that moves a CRC state by a number of zero bits,
+  // forward for a positive count and back for a negative one
+  function [CRC_W*CRC_W-1:0] shift_columns;
+    input integer bits;
+    integer column;
+    integer step;
+    reg [CRC_W-1:0] state;
+    begin
+      for (column = 0; column < CRC_W; column = column + 1) begin
+        state = {{(CRC_W - 1) {1'b0}}, 1'b1} << column;
+        for (step = 0; step < bits; step = step + 1) state = zero_step(state);
+        for (step = 0; step < -bits; step = step + 1) state = zero_back(state);
+        shift_columns[CRC_W*column+:CRC_W] = state;
+      end
+    end
+  endfunction
+
+  localparam [BW*CRC_W-1:0] BEAT_COLS = data_columns(BW);
+  localparam [CRC_W*CRC_W-1:0] BEAT0_COLS = shift_columns(LAST_BITS + 2 * BW);
+  localparam [CRC_W*CRC_W-1:0] BEAT1_COLS = shift_columns(LAST_BITS + BW);
+  localparam [CRC_W*CRC_W-1:0] BEAT2_COLS = shift_columns(LAST_BITS);
+  localparam [CRC_W*CRC_W-1:0] BEAT3_COLS = shift_columns(LAST_BITS - BW);
+  localparam [CRC_W-1:0] CRC_ZERO_FLIT = zero_run(CRC_INIT, LAST_BITS + 3 * BW) ^ CRC_INIT;
+
+  function [CRC_W-1:0] crc_beat;
+    input [BW-1:0] data;
+    integer bit_index;
+    begin
+      crc_beat = {CRC_W{1'b0}};
+      for (bit_index = 0; bit_index < BW; bit_index = bit_index + 1) begin
+        crc_beat = crc_beat ^ ({CRC_W{data[bit_index]}} & BEAT_COLS[CRC_W*bit_index+:CRC_W]);
+      end
+    end
+  endfunction
+
+  function [CRC_W-1:0] crc_move;
+    input [CRC_W*CRC_W-1:0] columns;
+    input [CRC_W-1:0] state;
+    integer column;
+    begin
+      crc_move = {CRC_W{1'b0}};
+      for (column = 0; column < CRC_W; column = column + 1) begin
+        crc_move = crc_move ^ ({CRC_W{state[column]}} & columns[CRC_W*column+:CRC_W]);
       end
     end
   endfunction
@@ -232,6 +342,27 @@ module mrt_txs (
   reg [STW-1:0] txs_buf_stack_q[0:1];
   reg [BW-1:0] txs_buf_data_q[0:7];
 
+  // cut-through state: idle, streaming before the start, on the wire
+  localparam CT_W = 2;
+  localparam [CT_W-1:0] CT_IDLE = 2'd0;
+  localparam [CT_W-1:0] CT_PEND = 2'd1;
+  localparam [CT_W-1:0] CT_SEND = 2'd2;
+
+  reg [CT_W-1:0] txs_ct_state_q;
+  reg txs_ct_end_q;
+  wire txs_ct_busy;
+  wire txs_ct_enter;
+  wire txs_ct_write;
+  wire txs_ct_taken;
+  wire txs_ct_last;
+  wire txs_ct_pass;
+  wire txs_ct_push;
+  wire txs_ct_ready;
+  wire txs_ct_go;
+  wire [STW-1:0] txs_ct_stack;
+
+  assign txs_ct_busy = (txs_ct_state_q != CT_IDLE) | txs_ct_end_q;
+
   // takeback on a replay start or when the hop stops
   wire txs_takeback;
   wire txs_head_in_use;
@@ -287,10 +418,10 @@ module mrt_txs (
   wire txs_alloc;
   wire [EW-1:0] txs_pick_entry;
 
-  assign txs_can_read   = (txs_rd_wait_q == 2'd0) & sfb_rd_ready;
-  assign txs_buf_free   = ~(&txs_buf_valid_q) | rply_replay_start;
-  assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full;
-  assign txs_replay_go  = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
+  assign txs_can_read = (txs_rd_wait_q == 2'd0) & sfb_rd_ready;
+  assign txs_buf_free = ~(&txs_buf_valid_q) | rply_replay_start;
+  assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full & ~txs_ct_busy;
+  assign txs_replay_go = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
 
   // A stack with a queued flit is a candidate whether or not its head can be
   // read in this cycle. The round robin choice then waits for the read phase,
@@ -304,18 +435,22 @@ module mrt_txs (
   mrt_txs_drr #(
       .NUM_STACKS(NUM_STACKS)
   ) u_drr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .txs_clear      (txs_clear),
-      .cfg_drr_quantum(cfg_drr_quantum),
-      .lrx_cr_valid   (lrx_cr_valid),
-      .lrx_cr_stack   (lrx_cr_stack),
-      .lrx_cr_count   (lrx_cr_count),
-      .drr_ready      (txs_stack_ready),
-      .drr_take       (txs_take),
-      .drr_credit_ok  (txs_credit_ok),
-      .drr_pick_valid (txs_pick_valid),
-      .drr_pick_stack (txs_pick_stack)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .txs_clear        (txs_clear),
+      .cfg_drr_quantum  (cfg_drr_quantum),
+      .lrx_cr_valid     (lrx_cr_valid),
+      .lrx_cr_stack     (lrx_cr_stack),
+      .lrx_cr_count     (lrx_cr_count),
+      .drr_ready        (txs_stack_ready),
+      .drr_take         (txs_take),
+      .drr_charge       (txs_ct_push),
+      .drr_charge_stack (txs_ct_stack),
+      .drr_reserve      (txs_ct_state_q == CT_SEND),
+      .drr_reserve_stack(txs_ct_stack),
+      .drr_credit_ok    (txs_credit_ok),
+      .drr_pick_valid   (txs_pick_valid),
+      .drr_pick_stack   (txs_pick_stack)
   );
 
   wire [MRT_MAX_STACKS-1:0] txs_credit_ok_all;
@@ -336,9 +471,9 @@ module mrt_txs (
 
   assign txs_q_pop = txs_take;
   assign txs_q_stack = txs_pick_stack;
-  assign txs_push_valid = txs_take;
-  assign txs_push_entry = txs_pick_entry;
-  assign txs_push_stack = txs_pick_stack;
+  assign txs_push_valid = txs_take | txs_ct_push;
+  assign txs_push_entry = txs_ct_push ? sfb_ct_entry : txs_pick_entry;
+  assign txs_push_stack = txs_ct_push ? txs_ct_stack : txs_pick_stack;
   assign txs_replay_pop = txs_replay_go;
   assign txs_rd_valid = txs_replay_go | txs_take;
   assign txs_rd_entry = txs_replay_go ? rply_replay_entry : txs_pick_entry;
@@ -362,6 +497,9 @@ module mrt_txs (
     if (txs_alloc) begin
       txs_buf_valid_next[txs_alloc_buf] = 1'b1;
     end
+    if (txs_ct_taken) begin
+      txs_buf_valid_next[txs_head_q] = 1'b1;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -374,6 +512,8 @@ module mrt_txs (
       txs_head_q      <= txs_head_next;
       if (txs_alloc) begin
         txs_buf_replay_q[txs_alloc_buf] <= txs_replay_go;
+      end else if (txs_ct_enter) begin
+        txs_buf_replay_q[txs_head_q] <= 1'b0;
       end
     end
   end
@@ -384,9 +524,11 @@ module mrt_txs (
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buf
       wire txs_fill_new;
       wire txs_fill_ret;
+      wire txs_fill_ct;
 
       assign txs_fill_new = txs_alloc & (txs_alloc_buf == buffer);
       assign txs_fill_ret = txs_ret_write & (txs_ret_buf == buffer);
+      assign txs_fill_ct  = txs_ct_write & (txs_head_q == buffer);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -399,12 +541,18 @@ module mrt_txs (
           txs_buf_stack_q[buffer] <= txs_replay_go ? rply_replay_stack : txs_pick_stack;
         end else if (txs_fill_ret) begin
           txs_buf_have_q[4*buffer+:4] <= txs_buf_have_q[4*buffer+:4] | (4'b0001 << sfb_rd_idx);
+        end else if (txs_fill_ct && txs_ct_enter) begin
+          txs_buf_have_q[4*buffer+:4] <= 4'b0001;
+          txs_buf_seq_q[buffer] <= rply_next_seq;
+          txs_buf_stack_q[buffer] <= sfb_rd_data[MRT_HDR_STACK_LSB+:STW];
+        end else if (txs_fill_ct) begin
+          txs_buf_have_q[4*buffer+:4] <= txs_buf_have_q[4*buffer+:4] | (4'b0001 << sfb_rd_idx);
         end
       end
 
       for (beat = 0; beat < MRT_BEATS; beat = beat + 1) begin : g_beat
         always @(posedge clk) begin
-          if (txs_fill_ret && (sfb_rd_idx == beat)) begin
+          if ((txs_fill_ret || txs_fill_ct) && (sfb_rd_idx == beat)) begin
             txs_buf_data_q[4*buffer+beat] <= sfb_rd_data;
           end
         end
@@ -571,7 +719,7 @@ module mrt_txs (
 
   assign txs_hold_want = lrx_hold_valid & txs_credit_ok_all[lrx_hold_stack] & ~rply_full & txs_slot_free;
   assign txs_hold = txs_hold_want & ~(txs_hold_owed_q & txs_news_q);
-  assign txs_nop_ok = txs_slot_free & ~txs_hold;
+  assign txs_nop_ok = txs_slot_free & ~txs_hold & ~txs_ct_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,6 +753,9 @@ module mrt_txs (
     end else if (txs_flit_ready) begin
       txs_start_kind = MRT_TXK_FLIT;
       txs_start_unit = txs_buf_replay_q[txs_head_q] ? UNIT_REPLAY : UNIT_NEW;
+    end else if (txs_ct_go) begin
+      txs_start_kind = MRT_TXK_FLIT;
+      txs_start_unit = UNIT_CT;
     end else if (txs_nop_ok) begin
       txs_start_kind = MRT_TXK_FLIT;
       txs_start_unit = UNIT_NOP;
@@ -616,17 +767,18 @@ module mrt_txs (
 
   // beat source: NOP pattern, the head buffer or the beat landing now
   wire txs_src_nop;
+  wire txs_src_zero;
   wire txs_src_landing;
   wire [BW-1:0] txs_src_beat;
   wire [BW-1:0] txs_nop_beat;
   wire [HW-1:0] txs_new_hdr;
   wire [BW-1:0] txs_beat_next;
 
-  assign txs_src_nop = txs_load_next ? (txs_out_unit_q == UNIT_NOP) : ~txs_flit_ready;
+  assign txs_src_nop = txs_load_next ? (txs_out_unit_q == UNIT_NOP) : ~(txs_flit_ready | txs_ct_go);
   assign txs_src_landing = txs_ret_write & (txs_ret_buf == txs_head_q) & (sfb_rd_idx == txs_load_idx);
   assign txs_nop_beat = (txs_load_idx == IDX_LAST) ?
       {{(BW - CRC_LSB - CRC_W) {1'b0}}, MRT_CRC_NOP_BASE, {CRC_LSB{1'b0}}} : {BW{1'b0}};
-  assign txs_src_beat = txs_src_nop ? txs_nop_beat :
+  assign txs_src_beat = (txs_src_nop | txs_src_zero) ? txs_nop_beat :
       (txs_src_landing ? sfb_rd_data : txs_buf_data_q[{txs_head_q, txs_load_idx}]);
 
   assign txs_new_hdr[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] = txs_src_nop ? MRT_TYPE_NOP : MRT_TYPE_PAYLOAD;
@@ -643,9 +795,17 @@ module mrt_txs (
   reg [HW-1:0] txs_old_hdr_q;
   reg [CRC_W-1:0] txs_delta_q;
 
+  // A cut-through flit that does not pass at its last beat carries the
+  // complement of our own CRC instead of the received field. Both get the
+  // header delta, which moves our CRC of the received bytes to the bytes sent.
+  reg [CRC_W-1:0] txs_ct_crc_q;
+  wire [CRC_W-1:0] txs_crc_field;
+
+  assign txs_crc_field = (txs_ct_last & ~txs_ct_pass) ? ~txs_ct_crc_q : txs_src_beat[CRC_LSB+:CRC_W];
+
   assign txs_beat_next = (txs_load_idx == IDX_FIRST) ? {txs_src_beat[BW-1:HW], txs_new_hdr} :
       ((txs_load_idx == IDX_LAST) ?
-      {txs_src_beat[BW-1:CRC_LSB+CRC_W], txs_src_beat[CRC_LSB+:CRC_W] ^ txs_delta_q,
+      {txs_src_beat[BW-1:CRC_LSB+CRC_W], txs_crc_field ^ txs_delta_q,
        txs_src_beat[CRC_LSB-1:0]} : txs_src_beat);
 
   always @(posedge clk or negedge rst_n) begin
@@ -678,6 +838,185 @@ module mrt_txs (
     end
   end
 
+  // cut-through start
+  // We arm while nothing else could use the slot, and the sfb then streams
+  // the next flit that starts landing into the head buffer. The flit stays
+  // a candidate while the rules hold and starts once beat 0 has been here
+  // for two cycles (three when mrt_ftx takes it in the very next cycle at 8
+  // lanes). That puts every later beat and the decision a cycle ahead of the
+  // load that needs it, so beat 3 can carry the verdict.
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_START = 2'd1;
+  localparam [AGE_W-1:0] AGE_READY = 2'd2;
+  localparam [AGE_W-1:0] AGE_MAX = 2'd3;
+
+  reg [AGE_W-1:0] txs_ct_age_q;
+  localparam EARLY = MRT_BEATS - 1;
+
+  reg [EARLY-1:0] txs_ct_loaded_q;
+  reg [EARLY-1:0] txs_ct_sent_q;
+  reg txs_ct_last_data_q;
+  reg txs_ct_abort_q;
+  reg [CRC_W-1:0] txs_ct_part_q[0:MRT_BEATS-1];
+  wire [MRT_BEATS-1:0] txs_ct_have;
+  wire [MRT_BEATS-1:0] txs_ct_used;
+  wire [MRT_HDR_TYPE_W-1:0] txs_ct_type;
+  wire txs_ct_other;
+  wire txs_ct_arm;
+  wire txs_ct_pend_ok;
+  wire txs_ct_age_ok;
+  wire txs_ct_end;
+  wire txs_ct_stop;
+  wire txs_ct_event;
+  wire txs_ct_start_load;
+  wire txs_ct_beat_load;
+  wire txs_ct_data_ok;
+  wire [BW-1:0] txs_ct_masked;
+  wire [CRC_W-1:0] txs_ct_crc_next;
+
+  assign txs_ct_have = txs_buf_have_q[4*txs_head_q+:4];
+  assign txs_ct_type = txs_buf_data_q[{txs_head_q, IDX_FIRST}][MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W];
+  assign txs_ct_stack = txs_buf_stack_q[txs_head_q];
+  assign txs_ct_other = |(sfb_q_valid & txs_credit_ok);
+  assign txs_ct_stop = ~txs_enable | txs_clear;
+
+  assign txs_ct_arm = cfg_ct_en & trn_nbr_null_ok & ~txs_ct_stop & ~(|txs_buf_valid_q) &
+      ~txs_pick_valid & ~rply_replay_valid & ~rply_replay_start & ~rply_full & ~txs_ct_end_q;
+
+  // Before the decision the far receiver's hold tells us the flit is a
+  // payload flit at its E with upstream credit. After it, the sfb does.
+  assign txs_ct_pend_ok = cfg_ct_en & trn_nbr_null_ok & ~txs_ct_stop & ~rply_replay_valid &
+      ~rply_replay_start & ~rply_full & ~txs_ct_other &
+      (txs_ct_type == MRT_TYPE_PAYLOAD) &
+      txs_credit_ok_all[txs_ct_stack] &
+      (sfb_ct_decided ? sfb_ct_clean :
+       (sfb_ct_first & lrx_hold_valid & (lrx_hold_stack == txs_ct_stack)));
+
+  assign txs_ct_age_ok = (txs_width8 & ~ftx_beat_ready) ? (txs_ct_age_q == AGE_MAX) :
+      (txs_ct_age_q >= AGE_READY);
+  assign txs_ct_ready = (txs_ct_state_q == CT_PEND) & txs_ct_pend_ok;
+  assign txs_ct_go = txs_ct_ready & txs_ct_age_ok;
+
+  // stream beats, each taken once
+  assign txs_ct_enter = (txs_ct_state_q == CT_IDLE) & txs_ct_want & sfb_ct_valid &
+      (sfb_rd_idx == IDX_FIRST) & txs_ct_arm & ~txs_alloc;
+  assign txs_ct_write = sfb_ct_valid & txs_ct_want & (txs_ct_enter |
+      ((txs_ct_state_q != CT_IDLE) & ~txs_ct_have[sfb_rd_idx]));
+
+  // beats on the wire
+  assign txs_ct_taken = txs_hdr_taken & (txs_out_unit_q == UNIT_CT);
+  assign txs_ct_start_load = txs_load_start & ~txs_skip_due & ~txs_flit_ready & txs_ct_go;
+  assign txs_ct_beat_load = txs_load_next & (txs_out_unit_q == UNIT_CT);
+  assign txs_ct_data_ok = (txs_load_idx == IDX_LAST) ? txs_ct_last_data_q : txs_ct_have[txs_load_idx];
+  assign txs_src_zero = txs_ct_beat_load & ~txs_ct_data_ok;
+
+  // last beat
+  assign txs_ct_event = (lrx_rxack_valid & lrx_rxack_nak) | lrx_timeout | rply_replay_start;
+  assign txs_ct_last = txs_ct_beat_load & (txs_out_idx_q == IDX_BEFORE_LAST);
+  assign txs_ct_pass = sfb_ct_decided & sfb_ct_clean & (&txs_ct_sent_q) &
+      txs_ct_last_data_q & ~txs_ct_abort_q;
+  assign txs_ct_push = txs_ct_last & txs_ct_pass & ~txs_ct_stop;
+  assign txs_ct_end = ((txs_ct_state_q == CT_PEND) & ~txs_ct_taken & (~txs_ct_pend_ok | txs_ct_stop)) |
+      ((txs_ct_state_q == CT_SEND) & (txs_ct_last | txs_ct_stop));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_ct_state_q <= CT_IDLE;
+      txs_ct_end_q   <= 1'b0;
+      txs_ct_want    <= 1'b0;
+      txs_ct_good    <= 1'b0;
+      txs_ct_abort_q <= 1'b0;
+      txs_ct_age_q   <= {AGE_W{1'b0}};
+    end else begin
+      txs_ct_end_q <= txs_ct_end;
+      txs_ct_good  <= txs_ct_push;
+      case (txs_ct_state_q)
+        CT_IDLE: begin
+          if (txs_ct_enter) txs_ct_state_q <= CT_PEND;
+          txs_ct_want <= txs_ct_arm;
+        end
+        CT_PEND: begin
+          if (txs_ct_taken) txs_ct_state_q <= CT_SEND;
+          else if (txs_ct_end) txs_ct_state_q <= CT_IDLE;
+          txs_ct_want <= ~txs_ct_end;
+        end
+        default: begin
+          if (txs_ct_end) txs_ct_state_q <= CT_IDLE;
+          txs_ct_want <= ~txs_ct_end;
+        end
+      endcase
+      if (txs_ct_taken) begin
+        txs_ct_abort_q <= 1'b0;
+      end else if (txs_ct_event) begin
+        txs_ct_abort_q <= 1'b1;
+      end
+      if (txs_ct_enter) begin
+        txs_ct_age_q <= AGE_START;
+      end else if (txs_ct_age_q != AGE_MAX) begin
+        txs_ct_age_q <= txs_ct_age_q + 1'b1;
+      end
+    end
+  end
+
+  // what went out, for the CRC and the verdict
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_ct_loaded_q    <= {EARLY{1'b0}};
+      txs_ct_sent_q      <= {EARLY{1'b0}};
+      txs_ct_last_data_q <= 1'b0;
+    end else begin
+      if (txs_ct_enter) begin
+        txs_ct_loaded_q <= {EARLY{1'b0}};
+        txs_ct_sent_q   <= {EARLY{1'b0}};
+      end else if (txs_ct_start_load) begin
+        txs_ct_loaded_q[IDX_FIRST] <= 1'b1;
+        txs_ct_sent_q[IDX_FIRST]   <= txs_ct_have[IDX_FIRST];
+      end else if (txs_ct_beat_load && (txs_load_idx != IDX_LAST)) begin
+        txs_ct_loaded_q[txs_load_idx] <= 1'b1;
+        txs_ct_sent_q[txs_load_idx]   <= txs_ct_data_ok;
+      end
+      txs_ct_last_data_q <= txs_ct_have[IDX_LAST];
+    end
+  end
+
+  // Beat terms are taken as the stream writes each beat. The sum is
+  // registered every cycle from the beats that went out or will go out, so
+  // in the cycle beat 3 is loaded it holds what the flit carried.
+  assign txs_ct_masked = (sfb_rd_idx == IDX_LAST) ? {{(BW - CRC_LSB) {1'b0}}, sfb_rd_data[CRC_LSB-1:0]} :
+      sfb_rd_data;
+
+  genvar ct_beat;
+  generate
+    for (ct_beat = 0; ct_beat < MRT_BEATS; ct_beat = ct_beat + 1) begin : g_ct_part
+      always @(posedge clk) begin
+        if (txs_ct_write && (sfb_rd_idx == ct_beat)) begin
+          txs_ct_part_q[ct_beat] <= crc_beat(txs_ct_masked);
+        end
+      end
+
+      if (ct_beat < EARLY) begin : g_early
+        assign txs_ct_used[ct_beat] = txs_ct_loaded_q[ct_beat] ? txs_ct_sent_q[ct_beat] :
+            txs_ct_have[ct_beat];
+      end else begin : g_last
+        assign txs_ct_used[ct_beat] = txs_ct_have[ct_beat];
+      end
+    end
+  endgenerate
+
+  assign txs_ct_crc_next = CRC_ZERO_FLIT ^ crc_move(
+      BEAT0_COLS, txs_ct_used[0] ? txs_ct_part_q[0] : {CRC_W{1'b0}}
+  ) ^ crc_move(
+      BEAT1_COLS, txs_ct_used[1] ? txs_ct_part_q[1] : {CRC_W{1'b0}}
+  ) ^ crc_move(
+      BEAT2_COLS, txs_ct_used[2] ? txs_ct_part_q[2] : {CRC_W{1'b0}}
+  ) ^ crc_move(
+      BEAT3_COLS, txs_ct_used[3] ? txs_ct_part_q[3] : {CRC_W{1'b0}}
+  );
+
+  always @(posedge clk) begin
+    txs_ct_crc_q <= txs_ct_crc_next;
+  end
+
   // A new flit taken back before its first beat left goes out later as a
   // replay, so a first transmission is told by its sequence number instead:
   // it is the oldest one that has not been on the wire yet.
@@ -686,7 +1025,7 @@ module mrt_txs (
   wire txs_out_first;
 
   assign txs_out_seq = txs_out_data_q[MRT_HDR_SEQ_LSB+:MRT_HDR_SEQ_W];
-  assign txs_out_first = txs_hdr_taken & (txs_out_unit_q != UNIT_NOP) &
+  assign txs_out_first = txs_hdr_taken & (txs_out_unit_q != UNIT_NOP) & (txs_out_unit_q != UNIT_CT) &
       ((txs_out_unit_q == UNIT_NEW) | (txs_out_seq == txs_fresh_seq_q));
 
   always @(posedge clk or negedge rst_n) begin
@@ -696,6 +1035,8 @@ module mrt_txs (
       txs_fresh_seq_q <= {SW{1'b0}};
     end else if (txs_out_first) begin
       txs_fresh_seq_q <= txs_out_seq + 1'b1;
+    end else if (txs_ct_push) begin
+      txs_fresh_seq_q <= txs_buf_seq_q[txs_head_q] + 1'b1;
     end
   end
 
@@ -709,12 +1050,16 @@ module mrt_txs (
       txs_ev_flit   <= 1'b0;
       txs_ev_nop    <= 1'b0;
       txs_ev_replay <= 1'b0;
+      txs_ev_ct_good <= 1'b0;
+      txs_ev_ct_null <= 1'b0;
     end else begin
       txs_enable_q  <= txs_enable;
       txs_nak_sent  <= txs_hdr_taken & txs_out_data_q[MRT_HDR_NAK_BIT];
-      txs_ev_flit   <= txs_out_first;
+      txs_ev_flit   <= txs_out_first | txs_ct_push;
       txs_ev_nop    <= txs_hdr_taken & (txs_out_unit_q == UNIT_NOP);
       txs_ev_replay <= txs_hdr_taken & (txs_out_unit_q == UNIT_REPLAY) & ~txs_out_first;
+      txs_ev_ct_good <= txs_ct_push;
+      txs_ev_ct_null <= txs_ct_last & ~txs_ct_pass;
     end
   end
 

@@ -5,6 +5,7 @@
 // current stack keeps the turn for up to its quantum of flits while it stays
 // a candidate, and the turn then passes to the next candidate in stack order.
 // Every flit costs one, so the deficit is a count of flits sent in the turn.
+// A cut-through flit sent good is charged like a take of its stack.
 module mrt_txs_drr (
     clk,
     rst_n,
@@ -15,6 +16,10 @@ module mrt_txs_drr (
     lrx_cr_count,
     drr_ready,
     drr_take,
+    drr_charge,
+    drr_charge_stack,
+    drr_reserve,
+    drr_reserve_stack,
     drr_credit_ok,
     drr_pick_valid,
     drr_pick_stack
@@ -44,6 +49,10 @@ module mrt_txs_drr (
   input wire [CW-1:0] lrx_cr_count;
   input wire [NS-1:0] drr_ready;
   input wire drr_take;
+  input wire drr_charge;
+  input wire [MRT_STACK_W-1:0] drr_charge_stack;
+  input wire drr_reserve;
+  input wire [MRT_STACK_W-1:0] drr_reserve_stack;
   output wire [NS-1:0] drr_credit_ok;
   output reg drr_pick_valid;
   output reg [MRT_STACK_W-1:0] drr_pick_stack;
@@ -65,12 +74,14 @@ module mrt_txs_drr (
       wire [CW-1:0] drr_step;
       wire drr_news;
       wire drr_spend;
+      wire [CW-1:0] drr_used_now;
 
       // The count is taken only when it is 1 to 127 ahead of the limit held.
       assign drr_step = lrx_cr_count - drr_limit_q[stack];
       assign drr_news = lrx_cr_valid & (lrx_cr_stack == stack) & (drr_step != {CW{1'b0}}) &
           ~drr_step[CW-1];
-      assign drr_spend = drr_take & (drr_pick_stack == stack);
+      assign drr_spend = (drr_take & (drr_pick_stack == stack)) |
+          (drr_charge & (drr_charge_stack == stack));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -89,7 +100,10 @@ module mrt_txs_drr (
         end
       end
 
-      assign drr_credit_ok[stack] = drr_limit_q[stack] != drr_used_q[stack];
+      // a cut-through flit on the wire holds one credit until its last beat
+      assign drr_used_now = drr_used_q[stack] +
+          ((drr_reserve && (drr_reserve_stack == stack)) ? COUNT_ONE : {CW{1'b0}});
+      assign drr_credit_ok[stack] = drr_limit_q[stack] != drr_used_now;
     end
   endgenerate
 
@@ -133,6 +147,10 @@ module mrt_txs_drr (
     end
   end
 
+  wire drr_charge_stay;
+
+  assign drr_charge_stay = (drr_charge_stack == drr_turn_q) & (drr_run_q < drr_turn_quantum);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drr_turn_q <= {MRT_STACK_W{1'b0}};
@@ -140,6 +158,13 @@ module mrt_txs_drr (
     end else if (txs_clear) begin
       drr_turn_q <= {MRT_STACK_W{1'b0}};
       drr_run_q  <= {QW{1'b0}};
+    end else if (drr_charge) begin
+      if (drr_charge_stay) begin
+        drr_run_q <= drr_run_q + 1'b1;
+      end else begin
+        drr_turn_q <= drr_charge_stack;
+        drr_run_q  <= QUANTUM_ONE;
+      end
     end else if (drr_take) begin
       if (drr_stay) begin
         drr_run_q <= (drr_run_q == RUN_MAX) ? RUN_MAX : drr_run_q + 1'b1;

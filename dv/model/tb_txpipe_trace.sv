@@ -73,6 +73,7 @@ module tb_txpipe_trace;
   logic [EW-1:0] rply_oldest_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off PINCONNECTEMPTY */  // no cut-through here
   mrt_txs #(
       .NUM_STACKS(1),
       .SFB_DEPTH (SFB_DEPTH)
@@ -94,6 +95,8 @@ module tb_txpipe_trace;
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (1'b0),
       .txs_cr_count     (8'd0),
+      .cfg_ct_en        (1'b0),
+      .trn_nbr_null_ok  (1'b0),
       .lrx_hold_valid   (1'b0),
       .lrx_hold_stack   (2'd0),
       .sfb_q_valid      (sfb_q_valid),
@@ -106,6 +109,13 @@ module tb_txpipe_trace;
       .sfb_rd_valid     (sfb_rd_valid),
       .sfb_rd_idx       (sfb_rd_idx),
       .sfb_rd_data      ({BEAT_W{1'b0}}),
+      .txs_ct_want      (),
+      .txs_ct_good      (),
+      .sfb_ct_valid     (1'b0),
+      .sfb_ct_first     (1'b0),
+      .sfb_ct_decided   (1'b0),
+      .sfb_ct_clean     (1'b0),
+      .sfb_ct_entry     ('0),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),
@@ -124,8 +134,11 @@ module tb_txpipe_trace;
       .txs_beat_data    (txs_beat_data),
       .txs_ev_flit      (txs_ev_flit),
       .txs_ev_nop       (txs_ev_nop),
-      .txs_ev_replay    (txs_ev_replay)
+      .txs_ev_replay    (txs_ev_replay),
+      .txs_ev_ct_good   (),
+      .txs_ev_ct_null   ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   mrt_rply #(
       .RPLY_DEPTH(16),

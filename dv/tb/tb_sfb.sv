@@ -172,6 +172,13 @@ module tb_sfb;
   logic                          sfb_flush = 1'b0;
   logic                          sfb_dropped;
   logic                          sfb_empty;
+  logic                          txs_ct_want = 1'b0;
+  logic                          txs_ct_good = 1'b0;
+  logic                          sfb_ct_valid;
+  logic                          sfb_ct_first;
+  logic                          sfb_ct_decided;
+  logic                          sfb_ct_clean;
+  logic [           ENTRY_W-1:0] sfb_ct_entry;
 
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
@@ -201,6 +208,13 @@ module tb_sfb;
       .sfb_rd_valid    (sfb_rd_valid),
       .sfb_rd_idx      (sfb_rd_idx),
       .sfb_rd_data     (sfb_rd_data),
+      .txs_ct_want     (txs_ct_want),
+      .txs_ct_good     (txs_ct_good),
+      .sfb_ct_valid    (sfb_ct_valid),
+      .sfb_ct_first    (sfb_ct_first),
+      .sfb_ct_decided  (sfb_ct_decided),
+      .sfb_ct_clean    (sfb_ct_clean),
+      .sfb_ct_entry    (sfb_ct_entry),
       .sfb_cr_count    (sfb_cr_count),
       .rply_free_valid (rply_free_valid),
       .rply_free_entry (rply_free_entry),

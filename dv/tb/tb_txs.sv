@@ -75,6 +75,17 @@ module tb_txs;
   logic lrx_rxack_nak = 1'b0;
   logic lrx_timeout = 1'b0;
   logic [NS*8-1:0] txs_cr_count = '0;
+  logic cfg_ct_en = 1'b0;
+  logic trn_nbr_null_ok = 1'b0;
+  logic txs_ct_want;
+  logic txs_ct_good;
+  logic sfb_ct_valid = 1'b0;
+  logic sfb_ct_first = 1'b0;
+  logic sfb_ct_decided = 1'b0;
+  logic sfb_ct_clean = 1'b0;
+  logic [EW-1:0] sfb_ct_entry = '0;
+  logic txs_ev_ct_good;
+  logic txs_ev_ct_null;
   logic lrx_hold_valid = 1'b0;
   logic [1:0] lrx_hold_stack = '0;
   logic [NS-1:0] sfb_q_valid = '0;
@@ -142,6 +153,8 @@ module tb_txs;
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (lrx_timeout),
       .txs_cr_count     (txs_cr_count),
+      .cfg_ct_en        (cfg_ct_en),
+      .trn_nbr_null_ok  (trn_nbr_null_ok),
       .lrx_hold_valid   (lrx_hold_valid),
       .lrx_hold_stack   (lrx_hold_stack),
       .sfb_q_valid      (sfb_q_valid),
@@ -154,6 +167,13 @@ module tb_txs;
       .sfb_rd_valid     (sfb_rd_valid),
       .sfb_rd_idx       (sfb_rd_idx),
       .sfb_rd_data      (sfb_rd_data),
+      .txs_ct_want      (txs_ct_want),
+      .txs_ct_good      (txs_ct_good),
+      .sfb_ct_valid     (sfb_ct_valid),
+      .sfb_ct_first     (sfb_ct_first),
+      .sfb_ct_decided   (sfb_ct_decided),
+      .sfb_ct_clean     (sfb_ct_clean),
+      .sfb_ct_entry     (sfb_ct_entry),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),
@@ -172,7 +192,9 @@ module tb_txs;
       .txs_beat_data    (txs_beat_data),
       .txs_ev_flit      (txs_ev_flit),
       .txs_ev_nop       (txs_ev_nop),
-      .txs_ev_replay    (txs_ev_replay)
+      .txs_ev_replay    (txs_ev_replay),
+      .txs_ev_ct_good   (txs_ev_ct_good),
+      .txs_ev_ct_null   (txs_ev_ct_null)
   );
 
   mrt_rply #(
