@@ -65,7 +65,21 @@ module mrt_sfb_chk #(
     input logic [           ENTRY_W-1:0] txs_rd_entry,
     input logic                          sfb_rd_ready,
     input logic                          sfb_rd_valid,
-    input logic [                   1:0] sfb_rd_idx
+    input logic [                   1:0] sfb_rd_idx,
+    input logic [                 511:0] sfb_rd_data,
+    // cut-through stream and the entry held out of its queue
+    input logic                          txs_ct_want,
+    input logic                          txs_ct_good,
+    input logic                          sfb_ct_valid,
+    input logic                          sfb_ct_decided,
+    input logic                          sfb_ct_clean,
+    input logic [           ENTRY_W-1:0] sfb_ct_entry,
+    input logic                          ct_on,
+    input logic [             PTR_W-1:0] ct_ptr,
+    input logic                          ct_hold_s0,
+    input logic                          ct_held,
+    input logic [                   1:0] ct_held_stack,
+    input logic                          front_valid
 );
 
   localparam int RESERVE = 4;
@@ -120,8 +134,9 @@ module mrt_sfb_chk #(
       if (queue_pop) ent_queued[pop_entry] <= 1'b0;
       if (sfb_keep_s0) begin
         ent_occ[sfb_alloc_entry_s0] <= 1'b1;
-        ent_queued[sfb_alloc_entry_s0] <= 1'b1;
+        ent_queued[sfb_alloc_entry_s0] <= !ct_hold_s0;
       end
+      if (front_valid) ent_queued[sfb_ct_entry] <= 1'b1;
     end
   end
 
@@ -198,7 +213,10 @@ module mrt_sfb_chk #(
     if (!rst_n) begin
       ent_doomed <= '0;
     end else begin
-      if (sfb_flush) ent_doomed <= ent_queued;
+      if (sfb_flush) begin
+        ent_doomed <= ent_queued;
+        if (front_valid) ent_doomed[sfb_ct_entry] <= 1'b1;
+      end
       if (queue_pop) ent_doomed[pop_entry] <= 1'b0;
     end
   end
@@ -577,7 +595,10 @@ module mrt_sfb_chk #(
       if (queue_pop && 32'(queue_pop_stack) < NUM_STACKS && stack_order[queue_pop_stack].size() != 0) begin
         void'(stack_order[queue_pop_stack].pop_front());
       end
-      if (sfb_keep_s0 && 32'(lrx_commit_stack) < NUM_STACKS) begin
+      if (front_valid && 32'(ct_held_stack) < NUM_STACKS) begin
+        stack_order[ct_held_stack].push_front(sfb_ct_entry);
+      end
+      if (sfb_keep_s0 && !ct_hold_s0 && 32'(lrx_commit_stack) < NUM_STACKS) begin
         stack_order[lrx_commit_stack].push_back(sfb_alloc_entry_s0);
       end
       if (queue_free_push) ent_free_list[queue_free_entry] <= 1'b1;
@@ -606,6 +627,62 @@ module mrt_sfb_chk #(
   a_free_list_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(ent_free_list) == int'(sfb_free_count))
   else $error("mrt_sfb: free count disagrees with the free entries");
+
+  // Cut-through stream. A stream beat is the receive beat of the cycle
+  // before, with no patch record applied, because its slot is not decided.
+  // A kept flit of the stream stays out of its queue until the copy is
+  // settled, and goes to the head of its queue unless the copy was good.
+  logic [2:0] tag_last;
+
+  always_ff @(posedge clk) tag_last <= rxeb_rd_tag;
+
+  a_ct_stream_raw :
+  assert property (@(posedge clk) disable iff (!rst_n || !rows_primed)
+      sfb_ct_valid |-> !sfb_rd_valid && sfb_rd_data == beat_last && sfb_rd_idx == tag_last[1:0])
+  else $error("mrt_sfb: stream beat %0d is not the receive beat", sfb_rd_idx);
+
+  a_ct_stream_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_ct_valid |-> $past(txs_ct_want))
+  else $error("mrt_sfb: stream beat without a cut-through request");
+
+  a_ct_undecided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_on && !sfb_ct_decided |-> !slot_live(int'(ct_ptr[PTR_W-2:0])) || ct_ptr == land_dec_ptr)
+  else $error("mrt_sfb: stream slot decided without its decision reported");
+
+  a_ct_held_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_held |-> ent_occ[sfb_ct_entry] && !ent_queued[sfb_ct_entry])
+  else $error("mrt_sfb: cut-through entry %0d sits in its queue", sfb_ct_entry);
+
+  a_ct_hold_is_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_hold_s0 |-> ct_on && txs_ct_want && sfb_keep_s0);
+
+  a_ct_front_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_valid |-> ct_held && !txs_ct_good && (!txs_ct_want || sfb_flush))
+  else $error("mrt_sfb: entry %0d pushed at a queue head without a settled copy", sfb_ct_entry);
+
+  a_ct_front_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid |-> !queue_pop);
+
+  a_ct_good_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_ct_good |-> $past(sfb_ct_decided && sfb_ct_clean) && !txs_ct_want)
+  else $error("mrt_sfb: good cut-through copy of a flit not kept clean");
+
+  a_ct_clean_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_ct_clean |-> ct_held || $past(sfb_flush))
+  else $error("mrt_sfb: clean cut-through flit not held out of its queue");
+
+  cp_ct_front :
+  cover property (@(posedge clk) disable iff (!rst_n) front_valid && !sfb_flush);
+
+  cp_ct_front_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) front_valid && sfb_q_valid[ct_held_stack]);
+
+  cp_ct_good :
+  cover property (@(posedge clk) disable iff (!rst_n) txs_ct_good);
 
   // cover points
   cp_sfb_full :
@@ -684,5 +761,18 @@ bind mrt_sfb mrt_sfb_chk #(
     .txs_rd_entry      (txs_rd_entry),
     .sfb_rd_ready      (sfb_rd_ready),
     .sfb_rd_valid      (sfb_rd_valid),
-    .sfb_rd_idx        (sfb_rd_idx)
+    .sfb_rd_idx        (sfb_rd_idx),
+    .sfb_rd_data       (sfb_rd_data),
+    .txs_ct_want       (txs_ct_want),
+    .txs_ct_good       (txs_ct_good),
+    .sfb_ct_valid      (sfb_ct_valid),
+    .sfb_ct_decided    (sfb_ct_decided),
+    .sfb_ct_clean      (sfb_ct_clean),
+    .sfb_ct_entry      (sfb_ct_entry),
+    .ct_on             (sfb_ct_on),
+    .ct_ptr            (u_land.sfb_ct_ptr_q),
+    .ct_hold_s0        (sfb_ct_hold_s0),
+    .ct_held           (sfb_ct_held_q),
+    .ct_held_stack     (sfb_ct_held_stack_q),
+    .front_valid       (sfb_front_valid)
 );

@@ -45,7 +45,25 @@ module mrt_txs_chk #(
     input logic                    txs_src_have,
     input logic                    txs_push_valid,
     input logic [             1:0] txs_push_stack,
-    input logic [            12:0] cfg_skip_interval
+    input logic [            12:0] cfg_skip_interval,
+    // cut-through
+    input logic                    cfg_ct_en,
+    input logic                    trn_nbr_null_ok,
+    input logic [             1:0] ct_state,
+    input logic                    ct_push,
+    input logic                    ct_last,
+    input logic                    ct_pass,
+    input logic [             1:0] ct_stack,
+    input logic                    ct_start_load,
+    input logic [             1:0] out_unit,
+    input logic                    txs_ev_flit,
+    input logic                    txs_ev_ct_good,
+    input logic                    txs_ev_ct_null,
+    input logic [             7:0] fresh_seq,
+    input logic                    drr_take,
+    input logic                    sfb_ct_decided,
+    input logic                    sfb_ct_clean,
+    input logic [           511:0] txs_beat_data
 );
 
   localparam int NS = NUM_STACKS;
@@ -97,7 +115,8 @@ module mrt_txs_chk #(
         if (lrx_cr_valid && int'(lrx_cr_stack) == s && step != 0 && step < 8'd128) begin
           chk_limit[s] <= lrx_cr_count;
         end
-        if (txs_q_pop && int'(txs_q_stack) == s) chk_used[s] <= chk_used[s] + 8'd1;
+        if ((txs_q_pop && int'(txs_q_stack) == s) || (ct_push && int'(ct_stack) == s))
+          chk_used[s] <= chk_used[s] + 8'd1;
       end
     end
   end
@@ -141,11 +160,11 @@ module mrt_txs_chk #(
     end else if (txs_clear) begin
       chk_turn <= '0;
       chk_run  <= '0;
-    end else if (txs_q_pop) begin
-      if (txs_q_stack == chk_turn && chk_run < chk_quantum) begin
+    end else if (txs_q_pop || ct_push) begin
+      if ((ct_push ? ct_stack : txs_q_stack) == chk_turn && chk_run < chk_quantum) begin
         chk_run <= chk_run + 8'd1;
       end else begin
-        chk_turn <= txs_q_stack;
+        chk_turn <= ct_push ? ct_stack : txs_q_stack;
         chk_run  <= 8'd1;
       end
     end
@@ -345,6 +364,111 @@ module mrt_txs_chk #(
   cp_hold_ack_news :
   cover property (@(posedge clk) disable iff (!rst_n) chk_owed && chk_nop_start);
 
+  // cut-through
+  // A flit being cut through is never taken from its queue, and nothing
+  // else is chosen while it streams or is on the wire. A nullified copy
+  // changes no count: no ring push, no credit, no deficit, no FLITS_TX.
+  localparam int CT_IDLE = 0;
+  localparam int CT_SEND = 2;
+  localparam int UNIT_CT = 3;
+  localparam int CRC_BIT = 1952;
+
+  a_ct_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ct_state) != CT_IDLE |-> !txs_q_pop && !drr_take)
+  else $error("mrt_txs: flit chosen from a queue while a cut-through flit is in progress");
+
+  a_ct_push_only_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ct_state) == CT_SEND && txs_push_valid |-> ct_push && txs_push_stack == ct_stack)
+  else $error("mrt_txs: ring push during a cut-through flit other than its own");
+
+  a_ct_null_counts_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_last && !ct_pass |-> !txs_push_valid && !txs_q_pop && !drr_take
+          ##1 !txs_ev_flit && $stable(fresh_seq) && $stable(rply_next_seq))
+  else $error("mrt_txs: nullified cut-through copy changed a transmit count");
+
+  a_ct_good_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_push |-> sfb_ct_decided && sfb_ct_clean && ct_pass)
+  else $error("mrt_txs: cut-through copy sent good without a clean decision");
+
+  a_ct_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 txs_ev_ct_good == $past(ct_push) && txs_ev_ct_null == $past(ct_last && !ct_pass));
+
+  a_ct_start_rules :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_start_load |-> cfg_ct_en && trn_nbr_null_ok && txs_buf_valid_q == 2'b00 && !rply_replay_valid &&
+          !rply_replay_start && !rply_full && int'(ct_stack) < NS &&
+          chk_limit[ct_stack] != chk_used[ct_stack])
+  else $error("mrt_txs: cut-through flit started against the start rules");
+
+  // The copy as it goes to mrt_ftx: a good one carries the CRC of its bytes,
+  // a nullified one the complement.
+  logic [2047:0] ct_flit;
+  logic ct_verdict;
+  logic ct_verdict_set;
+  logic ct_open;
+  logic [31:0] ct_crc;
+  logic ct_beat_taken;
+
+  function automatic logic [31:0] crc32_bytes(input logic [2047:0] flit);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < 244; b++) begin
+      crc ^= {24'h0, flit[8*b+:8]};
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  assign ct_beat_taken = ftx_beat_ready && txs_beat_kind == 2'd1 && int'(out_unit) == UNIT_CT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_open <= 1'b0;
+      ct_verdict <= 1'b0;
+      ct_verdict_set <= 1'b0;
+    end else begin
+      if (ct_last) begin
+        ct_verdict <= ct_pass;
+        ct_verdict_set <= 1'b1;
+      end
+      if (ct_beat_taken) begin
+        ct_flit[512*txs_beat_idx+:512] <= txs_beat_data;
+        if (txs_beat_idx == 2'd0) ct_open <= 1'b1;
+        if (txs_beat_idx == 2'd3) begin
+          ct_open <= 1'b0;
+          ct_verdict_set <= 1'b0;
+        end
+      end
+      if (!txs_enable) begin
+        ct_open <= 1'b0;
+        ct_verdict_set <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [2047:0] whole;
+    whole = ct_flit;
+    whole[1536+:512] = txs_beat_data;
+    ct_crc = crc32_bytes(whole);
+  end
+
+  a_ct_crc_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_beat_taken && txs_beat_idx == 2'd3 && ct_open |-> ct_verdict_set &&
+          txs_beat_data[CRC_BIT-1536+:32] == (ct_verdict ? ct_crc : ~ct_crc))
+  else $error("mrt_txs: cut-through CRC field %h, the bytes sent give %h (%s)",
+      txs_beat_data[CRC_BIT-1536+:32], ct_crc, ct_verdict ? "good" : "nullified");
+
+  cp_ct_good :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_push);
+
+  cp_ct_null :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_last && !ct_pass);
+
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
@@ -453,5 +577,22 @@ bind mrt_txs mrt_txs_chk #(
     .txs_src_have     (txs_buf_have_q[{txs_head_q, txs_load_idx}]),
     .txs_push_valid   (txs_push_valid),
     .txs_push_stack   (txs_push_stack),
-    .cfg_skip_interval(cfg_skip_interval)
+    .cfg_skip_interval(cfg_skip_interval),
+    .cfg_ct_en        (cfg_ct_en),
+    .trn_nbr_null_ok  (trn_nbr_null_ok),
+    .ct_state         (txs_ct_state_q),
+    .ct_push          (txs_ct_push),
+    .ct_last          (txs_ct_last),
+    .ct_pass          (txs_ct_pass),
+    .ct_stack         (txs_ct_stack),
+    .ct_start_load    (txs_ct_start_load),
+    .out_unit         (txs_out_unit_q),
+    .txs_ev_flit      (txs_ev_flit),
+    .txs_ev_ct_good   (txs_ev_ct_good),
+    .txs_ev_ct_null   (txs_ev_ct_null),
+    .fresh_seq        (txs_fresh_seq_q),
+    .drr_take         (txs_take),
+    .sfb_ct_decided   (sfb_ct_decided),
+    .sfb_ct_clean     (sfb_ct_clean),
+    .txs_beat_data    (txs_beat_data)
 );
