@@ -222,21 +222,27 @@ module mrt_txs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_pick_wait <= 3)
   else $error("mrt_txs: round robin choice waited %0d cycles for a read", chk_pick_wait);
 
-  // payload sequence numbers on the way to mrt_ftx: in order within a pass,
-  // and a replay pass starts at the replay head
+  // Payload sequence numbers on the way to mrt_ftx: in order within a pass,
+  // and a replay pass starts at the replay head. A cut-through copy counts
+  // only once its last beat passed it.
   logic [7:0] chk_last_seq;
+  logic [7:0] chk_ct_seq;
   logic chk_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_last_seq <= 8'hFF;
+      chk_ct_seq <= 8'h00;
       chk_enable_q <= 1'b0;
     end else begin
       chk_enable_q <= txs_enable;
+      if (chk_payload_taken && out_unit == 2'd3) chk_ct_seq <= txs_beat_seq;
       if (rply_replay_start || (txs_enable && !chk_enable_q)) begin
         chk_last_seq <= (rply_replay_valid ? rply_replay_seq : rply_next_seq) - 8'd1;
-      end else if (chk_payload_taken) begin
+      end else if (chk_payload_taken && out_unit != 2'd3) begin
         chk_last_seq <= txs_beat_seq;
+      end else if (ct_push) begin
+        chk_last_seq <= chk_ct_seq;
       end
     end
   end
@@ -267,10 +273,11 @@ module mrt_txs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_wait <= REPLAY_BOUND)
   else $error("mrt_txs: replayed flit not offered within the bound");
 
-  // every flit beat comes from a present buffer beat or the beat landing now
+  // Every flit beat comes from a present buffer beat or the beat landing now.
+  // A cut-through copy sends zeros for a beat that missed its time instead.
   a_beat_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txs_load_next && !txs_src_nop |-> txs_src_landing || txs_src_have)
+      txs_load_next && !txs_src_nop && out_unit != 2'd3 |-> txs_src_landing || txs_src_have)
   else $error("mrt_txs: flit beat loaded before it arrived");
 
   // A chosen flit keeps its slot while it waits for the read phase or its

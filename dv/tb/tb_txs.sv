@@ -47,6 +47,9 @@ module tb_txs;
   int worst_rounds = 3;
   int hold_lead = 0;
   int hold_drop_pct = 0;
+  bit ct_mode = 0;
+  int ct_bad_pct = 0;
+  int ct_min = 20;
 
   // clock and reset
   logic clk;
@@ -533,6 +536,28 @@ module tb_txs;
           fail("more flits unacknowledged than allowed");
         end
       end
+    end else if (txs_push_valid && ct_mode) begin
+      int entry;
+      entry = int'(txs_push_entry);
+      if (entry != held_entry) fail($sformatf("ring push of entry %0d, the cut-through flit holds %0d",
+                                              entry, held_entry));
+      if (int'(txs_push_stack) != held_stack_ct) fail("cut-through push with another stack");
+      entry_state[entry] = ST_RING;
+      ring_order.push_back(entry);
+      if (rply_next_seq != tb_next) fail("cut-through push sequence number");
+      seq_flit[tb_next]  = flit_mem[entry];
+      seq_stack[tb_next] = held_stack_ct;
+      if (cr_used[held_stack_ct] >= cr_limit[held_stack_ct]) begin
+        fail($sformatf("cut-through flit of stack %0d sent without credit", held_stack_ct));
+      end
+      cr_used[held_stack_ct]++;
+      tb_next = tb_next + 1;
+      pushes++;
+      ct_pushes++;
+      // a good copy counts when its last beat is loaded, like FLITS_TX
+      slots_payload++;
+      slots_first++;
+      wire_next = wire_next + 1;
     end else if (txs_push_valid) begin
       fail("push without pop");
     end
@@ -604,6 +629,7 @@ module tb_txs;
         rd_beat[(cyc+2+k)%8] = source[BEAT_W*k+:BEAT_W];
       end
     end
+    sfb_ct_valid <= 1'b0;
     if (rd_at[(cyc+1)%8] == cyc + 1) begin
       sfb_rd_valid <= 1'b1;
       sfb_rd_idx   <= 2'(rd_idx[(cyc+1)%8]);
@@ -614,7 +640,9 @@ module tb_txs;
     sfb_rd_ready  <= ((cyc + 1) % 2 == rd_phase) && (cyc + 1 - last_accept >= 4);
 
     // commits from upstream
-    if (hold_due != 0) begin
+    if (ct_mode) begin
+      step_landing(rd_at[(cyc+1)%8] == cyc + 1);
+    end else if (hold_due != 0) begin
       if (cyc >= hold_due || flushed_hold()) begin
         lrx_hold_valid <= 1'b0;
         hold_due = 0;
@@ -655,6 +683,149 @@ module tb_txs;
       sfb_q_valid[s] <= stack_q[s].size() > 0;
       sfb_q_head[EW*s+:EW] <= (stack_q[s].size() > 0) ? EW'(stack_q[s][0]) : '0;
       if (stack_q[s].size() > 0 && shown_at[stack_q[s][0]] < 0) shown_at[stack_q[s][0]] = cyc + 1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // cut-through: a flit landing beat by beat, the stream to the read port,
+  // the decision, and the kept entry held out of its queue until the txs
+  // settles its copy
+  // ---------------------------------------------------------------------
+  localparam int LAND_CLEAN = 0;
+  localparam int LAND_FIXED = 1;
+  localparam int LAND_FAILED = 2;
+  localparam int LAND_LOST = 3;
+
+  bit land_on = 0;
+  bit land_stream = 0;
+  int land_t0 = 0;
+  int land_step = 1;
+  int land_dec_at = 0;
+  int land_kind = 0;
+  int land_lost = 0;
+  int land_stack = 0;
+  logic [FLIT_W-1:0] land_flit;
+  logic [FLIT_W-1:0] land_wire;
+  int held_entry = -1;
+  int held_stack_ct = 0;
+  int stream_t0 = 0;
+  int ct_streams = 0;
+  int ct_pushes = 0;
+  int ct_fronts = 0;
+  int ct_wire_good = 0;
+  int ct_wire_null = 0;
+  int ct_ev_good = 0;
+  int ct_ev_null = 0;
+  int ct_lat_best = 1000;
+  int ct_lat_worst = 0;
+  int ct_kind_null[4];
+  bit ct_on_wire = 0;
+  int ct_wire_kind = 0;
+
+  task automatic step_landing(input bit read_beat_next);
+    int entry;
+    int k;
+
+    // the stream ends when the txs no longer wants it
+    if (land_stream && !txs_ct_want) begin
+      land_stream = 0;
+      sfb_ct_decided <= 1'b0;
+      sfb_ct_clean <= 1'b0;
+      if (held_entry >= 0) begin
+        if (!txs_ct_good) begin
+          stack_q[held_stack_ct].push_front(held_entry);
+          ct_fronts++;
+        end else if (entry_state[held_entry] != ST_RING) begin
+          fail("good cut-through copy not on the ring");
+        end
+        held_entry = -1;
+      end
+    end else if (txs_ct_good) begin
+      fail("good cut-through copy while the stream goes on");
+    end
+
+    // a new flit starts landing
+    if (!land_on && !land_stream && !produce_stop && !flushed_hold() && chance(load_pct) &&
+        free_list.size() > 0) begin
+      logic [1:0] stack;
+      stack = 2'(below(NS));
+      if (stack_q[stack].size() < SFB_DEPTH / NS - 2) begin
+        land_on = 1;
+        land_t0 = cyc + 1;
+        land_step = (lanes == 8) ? 2 : 1;
+        land_stack = int'(stack);
+        land_flit = make_flit(8'(stack), 24'(next_id[stack]));
+        land_wire = land_flit;
+        land_kind = chance(ct_bad_pct) ? 1 + below(3) : LAND_CLEAN;
+        land_lost = 1 + below(3);
+        if (land_kind == LAND_FIXED) begin
+          int position;
+          logic [7:0] value;
+          position = 4 + below(240);
+          value = 8'(1 + below(255));
+          land_wire[8*position+:8] = land_wire[8*position+:8] ^ value;
+        end
+        land_dec_at = land_t0 + 3 * land_step + ((land_kind == LAND_FIXED) ? 11 : 2);
+      end
+    end
+
+    if (land_on) begin
+      // beat k lands in cycle t0 + k * step and is on the read port a cycle later
+      if (cyc >= land_t0 && (cyc - land_t0) % land_step == 0 && (cyc - land_t0) / land_step < 4) begin
+        k = (cyc - land_t0) / land_step;
+        if (k == 0 && txs_ct_want && !read_beat_next) begin
+          land_stream = 1;
+          stream_t0 = cyc;
+          ct_streams++;
+        end
+        if (land_stream && txs_ct_want && !read_beat_next &&
+            !(land_kind == LAND_LOST && k == land_lost)) begin
+          sfb_ct_valid <= 1'b1;
+          sfb_rd_idx   <= 2'(k);
+          sfb_rd_data  <= land_wire[BEAT_W*k+:BEAT_W];
+        end
+      end
+      // the far receiver holds from the cycle after beat 0 is seen until the decision
+      lrx_hold_valid <= (cyc + 1 >= land_t0 + 2) && (cyc + 1 <= land_dec_at);
+      lrx_hold_stack <= 2'(land_stack);
+
+      if (cyc == land_dec_at) begin
+        bit kept;
+        bit held_out;
+        kept = 0;
+        held_out = 0;
+        entry = 0;
+        if (land_kind != LAND_FAILED && free_list.size() > 0 && !flushed_hold()) begin
+          copy_item_t item;
+          kept = 1;
+          entry = free_list.pop_front();
+          flit_mem[entry] = land_flit;
+          next_id[land_stack]++;
+          produced[land_stack]++;
+          entry_state[entry] = ST_QUEUED;
+          shown_at[entry] = -1;
+          item.due = cyc + 3 + below(copy_lag);
+          if (item.due < last_copy + 4) item.due = last_copy + 4;
+          item.entry = entry;
+          item.flit = flit_mem[entry];
+          copy_q.push_back(item);
+          copy_due[entry] = item.due;
+          last_copy = item.due;
+          held_out = land_stream && txs_ct_want;
+          if (held_out) begin
+            held_entry = entry;
+            held_stack_ct = land_stack;
+          end else begin
+            stack_q[land_stack].push_back(entry);
+          end
+        end
+        sfb_ct_decided <= land_stream && txs_ct_want;
+        sfb_ct_clean <= held_out && (land_kind != LAND_FIXED);
+        sfb_ct_entry <= EW'(entry);
+        land_on = 0;
+      end
+    end else begin
+      lrx_hold_valid <= 1'b0;
     end
   endtask
 
@@ -754,9 +925,19 @@ module tb_txs;
           logic [31:0] hdr;
           hdr = txs_beat_data[31:0];
           note_unit(hdr[1:0] == 2'd1);
+          ct_on_wire = 0;
           if (hdr[1:0] == 2'd0) begin
             slots_nop++;
             check_header(hdr, 1'b1);
+          end else if (hdr[1:0] == 2'd1 && u_txs.txs_out_unit_q == 2'd3) begin
+            // a cut-through copy counts once its last beat has settled it
+            check_header(hdr, 1'b0);
+            if (hdr[11:4] != wire_next) fail("cut-through copy without the next sequence number");
+            if (hdr[3:2] != 2'(land_stack)) fail("cut-through copy with another stack");
+            ct_on_wire = 1;
+            ct_wire_kind = land_kind;
+            if (cyc - stream_t0 < ct_lat_best) ct_lat_best = cyc - stream_t0;
+            if (cyc - stream_t0 > ct_lat_worst) ct_lat_worst = cyc - stream_t0;
           end else if (hdr[1:0] == 2'd1) begin
             logic [7:0] d;
             slots_payload++;
@@ -791,7 +972,21 @@ module tb_txs;
             end
           end
         end
-        if (txs_beat_idx == 3) begin
+        if (txs_beat_idx == 3 && ct_on_wire) begin
+          logic [31:0] crc;
+          ct_on_wire = 0;
+          crc = crc32_flit(asm_flit);
+          if (asm_flit[CRC_BIT+:32] == crc) begin
+            ct_wire_good++;
+            last_payload = cyc;
+            check_flit(asm_flit);
+          end else if (asm_flit[CRC_BIT+:32] == ~crc) begin
+            ct_wire_null++;
+            ct_kind_null[ct_wire_kind]++;
+          end else begin
+            fail("cut-through copy with a CRC field that is neither good nor nullified");
+          end
+        end else if (txs_beat_idx == 3) begin
           check_flit(asm_flit);
         end
       end
@@ -1298,6 +1493,7 @@ module tb_txs;
       ftx_beat_ready <= 1'b0;
       data_mode = 0;
       exp_idx   = 0;
+      ct_on_wire = 0;
       wire_q.delete();
       ret_q.delete();
       replay_wait = 0;
@@ -1427,6 +1623,8 @@ module tb_txs;
     if (txs_ev_flit || txs_ev_replay) ev_payload++;
     if (txs_ev_nop) ev_nop++;
     if (txs_ev_flit) ev_first++;
+    if (txs_ev_ct_good) ct_ev_good++;
+    if (txs_ev_ct_null) ct_ev_null++;
     slots_first_before = slots_first;
     // events follow the first beat by one cycle
     slots_payload_before = slots_payload;
@@ -1485,6 +1683,13 @@ module tb_txs;
     void'($value$plusargs("worst_rounds=%d", worst_rounds));
     void'($value$plusargs("hold_lead=%d", hold_lead));
     void'($value$plusargs("hold_drop_pct=%d", hold_drop_pct));
+    void'($value$plusargs("ct=%d", ct_mode));
+    void'($value$plusargs("ct_bad_pct=%d", ct_bad_pct));
+    void'($value$plusargs("ct_min=%d", ct_min));
+    cfg_ct_en = ct_mode;
+    trn_nbr_null_ok = ct_mode;
+    sfb_ct_first = 1'b1;
+    for (int kind = 0; kind < 4; kind++) ct_kind_null[kind] = 0;
     rng_state = seed * 32'h9E37_79B9 + 32'h1234_5678;
     cfg_skip_interval = skip_interval;
     cfg_drr_quantum = (NS * 8)'(quantum);
@@ -1554,7 +1759,8 @@ module tb_txs;
       if (stack_q[s].size() != 0) return 1'b0;
       if (delivered[s] != produced[s]) return 1'b0;
     end
-    return (down == 0) && rply_empty && (tb_oldest == tb_next);
+    return (down == 0) && rply_empty && (tb_oldest == tb_next) && !land_on && !land_stream &&
+        held_entry < 0;
   endfunction
 
   // a quantum of 0 acts as 1
@@ -1625,6 +1831,24 @@ module tb_txs;
                held_best, held_worst);
       if (held_count < 20) fail("too few latency samples under a hold");
       if (held_worst > held_limit) fail($sformatf("latency under a hold over %0d cycles", held_limit));
+    end
+    if (ct_mode) begin
+      $display("cut-through: %0d streams, %0d copies good, %0d nullified (%0d corrected, %0d failed, %0d with a lost beat), %0d queued at the head",
+               ct_streams, ct_wire_good, ct_wire_null, ct_kind_null[LAND_FIXED],
+               ct_kind_null[LAND_FAILED], ct_kind_null[LAND_LOST], ct_fronts);
+      $display("cut-through: beat 0 taken %0d to %0d cycles after beat 0 landed", ct_lat_best,
+               ct_lat_worst);
+      if (ct_wire_good > ct_pushes || ct_ev_good != ct_pushes)
+        fail($sformatf("%0d good copies on the wire, %0d ring pushes, %0d CT_GOOD events",
+                       ct_wire_good, ct_pushes, ct_ev_good));
+      if (ct_ev_null != ct_wire_null)
+        fail($sformatf("%0d nullified copies on the wire, %0d CT_NULL events", ct_wire_null,
+                       ct_ev_null));
+      if (ct_wire_good < ct_min) fail("too few good cut-through copies");
+      if (ct_bad_pct > 0 && ct_min > 0 && (ct_kind_null[LAND_FIXED] == 0 ||
+                                           ct_kind_null[LAND_FAILED] == 0 ||
+                                           ct_kind_null[LAND_LOST] == 0))
+        fail("a kind of bad flit was never cut through");
     end
     if (drr_check) begin
       int quantum_sum;
