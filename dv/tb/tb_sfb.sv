@@ -48,6 +48,10 @@ module tb_sfb;
   int flush_at = 0;
   int flush_live = 0;
   int clear_at = 0;
+  int ct_pct = 0;
+  int ct_good_pct = 70;
+  int ct_quit_pct = 3;
+  int ct_hold = 6;
   longint cycle_limit = 400_000;
 
   longint unsigned rng_state;
@@ -95,6 +99,10 @@ module tb_sfb;
     void'($value$plusargs("flush_live=%d", flush_live));
     void'($value$plusargs("clear_at=%d", clear_at));
     void'($value$plusargs("cycles=%d", cycle_limit));
+    void'($value$plusargs("ct=%d", ct_pct));
+    void'($value$plusargs("ct_good=%d", ct_good_pct));
+    void'($value$plusargs("ct_quit=%d", ct_quit_pct));
+    void'($value$plusargs("ct_hold=%d", ct_hold));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'd0, seed};
     cap_sum   = 0;
     for (int s = 0; s < NUM_STACKS; s++) begin
@@ -175,7 +183,9 @@ module tb_sfb;
   logic                          txs_ct_want = 1'b0;
   logic                          txs_ct_good = 1'b0;
   logic                          sfb_ct_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // mrt_txs reads it, the checker covers it here
   logic                          sfb_ct_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          sfb_ct_decided;
   logic                          sfb_ct_clean;
   logic [           ENTRY_W-1:0] sfb_ct_entry;
@@ -258,6 +268,7 @@ module tb_sfb;
   logic [FLIT_W-1:0] replay_data[$];
 
   // lrx: decisions in closing-beat order
+  int dec_serial[$];
   longint dec_due[$];
   bit dec_keep[$];
   int dec_stack[$];
@@ -314,6 +325,32 @@ module tb_sfb;
   bit free_sched[SFB_DEPTH];
   longint free_due[SFB_DEPTH];
   int freed_total = 0;
+
+  // txs cut-through: the flit streamed to the read port, its decision, and
+  // the kept entry held out of its queue until the copy is settled
+  bit ct_stream = 0;
+  bit ct_open = 0;
+  bit ct_broken = 0;
+  int ct_next_idx = 0;
+  int ct_serial = 0;
+  int ct_stack = 0;
+  int ct_wire_stack = 0;
+  logic [FLIT_W-1:0] ct_data;
+  bit ct_decided = 0;
+  bit ct_held = 0;
+  int ct_held_kept = 0;
+  longint ct_end_at = 0;
+  bit ct_expect = 0;
+  int ct_expect_idx = 0;
+  logic [BEAT_W-1:0] ct_expect_data;
+  bit ct_check = 0;
+  bit ct_check_clean = 0;
+  bit ct_release = 0;
+  int ct_streams = 0;
+  int ct_goods = 0;
+  int ct_fronts = 0;
+  int ct_flush_fronts = 0;
+  int ct_beats = 0;
 
   // credits seen at the outputs
   int granted[NUM_STACKS];
@@ -374,7 +411,7 @@ module tb_sfb;
   // idle when nothing but the stalled stack holds entries
   function automatic bit traffic_idle();
     if (!decisions_idle() || replay_stack.size() != 0 || early_pending || rd_queue.size() != 0 ||
-        acc_entry.size() != 0)
+        acc_entry.size() != 0 || ct_held)
       return 0;
     for (int s = 0; s < NUM_STACKS; s++) begin
       if (exp_q[s].size() != 0 && !(stall_on && s == stall)) return 0;
@@ -470,6 +507,27 @@ module tb_sfb;
       end
     end
 
+    // stream beats: the receive beat of the cycle before, unless a read held the port
+    if (sfb_ct_valid) begin
+      if (sfb_rd_valid) fail("stream beat and read beat in one cycle");
+      if (!ct_expect) begin
+        fail("stream beat not expected");
+      end else if (int'(sfb_rd_idx) != ct_expect_idx || sfb_rd_data !== ct_expect_data) begin
+        fail($sformatf("stream beat %0d is not the receive beat %0d", sfb_rd_idx, ct_expect_idx));
+      end
+      ct_beats++;
+    end else if (ct_expect) begin
+      fail($sformatf("stream beat %0d missing", ct_expect_idx));
+    end
+    ct_expect = 0;
+    if (ct_check) begin
+      if (!sfb_ct_decided || sfb_ct_clean != ct_check_clean) begin
+        fail($sformatf("stream decision %0d clean %0d, expected 1 and %0d", sfb_ct_decided,
+                       sfb_ct_clean, ct_check_clean));
+      end
+      ct_check = 0;
+    end
+
     // commit_done, one per kept flit, in bounded time
     if (sfb_commit_done) begin
       if (done_times.size() == 0) fail("commit_done without a kept flit");
@@ -561,10 +619,13 @@ module tb_sfb;
     rxeb_rd_data = {16{rand32()}};
     if (flushing) flush_end();
     for (int q = 0; q < NUM_STACKS; q++) q_len_start[q] = exp_q[q].size();
+    step_ct();
 
     // txs pops: an early take first, otherwise a random stack
     popped = 0;
-    if (early_pending && cycle == early_take_at) begin
+    if (early_pending && cycle == early_take_at && (txs_ct_want || ct_release)) begin
+      early_take_at++;
+    end else if (early_pending && cycle == early_take_at) begin
       s = early_stack;
       if (!sfb_q_valid[s] || exp_q[s].size() == 0) fail("early take finds its queue empty");
       else begin
@@ -574,7 +635,7 @@ module tb_sfb;
       end
       early_pending = 0;
     end
-    if (!popped && !pops_paused && chance(pop_pct)) begin
+    if (!popped && !pops_paused && !txs_ct_want && !ct_release && chance(pop_pct)) begin
       int pick;
       pick = rand_range(NUM_STACKS - 1);
       for (int k = 0; k < NUM_STACKS && !popped; k++) begin
@@ -636,7 +697,25 @@ module tb_sfb;
         lrx_commit_fix_hdr = dec_data[0][31:0];
         fixes_sent++;
       end
-      if (dec_keep[0]) begin
+      if (ct_stream && txs_ct_want && dec_serial[0] == ct_serial) begin
+        ct_decided = 1;
+        ct_end_at = cycle + 2 + longint'(rand_range(ct_hold));
+        ct_check = 1;
+        ct_check_clean = dec_keep[0] && !dec_fix[0] && !ct_broken &&
+            ct_wire_stack == dec_stack[0];
+      end
+      if (dec_keep[0] && ct_stream && txs_ct_want && dec_serial[0] == ct_serial) begin
+        s = dec_stack[0];
+        if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
+        ct_held = 1;
+        ct_held_kept = kept_total;
+        kept_decided[kept_total] = cycle;
+        kept_ls1[kept_total] = 0;
+        kept_since[s]++;
+        kept_total++;
+        occ_tb[s]++;
+        done_times.push_back(cycle);
+      end else if (dec_keep[0]) begin
         s = dec_stack[0];
         if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
         // A flit that finds its queue empty is taken at once or within a few
@@ -659,6 +738,7 @@ module tb_sfb;
         done_times.push_back(cycle);
       end
       void'(dec_due.pop_front());
+      void'(dec_serial.pop_front());
       void'(dec_keep.pop_front());
       void'(dec_stack.pop_front());
       void'(dec_data.pop_front());
@@ -753,12 +833,14 @@ module tb_sfb;
     rxeb_rd_valid = 1'b1;
     rxeb_rd_tag   = {1'b0, 2'(tx_beat)};
     rxeb_rd_data  = tx_wire[tx_beat*BEAT_W+:BEAT_W];
+    stream_beat();
     if (tx_beat == 3) begin
       tx_busy = 0;
       lag = tx_late ? DECIDE_DELAY + SHADOW : DECIDE_DELAY;
       due = cycle + longint'(lag);
       if (dec_due.size() != 0 && due <= dec_due[$]) due = dec_due[$] + 1;
       dec_due.push_back(due);
+      dec_serial.push_back(serial);
       dec_keep.push_back(tx_keep);
       dec_stack.push_back(tx_stack);
       dec_data.push_back(tx_data);
@@ -767,6 +849,95 @@ module tb_sfb;
       dec_fix_values.push_back(tx_fix_values);
     end else begin
       tx_beat++;
+    end
+  endtask
+
+  // A read accepted in cycle a puts its beats on the port in a + 2 to a + 5,
+  // so a stream beat landing in a + 1 to a + 4 is lost.
+  function automatic bit port_busy();
+    foreach (acc_cycle[k]) if (acc_cycle[k] < cycle && acc_cycle[k] + 4 >= cycle) return 1;
+    return 0;
+  endfunction
+
+  task automatic stream_beat();
+    if (!txs_ct_want) return;
+    if (tx_beat == 0 && !ct_stream && !ct_held) begin
+      if (port_busy()) return;
+      ct_stream = 1;
+      ct_open = 1;
+      ct_broken = 0;
+      ct_next_idx = 1;
+      ct_serial = serial;
+      ct_stack = tx_stack;
+      ct_wire_stack = int'(rxeb_rd_data[3:2]);
+      ct_data = tx_data;
+      ct_decided = 0;
+      ct_streams++;
+      ct_expect = 1;
+      ct_expect_idx = 0;
+      ct_expect_data = rxeb_rd_data;
+    end else if (ct_stream && ct_open) begin
+      if (tx_beat == ct_next_idx) begin
+        ct_next_idx++;
+        ct_open = tx_beat != 3;
+        if (!port_busy()) begin
+          ct_expect = 1;
+          ct_expect_idx = tx_beat;
+          ct_expect_data = rxeb_rd_data;
+        end
+      end else begin
+        ct_open = 0;
+        ct_broken = 1;
+      end
+    end
+  endtask
+
+  // txs side of a cut-through: arm now and then, give the stream up now and
+  // then, and settle a decided one a few cycles later, good only if clean.
+  task automatic step_ct();
+    bit stop;
+    txs_ct_good = 1'b0;
+    ct_release = 0;
+    if (txs_ct_want) begin
+      stop = flushing;
+      if (ct_decided) stop = stop || cycle >= ct_end_at;
+      else if (ct_stream) stop = stop || chance(ct_quit_pct);
+      else stop = stop || chance(10);
+      if (stop) begin
+        txs_ct_want = 1'b0;
+        ct_release = 1;
+        if (ct_held) begin
+          int e;
+          e = int'(sfb_ct_entry);
+          if (sfb_ct_clean && chance(ct_good_pct)) begin
+            // the copy went out good: the entry is on the ring, read once and freed
+            txs_ct_good = 1'b1;
+            if (held[e]) fail($sformatf("cut-through entry %0d already held", e));
+            held[e] = 1;
+            held_stack[e] = ct_stack;
+            entry_data[e] = ct_data;
+            entry_kept[e] = ct_held_kept;
+            free_sched[e] = 0;
+            replayed[e] = 1;
+            replay_sched[e] = 0;
+            rd_pending[e] = 1;
+            rd_queue.push_back(e);
+            rd_replay.push_back(1);
+            popped_total++;
+            ct_goods++;
+          end else begin
+            exp_q[ct_stack].push_front(ct_data);
+            exp_kept[ct_stack].push_front(ct_held_kept);
+            ct_fronts++;
+          end
+          ct_held = 0;
+        end
+        ct_stream = 0;
+        ct_open = 0;
+        ct_decided = 0;
+      end
+    end else if (ct_pct > 0 && !flushing && chance(ct_pct)) begin
+      txs_ct_want = 1'b1;
     end
   endtask
 
@@ -800,6 +971,8 @@ module tb_sfb;
         end
       end
       if (tx_keep) begin
+        // the stack field of the header, which a cut-through copy starts under
+        tx_data[3:2] = 2'(tx_stack);
         used[tx_stack] = (used[tx_stack] + 1) & 255;
         payload_sent++;
         if (chance(bad_pct)) begin
@@ -853,7 +1026,9 @@ module tb_sfb;
     bit start;
     if (flush_at > 0 && !flush_done && kept_total >= flush_at) begin
       if (flush_live == 0) pause = 1;
-      if (flush_live != 0) start = !lrx_commit_valid && !txs_q_pop && !early_pending;
+      // with cut-through on, a live flush waits for an entry held out of its queue
+      if (flush_live != 0)
+        start = !lrx_commit_valid && !txs_q_pop && !early_pending && (ct_pct == 0 || ct_held);
       else start = decisions_idle() && !early_pending;
       if (!flushing && start) begin
         flushing = 1;
@@ -862,6 +1037,13 @@ module tb_sfb;
         drop_expect = 0;
         dropped_count = 0;
         late_kept = 0;
+        // a held entry joins its queue at the head and is dropped with it
+        if (ct_held) begin
+          exp_q[ct_stack].push_front(ct_data);
+          exp_kept[ct_stack].push_front(ct_held_kept);
+          ct_held = 0;
+          ct_flush_fronts++;
+        end
         for (int s = 0; s < NUM_STACKS; s++) begin
           doomed[s] = exp_q[s].size();
           drop_expect += doomed[s];
@@ -943,7 +1125,13 @@ module tb_sfb;
     if (outstanding != RESERVE * NUM_STACKS + ((cap_sum < POOL) ? cap_sum : POOL)) begin
       fail($sformatf("%0d credits outstanding when idle", outstanding));
     end
-    if (!sfb_empty) fail("sfb_empty low when idle");
+    if (!sfb_empty && !txs_ct_want) fail("sfb_empty low when idle");
+    if (ct_pct > 0) begin
+      $display("cut-through: %0d streams, %0d beats, %0d good, %0d back at the queue head, %0d dropped at a flush",
+               ct_streams, ct_beats, ct_goods, ct_fronts, ct_flush_fronts);
+      if (ct_goods == 0 || ct_fronts == 0) fail("no cut-through copy went good, or none went back");
+      if (flush_at > 0 && ct_flush_fronts == 0) fail("no held entry met the flush");
+    end
     if (done_times.size() != 0) fail("kept flits without commit_done");
     if (popped_total != freed_total) fail("popped and freed entries differ");
     if (flush_at > 0 && !flush_done) fail("flush never ran");
