@@ -1138,27 +1138,101 @@ We never derive the nullified CRC from the received CRC field. The incoming
 flit may be nullified itself, and the complement of its field with the
 header delta on top is then a valid CRC for bytes the retimer dropped
 (design review CT-1). ``mrt_txs`` therefore runs its own CRC over the beats
-it hands to ``mrt_ftx``, zero-filled beats included. Beat 3 holds both the
-last 52 CRC bytes and the field itself, so its CRC terms must be ready a
-stage ahead of the field. That is the stage the start rule lines the last
-beat up against.
+it hands to ``mrt_ftx``, zero-filled beats included.
 
-A kept flit that is being cut through must not be picked again from its
-stack queue (CT-2). ``mrt_sfb`` keeps its entry out of the queue from the
-commit. When the copy is settled good, ``mrt_txs`` pushes the entry on the
-replay ring as if it had popped it, and when it is nullified the entry goes
-to the head of its queue, ahead of anything of its stack committed since.
+Stream
+~~~~~~
 
-The beats come straight from the landing rows through the read port, one per
-beat time, while no other read holds the port. The slot is not decided yet,
-and the patch record in place is the previous flit's, so the select must
-apply none (CT-3). A beat that misses its time goes out as zeros, and the
-copy is then nullified anyway, so the transmitter never waits on the receive
-side.
+``mrt_txs`` raises ``txs_ct_want`` while the mode is on, the neighbor sent
+NULL_OK, both flit buffers are empty and nothing else could use the slot (no
+replay, no round robin candidate, ring not full). The next beat 0 that lands
+in ``mrt_sfb`` then starts a stream, provided no read beat holds the read
+port in the next cycle. Every beat of that flit goes to the read port in the
+cycle after it lands, with ``sfb_ct_valid`` in place of ``sfb_rd_valid``.
+The beat comes from ``rxeb_rd_data`` itself and not from the landing rows, so
+the stream never passes through the patch select and no record is applied
+to a slot that is not decided (CT-3). A read beat always wins the port, and
+the stream beat of that cycle is lost. A beat out of order, a skip beat or an
+early closing beat inside the flit marks the stream broken, because its slot
+may then hold beats of two flits.
 
-The transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
-built yet (known issues). The transmit pipeline model already has the
-tentative flit, see the models document.
+``mrt_txs`` writes the stream into its head buffer, each beat once, and
+reduces every beat to a 32-bit CRC term as it arrives. From the cycle after
+beat 0 it checks the start rules each cycle against the header in the buffer:
+a payload flit, a downstream credit for its stack and no queued flit that the
+round robin could take. Until the decision, the far receiver's hold must name
+the same stack and ``sfb_ct_first`` must say that no earlier flit is
+undecided. After it, ``sfb_ct_clean`` must be set. When a rule fails we drop
+``txs_ct_want`` and the flit goes store-and-forward.
+
+Start and last beat
+~~~~~~~~~~~~~~~~~~~
+
+The beat register may load beat 0 of the streamed flit two cycles after the
+stream's beat 0 reached ``mrt_txs``, or three at 8 lanes when ``mrt_ftx``
+would take it in the very next cycle. Since the receive side delivers the
+beats of a flit back to back (every other cycle at 8 lanes) and the transmit
+side takes them at the same rate, every beat is then in the buffer a cycle
+before it is loaded, and the decision of a clean flit, registered in
+``mrt_sfb`` one cycle after the commit, is there when beat 3 is loaded. For
+example, at 16 lanes with beat 0 landing in cycle 0, the stream beat is in
+``mrt_txs`` in cycle 1, beat 0 is loaded in cycle 3 and taken in 4, beat 3
+lands in 3 and is decided in 5, and beat 3 is loaded in 6 with the verdict
+of cycle 5. The header takes the next sequence number without a ring push.
+
+While a streamed flit waits or is on the wire no round robin choice is made,
+and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
+registered every cycle. In the cycle beat 3 is loaded the flit passes when it
+was decided kept, not corrected and under its starting stack, every beat was
+in the buffer in time, and no NAK, replay timeout or replay start came since
+beat 0 was taken. A passing flit keeps the received CRC field with the
+header delta, is pushed on the ring with the entry from ``sfb_ct_entry``,
+spends a credit and the round robin turn as a take of its stack would, and
+counts in FLITS_TX. Any other flit gets the complement of our CRC, with the
+header delta that moves it from the received header to the header sent, and
+changes no count. ``txs_ev_ct_good`` or ``txs_ev_ct_null`` pulses one cycle
+later. A hop that stops in the middle of a copy cuts it off without an event,
+as it cuts off any flit.
+
+Held entry
+~~~~~~~~~~
+
+A kept flit of the stream is committed as usual (entry, owner, credit, RAM
+copy and ``sfb_commit_done``), but ``mrt_sfb_queue`` leaves it out of its
+stack queue (CT-2). ``txs_ct_want`` falls in the cycle after the last beat
+decision, together with ``txs_ct_good`` for a good copy, whose entry is then
+already on the ring. Otherwise the entry is pushed at the head of its queue
+in that cycle, ahead of anything of its stack committed since. ``mrt_txs``
+makes no choice in that cycle, so the push never meets a pop. A link down of
+the transmit hop (``sfb_flush``) pushes a held entry at the head at once and
+counts it among the flits the drain drops. ``sfb_empty`` stays low while a
+stream is on, so a low-power entry sees the flit as held.
+
+Transmit signals
+~~~~~~~~~~~~~~~~
+
+=================== ====== === ====================================================
+Signal              Width  Dir Meaning (at mrt_txs)
+=================== ====== === ====================================================
+cfg_ct_en           1      in  CT_CTRL bit of the direction this port sends
+trn_nbr_null_ok     1      in  the neighbor's NULL_OK, kept by mrt_trn
+txs_ct_want         1      out level: stream the next landing flit, held until the
+                               copy is settled or given up
+txs_ct_good         1      out pulse with the fall of txs_ct_want: the copy went
+                               out good and its entry is on the ring
+sfb_ct_valid        1      in  a stream beat on sfb_rd_idx and sfb_rd_data
+sfb_ct_first        1      in  no flit ahead of the streamed one is undecided
+sfb_ct_decided      1      in  the streamed flit is decided (one cycle after the
+                               commit)
+sfb_ct_clean        1      in  it was kept, not corrected, under its starting
+                               stack, and its stream is not broken
+sfb_ct_entry        EW     in  its entry
+txs_ev_ct_good      1      out pulse one cycle after the last beat decision
+txs_ev_ct_null      1      out
+=================== ====== === ====================================================
+
+CT_CTRL and the CT_GOOD and CT_NULL counters are not in ``mrt_csr`` yet, so
+``mrt_top`` ties the enables low (known issues).
 
 Wrappers
 --------

@@ -497,16 +497,27 @@ failing.
        <commit>`` that keeps only the candidate lines on the new side of
        ``git diff -U0 <commit>`` for each file, written into the ``drawn
        with`` comment of the table so that the draw can be repeated.
-   * - Cut-through transmit start not built
-     - The transmit side of the specification's cut-through mode is not in
-       the RTL. mrt_txs has no start
-       rules, no tentative slot, no CRC over the beats it sends and no
-       decision at the last beat, mrt_sfb neither streams undecided landing
-       rows to its read port nor holds a flit out of its stack queue, and
-       CT_CTRL (0x024) and the CT_GOOD and CT_NULL counters (0x184, 0x188,
-       0x194, 0x198) are unmapped, so they read 0 with PSLVERR. Every flit
-       therefore goes out store-and-forward, and the latency goal of 18
-       cycles at 16 lanes and 20 at 8 lanes is not measured. The transmit
-       pipeline model has the tentative flit, but the trace check against
-       the RTL runs with it left out, and the tests of the design review
-       rows CT-1 to CT-4 are not written yet.
+   * - Cut-through transmit start not enabled at the top
+     - mrt_txs and mrt_sfb carry the cut-through start, the stream of
+       landing beats, the CRC over the beats sent, the last-beat decision and
+       the entry held out of its queue, and tb_txs checks them in its ct runs
+       against a behavioral sfb, and tb_sfb checks the stream, the held
+       entry and its return at the queue head in its ct runs against a
+       behavioral txs. CT_CTRL (0x024) and the CT_GOOD and CT_NULL
+       counters (0x184, 0x188, 0x194, 0x198) are still unmapped in mrt_csr,
+       so mrt_top ties both enables low and drops the two event pulses of
+       each port. No top-level run sends a cut-through flit, the latency goal
+       of 18 cycles at 16 lanes and 20 at 8 lanes is not measured, and the
+       tests of the design review rows CT-1 to CT-3 at the top are not
+       written. The mrt_sfb proof ties txs_ct_want low, the transmit pipeline
+       model's trace check still runs with the tentative flit left out, and
+       make synth has not timed the new paths (the CRC tree behind
+       sfb_rd_data, the registered CRC sum and the verdict into the CRC
+       field of beat 3).
+   * - Cut-through after a busy port
+     - A stream starts only at a beat 0 that lands while both flit buffers
+       of the transmit port are empty and no other flit could be chosen, and
+       only one flit streams at a time. Of flits that arrive back to back,
+       the first can be cut through and the ones behind it go
+       store-and-forward, and a copy cut off by a retrain or link down of
+       its hop counts in neither CT_GOOD nor CT_NULL.
