@@ -55,8 +55,8 @@ module tb_fwd #(
   localparam real THROUGHPUT_MIN = 0.97;
   localparam int REPLAY_TIMEOUT_DEFAULT = 1024;
 
-  // over-limit flits listed one by one in a run, the rest only counted
-  localparam int LATENCY_LISTED = 4;
+  // over-limit flits listed one by one in a run, over all latency checks, the rest only counted
+  localparam int LATENCY_LISTED = 10;
 
   // ------------------------------------------------------------------------------------------
   // device, neighbors, channels, clocks and APB
@@ -138,6 +138,19 @@ module tb_fwd #(
     end
   endfunction
 
+  int latency_failures = 0;
+
+  function automatic void latency_fail(input string what);
+    latency_failures++;
+    if (latency_failures <= LATENCY_LISTED) check(1'b0, what);
+  endfunction
+
+  function automatic string latency_listed(input int over);
+    return $sformatf(
+        "%0d flits over their latency limit (%0d latency failures in the run, the first %0d listed above)",
+        over, latency_failures, (latency_failures < LATENCY_LISTED) ? latency_failures : LATENCY_LISTED);
+  endfunction
+
   // counters are cleared on read, so the tests read them once at the end
   task automatic read_counter(input int port, input int index, output bit [31:0] value);
     apb_read(REG_COUNTERS + REG_COUNTER_STRIDE * 12'(port) + 12'(4 * index), value);
@@ -161,6 +174,7 @@ module tb_fwd #(
           harness_skip_seen[p] = mon_out[p].last_skip_time;
           tx_skip(4 + p, harness_skip_seen[p], mon_out[p].flit_count);
           rply_tx_event(p, harness_skip_seen[p], 1'b1, 1'b0);
+          dup_tx_skip(p, harness_skip_seen[p]);
         end
       end
     end
@@ -245,6 +259,7 @@ module tb_fwd #(
     static function automatic void take_in(int port, tb_port_mon::flit_rec_t rec);
       nak_check_t entry;
       bit good;
+      dup_take_in(port, rec);
       good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
       if (!good && !(rs_clean(rec.flit) && flit_nullified(rec.flit))) return;
       if (good && rec.flit[1:0] == TYPE_PAYLOAD) begin
@@ -266,6 +281,7 @@ module tb_fwd #(
       int kind;
       bit [7:0] seq;
       rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
+      dup_take_out(port, rec);
       if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
         out_bad[port]++;
         if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
@@ -340,16 +356,9 @@ module tb_fwd #(
       lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
       if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
         lat_over++;
-        if (lat_over <= LATENCY_LISTED)
-          check(1'b0, $sformatf(
-                "forwarding latency %0d cycles %0s port %s (limit %0d)",
-                latency,
-                (kind == 0) ? "to" : "with a skip set to",
-                port_name(
-                    port
-                ),
-                (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
-                ));
+        latency_fail($sformatf("forwarding latency %0d cycles %0s port %s (limit %0d)", latency,
+                               (kind == 0) ? "to" : "with a skip set to", port_name(port),
+                               (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP));
       end
     endfunction
 
@@ -415,9 +424,7 @@ module tb_fwd #(
               "clean flits met only %0d of 4 slot phases", popcount18({14'd0, phases})));
     end
     if (check_latency)
-      check(lat_over == 0, $sformatf(
-            "%0d flits over their latency limit, the first %0d listed above", lat_over,
-            (lat_over < LATENCY_LISTED) ? lat_over : LATENCY_LISTED));
+      check(lat_over == 0, latency_listed(lat_over));
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -728,9 +735,7 @@ module tb_fwd #(
       wait_delivered(flits);
       drain();
       report_land_latency();
-      check(land_over == 0, $sformatf(
-            "%0d flits over their limit by slot phase, the first %0d listed above", land_over,
-            (land_over < LATENCY_LISTED) ? land_over : LATENCY_LISTED));
+      check(land_over == 0, {"by slot phase, ", latency_listed(land_over)});
       check(lat_count[0] > flits / 2, "too few clean flits measured");
     endtask
 
@@ -986,9 +991,11 @@ module tb_fwd #(
       check(counters[0][CNT_DUPLICATES] >= 127, $sformatf(
             "DUPLICATES of port A %0d", counters[0][CNT_DUPLICATES]));
     if (test == "skip_burst") check(counters[0][CNT_RETRAINS] >= 1, "RETRAINS of port A");
+    if (test == "dup_replay") dup_check_counters(counters);
 
     // figures
     report_latency();
+    report_phase_worst();
     for (int p = 0; p < 2; p++)
     if (replay_checked[p] > 0)
       $display(
