@@ -520,6 +520,8 @@ module mrt_port #(
   wire                      txs_ev_nop;
   wire                      txs_ev_replay;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                      txs_ev_ct_good;
+  wire                      txs_ev_ct_null;
 
   mrt_txs #(
       .NUM_STACKS(NUM_STACKS),
@@ -582,8 +584,8 @@ module mrt_port #(
       .txs_ev_flit      (txs_ev_flit),
       .txs_ev_nop       (txs_ev_nop),
       .txs_ev_replay    (txs_ev_replay),
-      .txs_ev_ct_good   (evt_ct_good),
-      .txs_ev_ct_null   (evt_ct_null)
+      .txs_ev_ct_good   (txs_ev_ct_good),
+      .txs_ev_ct_null   (txs_ev_ct_null)
   );
 
   // transmit back end
@@ -774,6 +776,9 @@ module mrt_port #(
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;
+
+  assign evt_ct_good = txs_ev_ct_good;
+  assign evt_ct_null = txs_ev_ct_null;
 
   // corrected symbol to its physical receive lane
   // At 8 lanes beat lanes L and L + 8 share logical lane L.

@@ -122,19 +122,18 @@ module mrt_top #(
   /* verilator lint_off UNUSEDSIGNAL */  // fields of stacks above NUM_STACKS
   wire [           MRT_REG_W-1:0] cfg_drr_quantum;
   wire [           MRT_REG_W-1:0] cfg_pool_cap;
-
-  // CT_CTRL is not in mrt_csr yet, so both directions stay in
-  // store-and-forward mode and the CT_GOOD and CT_NULL events are not counted.
-  wire                            cfg_ct_ab_en;
-  wire                            cfg_ct_ba_en;
-
-  assign cfg_ct_ab_en = 1'b0;
-  assign cfg_ct_ba_en = 1'b0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [    MRT_LP_TIMEOUT_W-1:0] cfg_lp_timeout;
   wire                            cfg_a_retrain;
   wire                            cfg_b_retrain;
   wire                            cfg_wake;
+  wire                            cfg_ct_ab_en;
+  wire                            cfg_ct_ba_en;
+
+  // CT_CTRL is not in mrt_csr yet, so both directions stay in
+  // store-and-forward mode and the CT_GOOD and CT_NULL events are not counted.
+  assign cfg_ct_ab_en = 1'b0;
+  assign cfg_ct_ba_en = 1'b0;
 
   // low-power coordination
   wire                            lpc_sleep;
