@@ -1199,9 +1199,11 @@ Stream
 
 ``mrt_txs`` raises ``txs_ct_want`` while the mode is on, the neighbor sent
 NULL_OK, both flit buffers are empty and nothing else could use the slot (no
-replay, no round robin candidate, ring not full). The next beat 0 that lands
-in ``mrt_sfb`` then starts a stream, provided no read beat holds the read
-port in the next cycle. Every beat of that flit goes to the read port in the
+replay, no round robin candidate, ring not full). The next beat 0 of a
+payload flit that lands in ``mrt_sfb`` then starts a stream, provided no read
+beat holds the read port in the next cycle. NOPs start none, because the
+neighbor's NOPs land right in front of its payload flits, and a stream that
+``mrt_txs`` gives up leaves ``txs_ct_want`` low for the next beat 0. Every beat of that flit goes to the read port in the
 cycle after it lands, with ``sfb_ct_valid`` in place of ``sfb_rd_valid``.
 The beat comes from ``rxeb_rd_data`` itself and not from the landing rows, so
 the stream never passes through the patch select and no record is applied

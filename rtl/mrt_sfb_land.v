@@ -393,12 +393,14 @@ module mrt_sfb_land #(
   assign sfb_find_hit = |sfb_find_match;
 
   // landing stream
-  // A stream starts at a beat 0 while mrt_txs wants one and the read port
-  // has no read beat in the next cycle, and follows that slot until its
-  // closing beat. A beat that lands while a read holds the port is lost to
-  // the stream. Beats out of order, a skip beat, an early closing beat or an
-  // overflow inside the flit mark the stream broken, so its flit never
-  // passes, because the slot may then hold beats of two flits.
+  // A stream starts at the beat 0 of a payload flit while mrt_txs wants one
+  // and the read port has no read beat in the next cycle, and follows that
+  // slot until its closing beat. NOPs never start one, because the
+  // neighbor's NOPs land between its flits and a stream given up would keep
+  // mrt_txs from the flit right behind. A beat that lands while a read holds
+  // the port is lost to the stream. Beats out of order, a skip beat, an early
+  // closing beat or an overflow inside the flit mark the stream broken, so
+  // its flit never passes, because the slot may then hold beats of two flits.
   reg              sfb_ct_on_q;
   reg              sfb_ct_open_q;
   reg  [PTR_W-1:0] sfb_ct_ptr_q;
@@ -409,7 +411,7 @@ module mrt_sfb_land #(
 
   assign sfb_ct_on = sfb_ct_on_q & sfb_ct_want;
   assign sfb_ct_start = sfb_ct_want & ~sfb_ct_on_q & sfb_beat_write & (sfb_beat_idx == {IDX_W{1'b0}}) &
-      ~sfb_ct_port_busy;
+      (rxeb_rd_data[MRT_HDR_TYPE_LSB+:MRT_HDR_TYPE_W] == MRT_TYPE_PAYLOAD) & ~sfb_ct_port_busy;
   assign sfb_ct_next = sfb_ct_on & sfb_ct_open_q & sfb_beat_write & (sfb_beat_idx == sfb_ct_idx_q);
   assign sfb_ct_odd = sfb_ct_on & sfb_ct_open_q & rxeb_rd_valid & ~sfb_ct_next;
   assign sfb_ct_beat = sfb_ct_start | (sfb_ct_next & ~sfb_ct_port_busy);

@@ -862,7 +862,8 @@ module tb_sfb;
   task automatic stream_beat();
     if (!txs_ct_want) return;
     if (tx_beat == 0 && !ct_stream && !ct_held) begin
-      if (port_busy()) return;
+      // only a payload flit starts a stream
+      if (port_busy() || rxeb_rd_data[1:0] != 2'd1) return;
       ct_stream = 1;
       ct_open = 1;
       ct_broken = 0;
@@ -971,7 +972,8 @@ module tb_sfb;
         end
       end
       if (tx_keep) begin
-        // the stack field of the header, which a cut-through copy starts under
+        // type and stack fields of the header, which a cut-through copy starts under
+        tx_data[1:0] = 2'd1;
         tx_data[3:2] = 2'(tx_stack);
         used[tx_stack] = (used[tx_stack] + 1) & 255;
         payload_sent++;
