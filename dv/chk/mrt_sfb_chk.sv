@@ -681,7 +681,7 @@ module mrt_sfb_chk #(
   cp_ct_front_behind :
   cover property (@(posedge clk) disable iff (!rst_n) front_valid && sfb_q_valid[ct_held_stack]);
 
-  cp_ct_good :
+  cp_ct_settled_good :
   cover property (@(posedge clk) disable iff (!rst_n) txs_ct_good);
 
   // cover points
