@@ -99,6 +99,7 @@ module mrt_sfb_queue #(
   reg  [MRT_STACK_W-1:0] sfb_drain_stack;
   reg  [    ENTRY_W-1:0] sfb_drain_head;
   reg  [    ENTRY_W-1:0] sfb_alloc_tail;
+  reg  [    ENTRY_W-1:0] sfb_front_head;
   reg                    sfb_alloc_link;
   wire                   sfb_drain;
 
@@ -107,6 +108,7 @@ module mrt_sfb_queue #(
     sfb_drain_stack = {MRT_STACK_W{1'b0}};
     sfb_drain_head  = {ENTRY_W{1'b0}};
     sfb_alloc_tail  = {ENTRY_W{1'b0}};
+    sfb_front_head  = {ENTRY_W{1'b0}};
     sfb_alloc_link  = 1'b0;
     for (stack = NUM_STACKS - 1; stack >= 0; stack = stack - 1) begin
       if (sfb_drop_any[stack]) begin
@@ -117,6 +119,9 @@ module mrt_sfb_queue #(
       if (sfb_alloc_stack_s0 == stack[MRT_STACK_W-1:0]) begin
         sfb_alloc_tail = sfb_tail[stack];
         sfb_alloc_link = sfb_q_valid[stack];
+      end
+      if (sfb_front_stack == stack[MRT_STACK_W-1:0]) begin
+        sfb_front_head = sfb_head[stack];
       end
     end
   end
@@ -177,7 +182,7 @@ module mrt_sfb_queue #(
     if (sfb_keep_s0) sfb_owner[sfb_alloc_entry_s0] <= sfb_alloc_stack_s0;
     if (sfb_queue_s0 & sfb_alloc_link) sfb_next[sfb_alloc_tail] <= sfb_alloc_entry_s0;
     if (sfb_front_valid) begin
-      sfb_next[sfb_front_entry] <= sfb_front_alone ? sfb_alloc_entry_s0 : sfb_head[sfb_front_stack];
+      sfb_next[sfb_front_entry] <= sfb_front_alone ? sfb_alloc_entry_s0 : sfb_front_head;
     end
   end
 
