@@ -332,6 +332,57 @@ table.
      - mrt_lrx_chk
      - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
 
+Cut-through transmit start
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tb_txs ct runs put a landing model in front of mrt_txs. Each payload
+flit lands beat by beat, streams to the read port while mrt_txs asks for it,
+holds the port from two cycles after its beat 0 until its decision, and is
+decided 2 cycles after its closing beat (11 for a corrected one), kept out of
+its queue while the stream is on. With ``+ct_bad_pct`` a share of the flits
+is corrected (the streamed bytes differ from the kept flit), fails its CRC
+(not kept) or loses one stream beat. The testbench takes a copy with the CRC
+of its bytes as the next first transmission and a copy with the complement
+as nothing, and expects the kept flit of a nullified copy to go out again
+from the head of its queue with the same sequence number. mrt_txs_chk
+recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
+runs drive txs_ct_want from a transmit model that arms now and then, gives
+streams up and settles decided copies good or not. They check every stream
+beat against the receive beat of the cycle before, the decision flags
+against the model's decision, the queues against a held entry, and its
+return at the queue head, once at a live flush as well. The runs column of
+these points was measured on four tb_txs ct runs and three tb_sfb ct runs
+alone, built with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_ct_good``
+     - a cut-through copy passes at its last beat and is pushed on the ring
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_null``
+     - a cut-through copy is nullified at its last beat
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_front``
+     - a held entry goes back to the head of its queue
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_front_behind``
+     - the same ahead of a flit of its stack committed meanwhile
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_settled_good``
+     - a held entry left out of its queue for good after a good copy
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+
 Elastic buffer
 ~~~~~~~~~~~~~~
 
