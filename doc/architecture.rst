@@ -1199,18 +1199,18 @@ Stream
 
 ``mrt_txs`` raises ``txs_ct_want`` while the mode is on, the neighbor sent
 NULL_OK, both flit buffers are empty and nothing else could use the slot (no
-replay, no round robin candidate, ring not full). The next beat 0 of a
-payload flit that lands in ``mrt_sfb`` then starts a stream, provided no read
-beat holds the read port in the next cycle. NOPs start none, because the
-neighbor's NOPs land right in front of its payload flits, and a stream that
-``mrt_txs`` gives up leaves ``txs_ct_want`` low for the next beat 0. Every beat of that flit goes to the read port in the
-cycle after it lands, with ``sfb_ct_valid`` in place of ``sfb_rd_valid``.
-The beat comes from ``rxeb_rd_data`` itself and not from the landing rows, so
-the stream never passes through the patch select and no record is applied
-to a slot that is not decided (CT-3). A read beat always wins the port, and
-the stream beat of that cycle is lost. A beat out of order, a skip beat or an
-early closing beat inside the flit marks the stream broken, because its slot
-may then hold beats of two flits.
+replay, no round robin candidate, ring not full). The next beat 0 of a payload
+flit that lands in ``mrt_sfb`` then starts a stream, provided no read beat
+holds the read port in the next cycle. NOPs start none, because the neighbor's
+NOPs land right in front of its payload flits, and a stream that ``mrt_txs``
+gives up leaves ``txs_ct_want`` low for the next beat 0. Every beat of that
+flit goes to the read port in the cycle after it lands, with ``sfb_ct_valid``
+in place of ``sfb_rd_valid``. The beat comes from ``rxeb_rd_data`` itself and
+not from the landing rows, so the stream never passes through the patch select
+and no record is applied to a slot that is not decided (CT-3). A read beat
+always wins the port, and the stream beat of that cycle is lost. A beat out of
+order, a skip beat or an early closing beat inside the flit marks the stream
+broken, because its slot may then hold beats of two flits.
 
 ``mrt_txs`` writes the stream into its head buffer, each beat once, and
 reduces every beat to a 32-bit CRC term as it arrives. From the cycle after
@@ -1235,6 +1235,9 @@ example, at 16 lanes with beat 0 landing in cycle 0, the stream beat is in
 ``mrt_txs`` in cycle 1, beat 0 is loaded in cycle 3 and taken in 4, beat 3
 lands in 3 and is decided in 5, and beat 3 is loaded in 6 with the verdict
 of cycle 5. The header takes the next sequence number without a ring push.
+In tb_txs (make test, runs ct_clean16 and ct_clean8) beat 0 of a copy is taken
+4 to 6 cycles after the flit's beat 0 lands at 16 lanes and 5 to 9 at 8
+lanes. Copies above the least wait for a NOP or skip set already under way.
 
 While a streamed flit waits or is on the wire no round robin choice is made,
 and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
