@@ -506,5 +506,8 @@ failing.
        of the transmit port are empty and no other flit could be chosen, and
        only one flit streams at a time. Of flits that arrive back to back,
        the first can be cut through and the ones behind it go
-       store-and-forward, and a copy cut off by a retrain or link down of
-       its hop counts in neither CT_GOOD nor CT_NULL.
+       store-and-forward. A flit that the far receiver does not hold the
+       port for (a duplicate, a flit past E or one without upstream credit)
+       is never cut through, so its copy is never on the wire, and a copy
+       cut off by a retrain or link down of its hop counts in neither
+       CT_GOOD nor CT_NULL.
