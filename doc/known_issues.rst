@@ -459,3 +459,61 @@ failing.
        link_down_arrivals (cp_sfb_free_near_read). mrt_sfb_chk
        a_no_alloc_during_read and a_no_copy_during_read therefore hold in
        those runs without meeting that case.
+   * - Nullified flits at the top level
+     - The behavioral neighbors send TRN_DETECT with NULL_OK = 1 by default
+       and can send nullified flits. The tb_fwd null runs carry them through
+       mrt_port and mrt_top, and read x_STATUS.NULL_OK and the NULLIFIED
+       counters (see the test plan). Every top-level run keeps CT_CTRL at 0,
+       so the retimer never sends a nullified flit there, and the tb_fwd
+       port check still counts any nullified flit it sends as a CRC error.
+       That check must change when the transmit side of cut-through lands.
+       Two receive cases have no top-level run: a nullified flit with
+       corrected symbols, and a credit or ACK outside the window carried in
+       a nullified flit. Both are left to the tb_lrx nullified runs.
+   * - Counting choices for nullified flits
+     - Three cases are not settled by the rules the receive side was built
+       from, and mrt_lrx decides them as follows. The symbols corrected in a
+       nullified flit whose corrected CRC field is the exact complement
+       count in CORRECTED and in the lane counters, because the CRC check
+       agrees with the correction. A credit count outside the window in a
+       nullified payload flit or NOP counts in PROTO_ERR and is logged with
+       code 0x08, as it would be for a NOP. A nullified flit of a reserved
+       type counts in NULLIFIED but not as a good flit for IDLE_LIMIT, in the
+       same way as a good flit of a reserved type. tb_lrx expects these
+       outcomes, so a different reading in the specification means changing
+       both.
+   * - No mutant rows for the nullified-flit code
+     - scripts/mutants.py draw can narrow a draw to units (--units) and RTL
+       files (--files), but not to lines that are new since a commit, so no
+       row was drawn for this code. A draw over the whole files would mostly
+       hit old lines. The script would need an option such as ``--since
+       <commit>`` that keeps only the candidate lines on the new side of
+       ``git diff -U0 <commit>`` for each file, written into the ``drawn
+       with`` comment of the table so that the draw can be repeated.
+   * - Cut-through transmit start not enabled at the top
+     - mrt_txs and mrt_sfb carry the cut-through start, the stream of
+       landing beats, the CRC over the beats sent, the last-beat decision and
+       the entry held out of its queue, and tb_txs checks them in its ct runs
+       against a behavioral sfb, and tb_sfb checks the stream, the held
+       entry and its return at the queue head in its ct runs against a
+       behavioral txs. CT_CTRL (0x024) and the CT_GOOD and CT_NULL
+       counters (0x184, 0x188, 0x194, 0x198) are still unmapped in mrt_csr,
+       so mrt_top ties both enables low and drops the two event pulses of
+       each port. No top-level run sends a cut-through flit, the latency goal
+       of 18 cycles at 16 lanes and 20 at 8 lanes is not measured, and the
+       tests of the design review rows CT-1 to CT-3 at the top are not
+       written. The mrt_sfb proof ties txs_ct_want low, the transmit pipeline
+       model's trace check still runs with the tentative flit left out, and
+       make synth has not timed the new paths (the CRC tree behind
+       sfb_rd_data, the registered CRC sum and the verdict into the CRC
+       field of beat 3).
+   * - Cut-through after a busy port
+     - A stream starts only at a beat 0 that lands while both flit buffers
+       of the transmit port are empty and no other flit could be chosen, and
+       only one flit streams at a time. Of flits that arrive back to back,
+       the first can be cut through and the ones behind it go
+       store-and-forward. A flit that the far receiver does not hold the
+       port for (a duplicate, a flit past E or one without upstream credit)
+       is never cut through, so its copy is never on the wire, and a copy
+       cut off by a retrain or link down of its hop counts in neither
+       CT_GOOD nor CT_NULL.

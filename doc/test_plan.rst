@@ -316,6 +316,97 @@ with its first transmissions per stack since the hop was cleared.
      - mrt_txs_chk
      - tb_txs/hold8_odd, tb_txs/hold8, tb_txs/hold_faults8
 
+Nullified flits
+~~~~~~~~~~~~~~~
+
+A nullified flit carries the complement of its CRC. Every port takes it
+whatever the mode, drops it without a NAK and uses only its ACK, NAK and
+credit fields, unless its type is reserved. The tb_lrx runs nullified,
+nullified_random, nullified_back_to_back, nullified_vectors and
+nullified_outages mix such flits with good, bad, corrected and duplicate ones
+(the vectors run complements the CRC field of each zlib vector). tb_trn
+null_ok and the NULL_OK checks added to the other tb_trn scenarios cover the
+capability bit, and tb_csr the new status bit and counters. The runs column
+of these points was measured on the five nullified runs of tb_lrx alone,
+built with coverage, and not on the selection used for the rest of the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_nullified``
+     - a nullified payload flit or NOP decided
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_nak``
+     - a nullified flit whose NAK bit is taken
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_reserved``
+     - a nullified flit of a reserved type, dropped with its fields ignored
+     - mrt_lrx_chk
+     - tb_lrx/nullified_outages, tb_lrx/nullified_random, tb_lrx/nullified
+   * - ``cp_nullified_fixed``
+     - a nullified flit recognised by the linear CRC update after correction
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+
+Cut-through transmit start
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tb_txs ct runs put a landing model in front of mrt_txs. Each payload
+flit lands beat by beat, streams to the read port while mrt_txs asks for it,
+holds the port from two cycles after its beat 0 until its decision, and is
+decided 2 cycles after its closing beat (11 for a corrected one), kept out of
+its queue while the stream is on. With ``+ct_bad_pct`` a share of the flits
+is corrected (the streamed bytes differ from the kept flit), fails its CRC
+(not kept) or loses one stream beat. The testbench takes a copy with the CRC
+of its bytes as the next first transmission and a copy with the complement
+as nothing, and expects the kept flit of a nullified copy to go out again
+from the head of its queue with the same sequence number. mrt_txs_chk
+recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
+runs drive txs_ct_want from a transmit model that arms now and then, gives
+streams up and settles decided copies good or not. They check every stream
+beat against the receive beat of the cycle before, the decision flags
+against the model's decision, the queues against a held entry, and its
+return at the queue head, once at a live flush as well. The runs column of
+these points was measured on four tb_txs ct runs and three tb_sfb ct runs
+alone, built with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_ct_good``
+     - a cut-through copy passes at its last beat and is pushed on the ring
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_null``
+     - a cut-through copy is nullified at its last beat
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_front``
+     - a held entry goes back to the head of its queue
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_front_behind``
+     - the same ahead of a flit of its stack committed meanwhile
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_settled_good``
+     - a held entry left out of its queue for good after a good copy
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+
 Elastic buffer
 ~~~~~~~~~~~~~~
 
@@ -587,6 +678,80 @@ phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
 other run keeps holds back to back long enough for the NOP owed after a
 dropped flit to matter.
 
+Nullified flits at the ports
+----------------------------
+
+A nullified flit carries the complement of its CRC in the CRC field, and every
+port must drop it without a NAK, count it in its NULLIFIED register and take
+its ACK, NAK and credit fields as from a NOP. The tb_fwd neighbors send such
+flits on request. A neighbor nullifies a share of its payload flits set by
+``+nbr_a_nullify`` or ``+nbr_b_nullify`` (in percent), and it sends the same
+payload again later as a new flit with the same sequence number, because the
+nullified flit used no sequence number, credit or replay slot. The reference
+model never counts a nullified flit as sent, so one that gets through shows up
+as a flit delivered early or twice. A neighbor sends NULL_OK per
+``+nbr_a_null_ok`` or ``+nbr_b_null_ok`` (1 by default), nullifies nothing
+toward a retimer that sent NULL_OK 0, and fails every nullified flit it
+receives after it sent 0 itself. With ``+nbr_a_null_force`` (or ``_b_``) it
+nullifies whatever the retimer sent, which tests the receive side of a port
+on its own, since a port must accept nullified flits in any case.
+
+Every run below keeps CT_CTRL at 0, so the retimer forwards in
+store-and-forward mode and must send no nullified flit at all. The transmit
+side of cut-through (review findings CT-1 to CT-3) is not exercised here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - null_a, null_b
+     - Receive of a nullified flit
+     - Neighbor A (or B) nullifies 20 % of its payload flits under saturating
+       traffic both ways. Every flit is delivered once and in order,
+       x_NULLIFIED (0x180, 0x190) equals the number the neighbor sent,
+       CRC_FAIL, NAK_SENT and DUPLICATES stay 0 and neither neighbor sees a
+       NAK. null_b runs the receive clocks at +300 and -300 ppm.
+   * - null_both_width8
+     - Receive of a nullified flit
+     - The same with both neighbors nullifying (10 % and 40 %), hop A at 8
+       lanes and the largest skew.
+   * - null_nak
+     - CT-4
+     - Neighbor A drops one flit of the retimer and sends its NAK in a
+       nullified NOP on an idle hop, then in a nullified payload flit under
+       load. The retimer must replay within the bound of 26 cycles from the
+       NAK flit, count one NAK_RCVD and no TIMEOUTS at port A, and send no
+       NAK to A.
+   * - null_idle
+     - IDLE_LIMIT
+     - IDLE_LIMIT is set to 256 slots and neighbor A nullifies every payload
+       flit for 4,096 cycles while it always has one to send, so nothing
+       but nullified flits reach port A. Hop A must not retrain, and port A
+       must see no replay timeout, because the ACKs toward A ride in those
+       flits. A_NULLIFIED must equal the number sent.
+   * - null_reserved
+     - Reserved type
+     - Neighbor A sends 20 nullified flits of type 3 among light traffic,
+       each with the NAK bit set, an ACK 100 past the last one sent and a
+       credit count 100 higher than the last one. Port A must count all 20
+       in A_NULLIFIED and take none of their fields (no NAK_RCVD, no
+       REPLAYS, nothing in the error log, no credit overrun at A).
+   * - null_ok_status
+     - Capability exchange
+     - x_STATUS.NULL_OK (bit 6) reads 1 on both ports after link-up. It
+       then follows neighbor B, which offers the other value at a retrain
+       started by the retimer (CTRL.B_RETRAIN) and its first value again at
+       a retrain it starts itself. Both neighbors must receive NULL_OK 1 from
+       the retimer every time.
+   * - null_ok_zero
+     - Capability exchange
+     - The same starting from NULL_OK 0 at neighbor B, while neighbor A
+       nullifies 20 % of its payload flits. B must receive no nullified
+       flit.
+
 Proved properties
 -----------------
 
@@ -639,6 +804,17 @@ induction invariants and have no checker twin.
      - mrt_lrx_chk a_nak_once, which also lets a too-early closing beat
        start a new NAK state in the cycle a decision clears the old one (the
        proof drives no such beat)
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - A nullified flit, clean or corrected, is decided but never kept,
+       raises no NAK, leaves the NAK state and E alone, and is neither an
+       error nor a duplicate.
+     - mrt_lrx_chk a_null_not_kept, a_null_no_nak, a_null_expected_holds,
+       a_null_no_error
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - The ACK and NAK fields of a nullified payload flit or NOP go to the
+       replay ring as from a NOP, and a nullified flit of a reserved type
+       gives no ACK, NAK or credit.
+     - mrt_lrx_chk a_null_fields
    * - mrt_lrx ack8, ack3
      - A kept flit that finds no copy waiting is named by the ACK at most 6
        cycles after its decision.
@@ -696,10 +872,13 @@ rules of mrt_fdec (result 8 cycles after a fixable verdict, at most four
 distinct positions, zero count for an uncorrectable flit). The CRC of the
 flit and the correction check mrt_lrx_fix are cut, so their CRC results are
 free, and the harness gives mrt_lrx_fix its port timing (the patched header
-and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Its sfb stub writes kept
-flits in order, in tasks ack8 and ack3 no later than the sfb copy engine
-does: 5 cycles after the decision or 4 cycles after the previous write,
-whichever is later. The 17-cycle bound is the 11-cycle decision of a
+and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Because
+the CRC results are free, any flit may come out nullified, clean or
+corrected. The harness keeps the results it saw for each flit and works out
+on its own which decision is a nullified one, so the unit's queue must carry
+them correctly. Its sfb stub writes kept flits in order, in tasks ack8 and
+ack3 no later than the sfb copy engine does: 5 cycles after the decision or 4
+cycles after the previous write, whichever is later. The 17-cycle bound is the 11-cycle decision of a
 corrected flit plus that copy time and one cycle to the ACK, and it holds for
 every flit behind a correction because closing beats are at least four
 cycles apart. The copy time itself is not proved. It is checked end to end by
@@ -713,9 +892,11 @@ has corrections live and reaches a commit at E = 2 with two writes pending, a
 corrected flit committed with three flits waiting behind it, and a clean flit
 committed from behind a correction with two writes pending. Two writes
 pending need commits in consecutive cycles, and only the flits released by a
-correction give that, so these covers are in cover_fix. cover_ack reaches a
-kept flit still unacknowledged 16 cycles after its closing beat, the last
-cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
+correction give that, so these covers are in cover_fix. cover_seq also
+reaches a nullified flit with its NAK bit set that arrives in NAK state with
+the sequence number E, and cover_fix a nullified flit of a known type after
+correction. cover_ack reaches a kept flit still unacknowledged 16 cycles
+after its closing beat, the last cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
 to 17 (sby option ``skip``), because the first closing beat comes at step 5
 and no flit can be that old earlier. It is the longest task of ``make
 formal``, at about 380 s of process time.

@@ -41,6 +41,10 @@ class tb_nbr_link extends tb_nbr_link_base;
   int bad_nops;  // corrupt the CRC of this many of the next NOPs
   int bad_payloads;  // corrupt this many of the next first transmissions
   int lose_naks;  // corrupt this many of the next flits that carry a NAK
+  int nullify_percent;  // share of payload flits sent nullified, needs peer_null_ok
+  int null_naks;  // nullify this many of the next flits that carry a NAK
+  bit null_force;  // nullify even toward an end that sent NULL_OK 0, to test its receive side
+  int null_reserved;  // send this many NOP slots as nullified flits of type 3, fields out of range
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -111,6 +115,10 @@ class tb_nbr_link extends tb_nbr_link_base;
   longint rx_nop;
   longint committed_total;
   longint injected;
+  longint sent_null;
+  longint sent_null_naks;
+  longint sent_null_reserved;
+  bit [31:0] null_nak_header;
   int errors;
   longint most_unacked;
   longint naks_in_replay;
@@ -138,6 +146,12 @@ class tb_nbr_link extends tb_nbr_link_base;
     bad_nops = 0;
     bad_payloads = 0;
     lose_naks = 0;
+    nullify_percent = 0;
+    if ($value$plusargs({label, "_nullify=%d"}, nullify_percent))
+      $display("%s: %0d %% of payload flits nullified", label, nullify_percent);
+    null_naks = 0;
+    null_force = $test$plusargs({label, "_null_force"});
+    null_reserved = 0;
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -170,6 +184,10 @@ class tb_nbr_link extends tb_nbr_link_base;
     rx_nop = 0;
     committed_total = 0;
     injected = 0;
+    sent_null = 0;
+    sent_null_naks = 0;
+    sent_null_reserved = 0;
+    null_nak_header = 32'd0;
     errors = 0;
     most_unacked = 0;
     naks_in_replay = 0;
@@ -377,6 +395,11 @@ class tb_nbr_link extends tb_nbr_link_base;
     return 2'((int'(credit_stack) + 1) % num_stacks);
   endfunction
 
+  function bit draw_null();
+    return (peer_null_ok || null_force) && nullify_percent > 0 &&
+        tb_pkg::prng_below(rng, 100) < nullify_percent;
+  endfunction
+
   virtual function bit [2047:0] next_tx_flit();
     bit [2047:0] flit;
     bit [7:0] seq;
@@ -385,6 +408,10 @@ class tb_nbr_link extends tb_nbr_link_base;
     bit [1:0] cr_stack;
     bit nak;
     bit corrupt;
+    bit nullified;
+    bit null_nak;
+    bit reserved;
+    int rr_before;
     longint ack;
     int chosen;
     int position;
@@ -421,18 +448,35 @@ class tb_nbr_link extends tb_nbr_link_base;
       timer = 0;
     end
 
+    // A nullified flit leaves the sender as it was: its sequence number, credit, tag and replay
+    // slot go to the next flit sent, which carries the same payload.
     corrupt = 1'b0;
+    nullified = 1'b0;
+    reserved = 1'b0;
+    null_nak = (peer_null_ok || null_force) && null_naks > 0 && shown.naks != naks_wire;
     if (replay_next < next_seq) begin
       position = int'(replay_next - oldest);
       flit = replay_flit[position];
       kind = tb_pkg::TYPE_PAYLOAD;
       stack = flit[3:2];
       seq = 8'(replay_next);
-      replay_next++;
-      sent_replay++;
+      nullified = null_nak || draw_null();
+      if (!nullified) begin
+        replay_next++;
+        sent_replay++;
+      end
     end else begin
+      rr_before = rr_stack;
       chosen = pick_stack();
-      if (chosen >= 0) begin
+      if (chosen >= 0 && (null_nak || draw_null())) begin
+        rr_stack = rr_before;
+        nullified = 1'b1;
+        kind = tb_pkg::TYPE_PAYLOAD;
+        stack = 2'(chosen);
+        seq = 8'(next_seq);
+        flit = tb_refmodel::make_payload(port, chosen, int'(tag_index[chosen]));
+        if (sb != null) sb.nullified(port, chosen, int'(tag_index[chosen]));
+      end else if (chosen >= 0) begin
         kind = tb_pkg::TYPE_PAYLOAD;
         stack = 2'(chosen);
         seq = 8'(next_seq);
@@ -455,7 +499,15 @@ class tb_nbr_link extends tb_nbr_link_base;
         stack = 2'd0;
         seq   = 8'(next_seq);
         sent_nop++;
-        if (bad_nops > 0) begin
+        if (null_nak) begin
+          nullified = 1'b1;
+        end else if (null_reserved > 0 && (peer_null_ok || null_force) &&
+                     shown.naks == naks_wire) begin
+          null_reserved--;
+          sent_null_reserved++;
+          nullified = 1'b1;
+          reserved  = 1'b1;
+        end else if (bad_nops > 0) begin
           bad_nops--;
           corrupt = 1'b1;
         end
@@ -470,13 +522,16 @@ class tb_nbr_link extends tb_nbr_link_base;
       nak = 1'b1;
       naks_wire = shown.naks;
       naks_sent++;
-      if (lose_naks > 0) begin
+      if (null_nak) begin
+        null_naks--;
+        sent_null_naks++;
+      end else if (lose_naks > 0) begin
         lose_naks--;
         corrupt = 1'b1;
       end
     end
     ack_before = ack_wire;
-    while (ack_wire < ack) begin
+    while (!reserved && ack_wire < ack) begin
       ack_wire++;
       if (commit_stack.size() > 0) begin
         if (sb != null) sb.ack_sent(port, commit_stack[0]);
@@ -486,8 +541,8 @@ class tb_nbr_link extends tb_nbr_link_base;
 
     // header fault
     fault = 0;
-    if (fault_kind.size() > 0 && !nak && (fault_kind[0] != FAULT_NOP_BEHIND ||
-                                          kind == tb_pkg::TYPE_NOP)) begin
+    if (fault_kind.size() > 0 && !nak && !nullified &&
+        (fault_kind[0] != FAULT_NOP_BEHIND || kind == tb_pkg::TYPE_NOP)) begin
       fault = fault_kind.pop_front();
       fault_cr_stack = fault_field.pop_front();
       fault_cr_base = fault_base.pop_front();
@@ -498,10 +553,21 @@ class tb_nbr_link extends tb_nbr_link_base;
     if (fault == FAULT_NAK) nak = 1'b1;
     if (fault == FAULT_NOP_BEHIND) seq = 8'(oldest - 1);
 
+    // Nothing of a reserved type may be taken, so its ACK, NAK and credit are made wrong, and
+    // ack_wire and credit_wire keep the last true fields.
+    if (reserved) begin
+      kind = 2'd3;
+      ack_field = 8'(ack_wire) + 8'd100;
+      nak = 1'b1;
+    end
+
     // the count carried by a credit fault is not ours, so credit_wire keeps the last true one
     if (fault == FAULT_CREDIT) begin
       cr_stack = fault_cr_stack;
       count_field = 8'(credit_wire[fault_cr_base]) + offset;
+    end else if (reserved) begin
+      cr_stack = 2'(num_stacks - 1);
+      count_field = 8'(credit_wire[num_stacks-1]) + 8'd100;
     end else begin
       cr_stack = pick_credit_stack();
       credit_stack = cr_stack;
@@ -514,7 +580,13 @@ class tb_nbr_link extends tb_nbr_link_base;
       fault_header.push_back(flit[31:0]);
       fault_slot.push_back(slot);
     end
-    flit = tb_pkg::flit_set_crc(flit);
+    if (nullified) begin
+      if (nak && !reserved) null_nak_header = flit[31:0];
+      flit = tb_pkg::flit_set_null(flit);
+      sent_null++;
+    end else begin
+      flit = tb_pkg::flit_set_crc(flit);
+    end
     if (corrupt) begin
       flit[8*tb_pkg::CRC_BYTE] = ~flit[8*tb_pkg::CRC_BYTE];
       injected++;
@@ -593,6 +665,23 @@ class tb_nbr_link extends tb_nbr_link_base;
     credit_last[stack] = count;
     credit_limit[stack] += longint'(delta);
     if (sb != null) sb.credit_update(port, int'(stack), credit_limit[stack]);
+  endfunction
+
+  // Of a nullified flit only the ACK, NAK and credit fields count, as from a NOP.
+  virtual function void rx_null(bit [2047:0] flit);
+    rx_nullified++;
+    if (!null_ok) begin
+      fail($sformatf("nullified flit (header %h) after we sent NULL_OK 0", flit[31:0]));
+      return;
+    end
+    if (flit[1:0] != tb_pkg::TYPE_NOP && flit[1:0] != tb_pkg::TYPE_PAYLOAD) return;
+    if (ack_lag > 0) begin
+      lag_due.push_back(slot + longint'(ack_lag));
+      lag_field.push_back({flit[20], flit[19:12]});
+    end else begin
+      take_ack(flit[19:12], flit[20]);
+    end
+    take_credit(flit[22:21], flit[30:23]);
   endfunction
 
   virtual function void rx_flit(bit [2047:0] flit, bit good);
@@ -705,6 +794,9 @@ class tb_nbr_link extends tb_nbr_link_base;
         name, sent_new, sent_replay, sent_nop, rx_payload, rx_nop, rx_bad, committed_total);
     $display("%s: NAK sent %0d received %0d, timeouts %0d, duplicates %0d, gaps %0d, injected %0d",
              name, naks_sent, naks_received, timeouts, duplicates, gaps, injected);
+    if (sent_null + longint'(rx_nullified) > 0)
+      $display("%s: nullified sent %0d (%0d with a NAK, %0d of type 3) received %0d", name,
+               sent_null, sent_null_naks, sent_null_reserved, rx_nullified);
   endfunction
 
 endclass
