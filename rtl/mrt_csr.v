@@ -47,6 +47,8 @@ module mrt_csr #(
     cfg_a_retrain,
     cfg_b_retrain,
     cfg_wake,
+    cfg_ct_ab_en,
+    cfg_ct_ba_en,
     sts_a_state,
     sts_a_width8,
     sts_a_kept,
@@ -69,6 +71,8 @@ module mrt_csr #(
     evt_a_lane_errors,
     evt_a_dropped_both,
     evt_a_nullified,
+    evt_a_ct_good,
+    evt_a_ct_null,
     evt_b,
     evt_b_corrected,
     evt_b_lane,
@@ -76,6 +80,8 @@ module mrt_csr #(
     evt_b_lane_errors,
     evt_b_dropped_both,
     evt_b_nullified,
+    evt_b_ct_good,
+    evt_b_ct_null,
     irq_evt,
     err_a_valid,
     err_a_code,
@@ -169,6 +175,8 @@ module mrt_csr #(
   output reg cfg_a_retrain;
   output reg cfg_b_retrain;
   output reg cfg_wake;
+  output wire cfg_ct_ab_en;
+  output wire cfg_ct_ba_en;
 
   // status
   input wire [MRT_STATUS_STATE_W-1:0] sts_a_state;
@@ -198,12 +206,16 @@ module mrt_csr #(
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_a_lane_errors;
   input wire evt_a_dropped_both;
   input wire evt_a_nullified;
+  input wire evt_a_ct_good;
+  input wire evt_a_ct_null;
   input wire [MRT_CORRECTED_W-1:0] evt_b_corrected;
   input wire [MRT_LANE_COUNTERS-1:0] evt_b_lane;
   input wire evt_b_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_b_lane_errors;
   input wire evt_b_dropped_both;
   input wire evt_b_nullified;
+  input wire evt_b_ct_good;
+  input wire evt_b_ct_null;
 
   // interrupt events and error log
   input wire [MRT_IRQ_W-1:0] irq_evt;
@@ -270,6 +282,7 @@ module mrt_csr #(
   wire csr_we_quantum;
   wire csr_we_pool;
   wire csr_we_lp_cfg;
+  wire csr_we_ct_ctrl;
   wire csr_we_irq_status;
   wire csr_we_irq_enable;
   wire csr_we_irq_dest;
@@ -282,6 +295,7 @@ module mrt_csr #(
   assign csr_we_quantum    = csr_acc_wr & (csr_acc_addr == MRT_REG_DRR_QUANTUM);
   assign csr_we_pool       = csr_acc_wr & (csr_acc_addr == MRT_REG_POOL_CAP);
   assign csr_we_lp_cfg     = csr_acc_wr & (csr_acc_addr == MRT_REG_LP_CFG);
+  assign csr_we_ct_ctrl    = csr_acc_wr & (csr_acc_addr == MRT_REG_CT_CTRL);
   assign csr_we_irq_status = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_STATUS);
   assign csr_we_irq_enable = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_ENABLE);
   assign csr_we_irq_dest   = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_DEST);
@@ -297,6 +311,8 @@ module mrt_csr #(
   reg [           MRT_REG_W-1:0] csr_quantum_q;
   reg [           MRT_REG_W-1:0] csr_pool_q;
   reg [    MRT_LP_TIMEOUT_W-1:0] csr_lp_cfg_q;
+  reg                            csr_ct_ab_en_q;
+  reg                            csr_ct_ba_en_q;
   reg [           MRT_IRQ_W-1:0] csr_irq_status_q;
   reg [           MRT_IRQ_W-1:0] csr_irq_enable_q;
   reg [      MRT_IRQ_DEST_W-1:0] csr_irq_dest_q;
@@ -310,6 +326,7 @@ module mrt_csr #(
   reg [           MRT_REG_W-1:0] csr_skip_view;
   reg [           MRT_REG_W-1:0] csr_timeout_view;
   reg [           MRT_REG_W-1:0] csr_lp_cfg_view;
+  reg [           MRT_REG_W-1:0] csr_ct_ctrl_view;
   reg [           MRT_REG_W-1:0] csr_irq_status_view;
   reg [           MRT_REG_W-1:0] csr_irq_enable_view;
   reg [           MRT_REG_W-1:0] csr_irq_dest_view;
@@ -331,6 +348,10 @@ module mrt_csr #(
 
     csr_lp_cfg_view                                                 = {MRT_REG_W{1'b0}};
     csr_lp_cfg_view[MRT_LP_TIMEOUT_W-1:0]                           = csr_lp_cfg_q;
+
+    csr_ct_ctrl_view                                                = {MRT_REG_W{1'b0}};
+    csr_ct_ctrl_view[MRT_CT_CTRL_AB_EN_BIT]                         = csr_ct_ab_en_q;
+    csr_ct_ctrl_view[MRT_CT_CTRL_BA_EN_BIT]                         = csr_ct_ba_en_q;
 
     csr_irq_status_view                                             = {MRT_REG_W{1'b0}};
     csr_irq_status_view[MRT_IRQ_W-1:0]                              = csr_irq_status_q;
@@ -370,12 +391,14 @@ module mrt_csr #(
   wire [MRT_REG_W-1:0] csr_quantum_new;
   wire [MRT_REG_W-1:0] csr_pool_new;
   wire [MRT_LP_TIMEOUT_W-1:0] csr_lp_cfg_new;
+  wire [MRT_REG_W-1:0] csr_ct_ctrl_new;
   wire [MRT_IRQ_W-1:0] csr_irq_enable_new;
   wire [MRT_IRQ_DEST_W-1:0] csr_irq_dest_new;
 
   assign csr_write_ones = csr_acc_wdata & csr_acc_wmask;
   assign csr_ctrl_new = (csr_ctrl_view & ~csr_acc_wmask) | csr_write_ones;
   assign csr_skip_new = (csr_skip_view & ~csr_acc_wmask) | csr_write_ones;
+  assign csr_ct_ctrl_new = (csr_ct_ctrl_view & ~csr_acc_wmask) | csr_write_ones;
   assign csr_timeout_new = (csr_timeout_q & ~csr_acc_wmask[MRT_REPLAY_TIMEOUT_W-1:0]) |
                            csr_write_ones[MRT_REPLAY_TIMEOUT_W-1:0];
   assign csr_retrain_new = (csr_retrain_q & ~csr_acc_wmask) | csr_write_ones;
@@ -401,15 +424,17 @@ module mrt_csr #(
   // configuration registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_a_en_q    <= MRT_RST_CTRL[MRT_CTRL_A_EN_BIT];
-      csr_b_en_q    <= MRT_RST_CTRL[MRT_CTRL_B_EN_BIT];
-      csr_lp_en_q   <= MRT_RST_CTRL[MRT_CTRL_LP_EN_BIT];
-      csr_skip_q    <= MRT_RST_SKIP_INTERVAL[MRT_SKIP_INTERVAL_W-1:0];
-      csr_timeout_q <= MRT_RST_REPLAY_TIMEOUT[MRT_REPLAY_TIMEOUT_W-1:0];
-      csr_retrain_q <= MRT_RST_RETRAIN_CFG;
-      csr_quantum_q <= MRT_RST_DRR_QUANTUM;
-      csr_pool_q    <= {CSR_STACKS_MAX{CSR_POOL_CAP_RST}};
-      csr_lp_cfg_q  <= MRT_RST_LP_CFG[MRT_LP_TIMEOUT_W-1:0];
+      csr_a_en_q     <= MRT_RST_CTRL[MRT_CTRL_A_EN_BIT];
+      csr_b_en_q     <= MRT_RST_CTRL[MRT_CTRL_B_EN_BIT];
+      csr_lp_en_q    <= MRT_RST_CTRL[MRT_CTRL_LP_EN_BIT];
+      csr_skip_q     <= MRT_RST_SKIP_INTERVAL[MRT_SKIP_INTERVAL_W-1:0];
+      csr_timeout_q  <= MRT_RST_REPLAY_TIMEOUT[MRT_REPLAY_TIMEOUT_W-1:0];
+      csr_retrain_q  <= MRT_RST_RETRAIN_CFG;
+      csr_quantum_q  <= MRT_RST_DRR_QUANTUM;
+      csr_pool_q     <= {CSR_STACKS_MAX{CSR_POOL_CAP_RST}};
+      csr_lp_cfg_q   <= MRT_RST_LP_CFG[MRT_LP_TIMEOUT_W-1:0];
+      csr_ct_ab_en_q <= MRT_RST_CT_CTRL[MRT_CT_CTRL_AB_EN_BIT];
+      csr_ct_ba_en_q <= MRT_RST_CT_CTRL[MRT_CT_CTRL_BA_EN_BIT];
     end else begin
       if (csr_we_ctrl) begin
         csr_a_en_q  <= csr_ctrl_new[MRT_CTRL_A_EN_BIT];
@@ -433,6 +458,10 @@ module mrt_csr #(
       end
       if (csr_we_lp_cfg) begin
         csr_lp_cfg_q <= csr_lp_cfg_new;
+      end
+      if (csr_we_ct_ctrl) begin
+        csr_ct_ab_en_q <= csr_ct_ctrl_new[MRT_CT_CTRL_AB_EN_BIT];
+        csr_ct_ba_en_q <= csr_ct_ctrl_new[MRT_CT_CTRL_BA_EN_BIT];
       end
     end
   end
@@ -659,6 +688,65 @@ module mrt_csr #(
       .cnt_value  (csr_null_b_value)
   );
 
+  // cut-through counters
+  wire                 csr_ct_good_clear_a;
+  wire                 csr_ct_null_clear_a;
+  wire                 csr_ct_good_clear_b;
+  wire                 csr_ct_null_clear_b;
+  wire [MRT_CNT_W-1:0] csr_ct_good_a_value;
+  wire [MRT_CNT_W-1:0] csr_ct_null_a_value;
+  wire [MRT_CNT_W-1:0] csr_ct_good_b_value;
+  wire [MRT_CNT_W-1:0] csr_ct_null_b_value;
+
+  assign csr_ct_good_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_CT_GOOD);
+  assign csr_ct_null_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_CT_NULL);
+  assign csr_ct_good_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_CT_GOOD);
+  assign csr_ct_null_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_CT_NULL);
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_good_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_good_clear_a),
+      .cnt_inc    (evt_a_ct_good),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_good_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_null_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_null_clear_a),
+      .cnt_inc    (evt_a_ct_null),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_null_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_good_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_good_clear_b),
+      .cnt_inc    (evt_b_ct_good),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_good_b_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_null_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_null_clear_b),
+      .cnt_inc    (evt_b_ct_null),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_null_b_value)
+  );
+
   // read data and decode
   reg [MRT_REG_W-1:0] csr_rdata;
   reg                 csr_hit;
@@ -691,6 +779,7 @@ module mrt_csr #(
         MRT_REG_DRR_QUANTUM:    csr_rdata = csr_quantum_q;
         MRT_REG_POOL_CAP:       csr_rdata = csr_pool_q;
         MRT_REG_LP_CFG:         csr_rdata = csr_lp_cfg_view;
+        MRT_REG_CT_CTRL:        csr_rdata = csr_ct_ctrl_view;
         MRT_REG_A_STATUS: begin
           csr_rdata     = csr_a_status_view;
           csr_read_only = 1'b1;
@@ -733,6 +822,22 @@ module mrt_csr #(
         end
         MRT_REG_B_NULLIFIED: begin
           csr_rdata     = csr_null_b_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_CT_GOOD: begin
+          csr_rdata     = csr_ct_good_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_CT_NULL: begin
+          csr_rdata     = csr_ct_null_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_CT_GOOD: begin
+          csr_rdata     = csr_ct_good_b_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_CT_NULL: begin
+          csr_rdata     = csr_ct_null_b_value;
           csr_read_only = 1'b1;
         end
         default:                csr_hit = 1'b0;
@@ -817,6 +922,8 @@ module mrt_csr #(
   assign cfg_retrain_limit = csr_retrain_q[MRT_RETRAIN_LIMIT_LSB+:MRT_RETRAIN_LIMIT_W];
   assign cfg_idle_limit = csr_retrain_q[MRT_IDLE_LIMIT_LSB+:MRT_IDLE_LIMIT_W];
   assign cfg_lp_timeout = csr_lp_cfg_q;
+  assign cfg_ct_ab_en = csr_ct_ab_en_q;
+  assign cfg_ct_ba_en = csr_ct_ba_en_q;
 
   genvar stack_index;
   generate

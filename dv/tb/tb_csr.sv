@@ -23,6 +23,7 @@ module tb_csr;
   localparam bit [11:0] DRR_QUANTUM = 12'h018;
   localparam bit [11:0] POOL_CAP = 12'h01C;
   localparam bit [11:0] LP_CFG = 12'h020;
+  localparam bit [11:0] CT_CTRL = 12'h024;
   localparam bit [11:0] A_STATUS = 12'h040;
   localparam bit [11:0] A_RX_LANES = 12'h044;
   localparam bit [11:0] A_TX_LANES = 12'h048;
@@ -37,6 +38,8 @@ module tb_csr;
   localparam bit [11:0] ERRLOG_DETAIL = 12'h090;
   localparam bit [11:0] HOP_BASE[2] = '{12'h100, 12'h140};
   localparam bit [11:0] NULLIFIED[2] = '{12'h180, 12'h190};
+  localparam bit [11:0] CT_GOOD[2] = '{12'h184, 12'h194};
+  localparam bit [11:0] CT_NULL[2] = '{12'h188, 12'h198};
   localparam bit [11:0] LANE_BASE[2] = '{12'h200, 12'h280};
 
   localparam bit [31:0] ID_VALUE = 32'h4D52_5401;
@@ -107,6 +110,8 @@ module tb_csr;
   wire          cfg_a_retrain;
   wire          cfg_b_retrain;
   wire          cfg_wake;
+  wire          cfg_ct_ab_en;
+  wire          cfg_ct_ba_en;
 
   logic [  3:0] sts_state            [2] = '{4'd0, 4'd0};
   logic         sts_width8           [2] = '{1'b0, 1'b0};
@@ -124,6 +129,8 @@ module tb_csr;
   logic [197:0] evt_lane_errors      [2] = '{198'd0, 198'd0};
   logic         evt_dropped_both     [2] = '{1'b0, 1'b0};
   logic         evt_nullified        [2] = '{1'b0, 1'b0};
+  logic         evt_ct_good          [2] = '{1'b0, 1'b0};
+  logic         evt_ct_null          [2] = '{1'b0, 1'b0};
   logic [ 13:0] irq_evt = '0;
   logic         err_valid            [2] = '{1'b0, 1'b0};
   logic [  7:0] err_code             [2] = '{8'd0, 8'd0};
@@ -183,6 +190,8 @@ module tb_csr;
       .cfg_a_retrain     (cfg_a_retrain),
       .cfg_b_retrain     (cfg_b_retrain),
       .cfg_wake          (cfg_wake),
+      .cfg_ct_ab_en      (cfg_ct_ab_en),
+      .cfg_ct_ba_en      (cfg_ct_ba_en),
       .sts_a_state       (sts_state[0]),
       .sts_a_width8      (sts_width8[0]),
       .sts_a_kept        (sts_kept[0]),
@@ -205,6 +214,8 @@ module tb_csr;
       .evt_a_lane_errors (evt_lane_errors[0]),
       .evt_a_dropped_both(evt_dropped_both[0]),
       .evt_a_nullified   (evt_nullified[0]),
+      .evt_a_ct_good     (evt_ct_good[0]),
+      .evt_a_ct_null     (evt_ct_null[0]),
       .evt_b             (evt[1]),
       .evt_b_corrected   (evt_corrected[1]),
       .evt_b_lane        (evt_lane[1]),
@@ -212,6 +223,8 @@ module tb_csr;
       .evt_b_lane_errors (evt_lane_errors[1]),
       .evt_b_dropped_both(evt_dropped_both[1]),
       .evt_b_nullified   (evt_nullified[1]),
+      .evt_b_ct_good     (evt_ct_good[1]),
+      .evt_b_ct_null     (evt_ct_null[1]),
       .irq_evt           (irq_evt),
       .err_a_valid       (err_valid[0]),
       .err_a_code        (err_code[0]),
@@ -267,6 +280,7 @@ module tb_csr;
   bit [15:0] m_timeout;
   bit [31:0] m_retrain, m_quantum, m_pool;
   bit [15:0] m_lp_cfg;
+  bit [1:0] m_ct_ctrl;
   bit [13:0] m_irq_status, m_irq_enable;
   bit [2:0] m_irq_dest;
   bit m_log_valid, m_log_port;
@@ -275,6 +289,8 @@ module tb_csr;
   longint m_hop[2][16];
   longint m_lane[2][18];
   longint m_null[2];
+  longint m_ct_good[2];
+  longint m_ct_null[2];
   bit m_a_retrain, m_b_retrain, m_wake;
   bit m_irq_pin;
   bit m_irq_sent[2];
@@ -290,6 +306,7 @@ module tb_csr;
     m_quantum = 32'h0101_0101;
     m_pool = POOL_CAP_RESET;
     m_lp_cfg = 16'h0400;
+    m_ct_ctrl = 2'b00;
     m_irq_status = '0;
     m_irq_enable = '0;
     m_irq_dest = 3'b001;
@@ -300,6 +317,8 @@ module tb_csr;
     foreach (m_hop[p, i]) m_hop[p][i] = 0;
     foreach (m_lane[p, i]) m_lane[p][i] = 0;
     m_null = '{0, 0};
+    m_ct_good = '{0, 0};
+    m_ct_null = '{0, 0};
     m_a_retrain = 1'b0;
     m_b_retrain = 1'b0;
     m_wake = 1'b0;
@@ -338,6 +357,8 @@ module tb_csr;
     bit counter = 1'b0;
     bit lane = 1'b0;
     bit null_counter = 1'b0;
+    bit ct_good_counter = 1'b0;
+    bit ct_null_counter = 1'b0;
 
     if (addr >= 12'h100 && addr < 12'h180) begin
       port = (addr >= 12'h140) ? 1 : 0;
@@ -368,6 +389,7 @@ module tb_csr;
         DRR_QUANTUM: value = m_quantum;
         POOL_CAP: value = m_pool;
         LP_CFG: value = {16'd0, m_lp_cfg};
+        CT_CTRL: value = {30'd0, m_ct_ctrl};
         A_STATUS, B_STATUS: begin
           port = (addr == B_STATUS) ? 1 : 0;
           value = {
@@ -385,6 +407,18 @@ module tb_csr;
           port = (addr == NULLIFIED[1]) ? 1 : 0;
           value = 32'(m_null[port]);
           null_counter = 1'b1;
+          read_only = 1'b1;
+        end
+        CT_GOOD[0], CT_GOOD[1]: begin
+          port = (addr == CT_GOOD[1]) ? 1 : 0;
+          value = 32'(m_ct_good[port]);
+          ct_good_counter = 1'b1;
+          read_only = 1'b1;
+        end
+        CT_NULL[0], CT_NULL[1]: begin
+          port = (addr == CT_NULL[1]) ? 1 : 0;
+          value = 32'(m_ct_null[port]);
+          ct_null_counter = 1'b1;
           read_only = 1'b1;
         end
         A_RX_LANES: begin
@@ -428,6 +462,8 @@ module tb_csr;
       if (counter) m_hop[port][index] = 0;
       if (lane) m_lane[port][index] = 0;
       if (null_counter) m_null[port] = 0;
+      if (ct_good_counter) m_ct_good[port] = 0;
+      if (ct_null_counter) m_ct_null[port] = 0;
       return;
     end
     if (read_only) return;
@@ -451,6 +487,7 @@ module tb_csr;
       DRR_QUANTUM: m_quantum = (value & ~mask) | ones;
       POOL_CAP: m_pool = (value & ~mask) | ones;
       LP_CFG: m_lp_cfg = 16'((value & ~mask) | ones);
+      CT_CTRL: m_ct_ctrl = 2'((value & ~mask) | ones);
       IRQ_STATUS: m_irq_status = m_irq_status & ~ones[13:0];
       IRQ_ENABLE: m_irq_enable = 14'((value & ~mask) | ones);
       IRQ_DEST: m_irq_dest = 3'((value & ~mask) | ones);
@@ -558,6 +595,8 @@ module tb_csr;
       for (int i = 1; i < 16; i++) m_hop[p][i] = saturate(m_hop[p][i] + evt[p][i]);
       m_hop[p][15] = saturate(m_hop[p][15] + evt_dropped_both[p]);
       m_null[p] = saturate(m_null[p] + evt_nullified[p]);
+      m_ct_good[p] = saturate(m_ct_good[p] + evt_ct_good[p]);
+      m_ct_null[p] = saturate(m_ct_null[p] + evt_ct_null[p]);
       for (int l = 0; l < 18; l++) begin
         longint add = evt_lane[p][l];
         if (evt_lane_add[p]) add += evt_lane_errors[p][11*l+:11];
@@ -628,6 +667,9 @@ module tb_csr;
         fail($sformatf("cfg_pool_cap 0x%08h, expected 0x%08h", cfg_pool_cap, acting_pool_cap()));
       if (cfg_lp_timeout !== m_lp_cfg)
         fail($sformatf("cfg_lp_timeout 0x%04h, expected 0x%04h", cfg_lp_timeout, m_lp_cfg));
+      if ({cfg_ct_ba_en, cfg_ct_ab_en} !== m_ct_ctrl)
+        fail($sformatf("cfg_ct_ba_en, cfg_ct_ab_en %0b%0b, expected %02b", cfg_ct_ba_en,
+                       cfg_ct_ab_en, m_ct_ctrl));
       if (cfg_a_retrain !== m_a_retrain || cfg_b_retrain !== m_b_retrain || cfg_wake !== m_wake)
         fail($sformatf(
              "action pulses %0b%0b%0b, expected %0b%0b%0b",
@@ -764,6 +806,8 @@ module tb_csr;
     evt_lane_add = '{1'b0, 1'b0};
     evt_dropped_both = '{1'b0, 1'b0};
     evt_nullified = '{1'b0, 1'b0};
+    evt_ct_good = '{1'b0, 1'b0};
+    evt_ct_null = '{1'b0, 1'b0};
     irq_evt = '0;
     err_valid = '{1'b0, 1'b0};
   endtask
@@ -775,7 +819,8 @@ module tb_csr;
     case (addr)
       ID, PARAM, CTRL, SKIP_INTERVAL, REPLAY_TIMEOUT, RETRAIN_CFG, DRR_QUANTUM, POOL_CAP, LP_CFG,
       A_STATUS, A_RX_LANES, A_TX_LANES, B_STATUS, B_RX_LANES, B_TX_LANES, LP_STATUS,
-      IRQ_STATUS, IRQ_ENABLE, IRQ_DEST, ERRLOG_CODE, ERRLOG_DETAIL, NULLIFIED[0], NULLIFIED[1]:
+      IRQ_STATUS, IRQ_ENABLE, IRQ_DEST, ERRLOG_CODE, ERRLOG_DETAIL, NULLIFIED[0], NULLIFIED[1],
+      CT_CTRL, CT_GOOD[0], CT_GOOD[1], CT_NULL[0], CT_NULL[1]:
       return 1'b1;
       default: ;
     endcase
@@ -811,6 +856,13 @@ module tb_csr;
     apb_check(ERRLOG_DETAIL, 0, "ERRLOG_DETAIL reset");
     apb_check(NULLIFIED[0], 0, "A_NULLIFIED reset");
     apb_check(NULLIFIED[1], 0, "B_NULLIFIED reset");
+    apb_check(CT_CTRL, 0, "CT_CTRL reset");
+    apb_check(CT_GOOD[0], 0, "A_CT_GOOD reset");
+    apb_check(CT_NULL[0], 0, "A_CT_NULL reset");
+    apb_check(CT_GOOD[1], 0, "B_CT_GOOD reset");
+    apb_check(CT_NULL[1], 0, "B_CT_NULL reset");
+    expect_eq("cfg_ct_ab_en reset", cfg_ct_ab_en, 0);
+    expect_eq("cfg_ct_ba_en reset", cfg_ct_ba_en, 0);
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < 16; i++) apb_check(HOP_BASE[p] + 12'(4 * i), 0, "counter reset");
       for (int l = 0; l < 18; l++) apb_check(LANE_BASE[p] + 12'(4 * l), 0, "lane counter reset");
@@ -862,6 +914,24 @@ module tb_csr;
     apb_check(CTRL, 32'h0000_0013, "CTRL after action write");
     apb_write(CTRL, 32'h0000_0100, 4'h2);
     apb_check(CTRL, 32'h0000_0013, "CTRL enables kept by a byte 1 write");
+
+    // CT_CTRL: two enables, the other bits read 0
+    apb(1'b1, CT_CTRL, 32'hFFFF_FFFF, 4'hF, rdata, err);
+    expect_eq("no PSLVERR on write to CT_CTRL", err, 0);
+    apb_check(CT_CTRL, 32'h0000_0003, "CT_CTRL after writing all ones");
+    expect_eq("both cut-through enables", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b11);
+    apb_write(CT_CTRL, 32'hFFFF_FFFC);
+    apb_check(CT_CTRL, 32'h0000_0000, "CT_CTRL after writing ones to the other bits");
+    expect_eq("no cut-through enable", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b00);
+    apb_write(CT_CTRL, 32'h0000_0001);
+    apb_check(CT_CTRL, 32'h0000_0001, "CT_CTRL AB_EN");
+    expect_eq("AB_EN drives cfg_ct_ab_en alone", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b01);
+    apb_write(CT_CTRL, 32'h0000_0002);
+    apb_check(CT_CTRL, 32'h0000_0002, "CT_CTRL BA_EN");
+    expect_eq("BA_EN drives cfg_ct_ba_en alone", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b10);
+    apb_write(CT_CTRL, 32'h0000_0001, 4'b1110);
+    apb_check(CT_CTRL, 32'h0000_0002, "CT_CTRL kept without the byte 0 strobe");
+    apb_write(CT_CTRL, 32'h0000_0000);
   endtask
 
   task automatic test_strobes();
@@ -1082,6 +1152,88 @@ module tb_csr;
     apb_check(NULLIFIED[1], 1, "B_NULLIFIED after saturated read");
     apb(1'b1, NULLIFIED[0], 32'hFFFF_FFFF, 4'hF, rdata, err_dummy);
     expect_eq("PSLVERR on write to A_NULLIFIED", err_dummy, 1);
+
+    // CT_GOOD and CT_NULL: each input counts in its own register only
+    apb_check(NULLIFIED[0], 0, "A_NULLIFIED before the cut-through events");
+    for (int k = 0; k < 6; k++) begin
+      @(negedge clk);
+      evt_ct_good = '{k < 3, k < 6};
+      evt_ct_null = '{k < 5, k < 2};
+    end
+    @(negedge clk);
+    evt_ct_good = '{1'b0, 1'b0};
+    evt_ct_null = '{1'b0, 1'b0};
+    apb_check(CT_GOOD[0], 32'd3, "A_CT_GOOD after three events");
+    apb_check(CT_NULL[0], 32'd5, "A_CT_NULL after five events");
+    apb_check(CT_GOOD[1], 32'd6, "B_CT_GOOD after six events");
+    apb_check(CT_NULL[1], 32'd2, "B_CT_NULL after two events");
+    apb_check(CT_GOOD[0], 0, "A_CT_GOOD cleared");
+    apb_check(CT_NULL[1], 0, "B_CT_NULL cleared");
+    apb_check(NULLIFIED[0], 0, "A_NULLIFIED untouched by the cut-through events");
+    apb_check(NULLIFIED[1], 0, "B_NULLIFIED untouched by the cut-through events");
+
+    // read in the event cycle
+    @(negedge clk);
+    apb_setup(1'b0, CT_NULL[0], 0, 0);
+    evt_ct_null[0] = 1'b1;
+    @(negedge clk);
+    evt_ct_null[0] = 1'b0;
+    apb_finish(rdata, err_dummy, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("A_CT_NULL read in its event cycle", rdata, 0);
+    apb_check(CT_NULL[0], 1, "A_CT_NULL after the same-cycle event");
+
+    // saturation, and a saturated read in its event cycle
+    @(negedge clk);
+    dut.u_ct_good_b.cnt_value_q = 32'hFFFF_FFFE;
+    m_ct_good[1] = 32'hFFFF_FFFE;
+    evt_ct_good[1] = 1'b1;
+    repeat (4) @(negedge clk);
+    evt_ct_good[1] = 1'b0;
+    apb_check(CT_GOOD[1], 32'hFFFF_FFFF, "B_CT_GOOD saturated");
+    apb_check(CT_GOOD[1], 0, "B_CT_GOOD cleared after saturation");
+    @(negedge clk);
+    dut.u_ct_null_b.cnt_value_q = 32'hFFFF_FFFF;
+    m_ct_null[1] = 32'hFFFF_FFFF;
+    @(negedge clk);
+    apb_setup(1'b0, CT_NULL[1], 0, 0);
+    evt_ct_null[1] = 1'b1;
+    @(negedge clk);
+    evt_ct_null[1] = 1'b0;
+    apb_finish(rdata, err_dummy, 0);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_eq("saturated B_CT_NULL read", rdata, 32'hFFFF_FFFF);
+    apb_check(CT_NULL[1], 1, "B_CT_NULL after saturated read");
+    @(negedge clk);
+    dut.u_ct_good_a.cnt_value_q = 32'hFFFF_FFFF;
+    dut.u_ct_null_a.cnt_value_q = 32'hFFFF_FFFE;
+    m_ct_good[0] = 32'hFFFF_FFFF;
+    m_ct_null[0] = 32'hFFFF_FFFE;
+    evt_ct_good[0] = 1'b1;
+    evt_ct_null[0] = 1'b1;
+    repeat (2) @(negedge clk);
+    evt_ct_good[0] = 1'b0;
+    evt_ct_null[0] = 1'b0;
+    apb_check(CT_GOOD[0], 32'hFFFF_FFFF, "A_CT_GOOD held at all ones");
+    apb_check(CT_NULL[0], 32'hFFFF_FFFF, "A_CT_NULL saturated");
+
+    // writes refused, the count kept
+    @(negedge clk);
+    evt_ct_good = '{1'b1, 1'b1};
+    evt_ct_null = '{1'b1, 1'b1};
+    @(negedge clk);
+    evt_ct_good = '{1'b0, 1'b0};
+    evt_ct_null = '{1'b0, 1'b0};
+    foreach (CT_GOOD[p]) begin
+      apb(1'b1, CT_GOOD[p], 32'h0000_0055, 4'hF, rdata, err_dummy);
+      expect_eq($sformatf("PSLVERR on write to %s_CT_GOOD", p ? "B" : "A"), err_dummy, 1);
+      apb(1'b1, CT_NULL[p], 32'h0000_0055, 4'hF, rdata, err_dummy);
+      expect_eq($sformatf("PSLVERR on write to %s_CT_NULL", p ? "B" : "A"), err_dummy, 1);
+      apb_check(CT_GOOD[p], 1, "CT_GOOD after a refused write");
+      apb_check(CT_NULL[p], 1, "CT_NULL after a refused write");
+    end
   endtask
 
   // interrupts: W1C, the same-cycle rule and the pin
@@ -1186,6 +1338,23 @@ module tb_csr;
     wait_cpl(0, 4'h1, msg);
     apb_check(SKIP_INTERVAL, 32'd4096, "SKIP_INTERVAL clamped over the sideband");
 
+    // CT_CTRL written over one sideband and read over the other
+    sb_send(0, msg_request(1'b1, CT_CTRL, 4'h4, 32'hFFFF_FFFE));
+    wait_cpl(0, 4'h4, msg);
+    expect_eq("REG_CPL of a CT_CTRL write", msg, msg_completion(4'h4, 32'd0, 1'b0));
+    expect_eq("BA_EN set over sideband A", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b10);
+    sb_send(1, msg_request(1'b0, CT_CTRL, 4'h5, 32'h0));
+    wait_cpl(1, 4'h5, msg);
+    expect_eq("REG_CPL of a CT_CTRL read", msg, msg_completion(4'h5, 32'd2, 1'b0));
+    sb_send(1, msg_request(1'b1, CT_CTRL, 4'h6, 32'h0000_0001));
+    wait_cpl(1, 4'h6, msg);
+    expect_eq("AB_EN alone over sideband B", {cfg_ct_ba_en, cfg_ct_ab_en}, 2'b01);
+    apb_check(CT_CTRL, 32'h0000_0001, "CT_CTRL written over sideband B");
+    sb_send(1, msg_request(1'b1, CT_GOOD[0], 4'h7, 32'h0));
+    wait_cpl(1, 4'h7, msg);
+    expect_eq("REG_CPL of a write to A_CT_GOOD", msg, msg_completion(4'h7, 32'd0, 1'b1));
+    apb_write(CT_CTRL, 32'h0000_0000);
+
     // counters clear on a sideband read too
     @(negedge clk);
     evt[1][12] = 1'b1;
@@ -1195,6 +1364,23 @@ module tb_csr;
     wait_cpl(0, 4'h2, msg);
     expect_eq("REG_CPL of B SKIP_DEL", msg, msg_completion(4'h2, 32'd7, 1'b0));
     apb_check(HOP_BASE[1] + 12'h030, 0, "B SKIP_DEL after the sideband read");
+    apb_check(CT_NULL[0], 0, "A_CT_NULL before the sideband reads");
+    apb_check(CT_GOOD[1], 0, "B_CT_GOOD before the sideband reads");
+    @(negedge clk);
+    evt_ct_null[0] = 1'b1;
+    evt_ct_good[1] = 1'b1;
+    repeat (4) @(negedge clk);
+    evt_ct_null[0] = 1'b0;
+    repeat (5) @(negedge clk);
+    evt_ct_good[1] = 1'b0;
+    sb_send(1, msg_request(1'b0, CT_NULL[0], 4'h8, 32'h0));
+    sb_send(0, msg_request(1'b0, CT_GOOD[1], 4'hA, 32'h0));
+    wait_cpl(1, 4'h8, msg);
+    expect_eq("REG_CPL of A_CT_NULL", msg, msg_completion(4'h8, 32'd4, 1'b0));
+    wait_cpl(0, 4'hA, msg);
+    expect_eq("REG_CPL of B_CT_GOOD", msg, msg_completion(4'hA, 32'd9, 1'b0));
+    apb_check(CT_NULL[0], 0, "A_CT_NULL after the sideband read");
+    apb_check(CT_GOOD[1], 0, "B_CT_GOOD after the sideband read");
     drain_messages();
   endtask
 
@@ -1651,6 +1837,12 @@ module tb_csr;
 
     // reset in the access phase of a write; the held write is carried out after reset
     apb_write(IRQ_ENABLE, 32'h3);
+    apb_write(CT_CTRL, 32'h3);
+    @(negedge clk);
+    evt_ct_good = '{1'b1, 1'b1};
+    evt_ct_null = '{1'b1, 1'b1};
+    @(negedge clk);
+    quiet_events();
     @(negedge clk);
     apb_setup(1'b1, LP_CFG, 32'h0000_2468, 4'hF);
     @(negedge clk);
@@ -1675,6 +1867,11 @@ module tb_csr;
     expect_eq("edge completing the access held over reset", complete_edge, RESET_COMPLETE_EDGE);
     apb_check(LP_CFG, 32'h0000_2468, "held write carried out after reset");
     apb_check(IRQ_ENABLE, 32'h0, "IRQ_ENABLE cleared by reset");
+    apb_check(CT_CTRL, 32'h0, "CT_CTRL cleared by reset");
+    foreach (CT_GOOD[p]) begin
+      apb_check(CT_GOOD[p], 0, "CT_GOOD cleared by reset");
+      apb_check(CT_NULL[p], 0, "CT_NULL cleared by reset");
+    end
 
     // setup phase in the first cycle after rst_n rises
     @(negedge clk);
@@ -1725,6 +1922,8 @@ module tb_csr;
         evt_lane_add[p] = ($urandom_range(15) == 0);
         for (int l = 0; l < 18; l++) evt_lane_errors[p][11*l+:11] = 11'($urandom);
         evt_nullified[p] = ($urandom_range(7) == 0);
+        evt_ct_good[p] = ($urandom_range(5) == 0);
+        evt_ct_null[p] = ($urandom_range(9) == 0);
         err_valid[p]  = ($urandom_range(40) == 0);
         err_code[p]   = 8'($urandom_range(13, 1));
         err_detail[p] = $urandom;
@@ -1765,6 +1964,11 @@ module tb_csr;
         12'h180,
         12'h190,
         12'h184,
+        12'h188,
+        12'h194,
+        12'h198,
+        12'h18C,
+        12'h19C,
         12'h248
     };
     case ($urandom_range(

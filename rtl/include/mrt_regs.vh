@@ -14,6 +14,7 @@ localparam [11:0] MRT_REG_RETRAIN_CFG = 12'h014;
 localparam [11:0] MRT_REG_DRR_QUANTUM = 12'h018;
 localparam [11:0] MRT_REG_POOL_CAP = 12'h01C;
 localparam [11:0] MRT_REG_LP_CFG = 12'h020;
+localparam [11:0] MRT_REG_CT_CTRL = 12'h024;
 localparam [11:0] MRT_REG_A_STATUS = 12'h040;
 localparam [11:0] MRT_REG_A_RX_LANES = 12'h044;
 localparam [11:0] MRT_REG_A_TX_LANES = 12'h048;
@@ -29,7 +30,11 @@ localparam [11:0] MRT_REG_ERRLOG_DETAIL = 12'h090;
 localparam [11:0] MRT_REG_A_COUNTERS = 12'h100;
 localparam [11:0] MRT_REG_B_COUNTERS = 12'h140;
 localparam [11:0] MRT_REG_A_NULLIFIED = 12'h180;
+localparam [11:0] MRT_REG_A_CT_GOOD = 12'h184;
+localparam [11:0] MRT_REG_A_CT_NULL = 12'h188;
 localparam [11:0] MRT_REG_B_NULLIFIED = 12'h190;
+localparam [11:0] MRT_REG_B_CT_GOOD = 12'h194;
+localparam [11:0] MRT_REG_B_CT_NULL = 12'h198;
 localparam [11:0] MRT_REG_A_LANE_COUNTERS = 12'h200;
 localparam [11:0] MRT_REG_B_LANE_COUNTERS = 12'h280;
 
@@ -41,6 +46,7 @@ localparam [31:0] MRT_RST_REPLAY_TIMEOUT = 32'd1024;
 localparam [31:0] MRT_RST_RETRAIN_CFG = 32'h1000_0408;
 localparam [31:0] MRT_RST_DRR_QUANTUM = 32'h0101_0101;
 localparam [31:0] MRT_RST_LP_CFG = 32'h0000_0400;
+localparam [31:0] MRT_RST_CT_CTRL = 32'h0000_0000;
 localparam [31:0] MRT_RST_IRQ_ENABLE = 32'h0000_0000;
 localparam [31:0] MRT_RST_IRQ_DEST = 32'h0000_0001;
 
@@ -83,6 +89,10 @@ localparam MRT_STACK_FIELD_W = 8;
 
 // LP_CFG
 localparam MRT_LP_TIMEOUT_W = 16;
+
+// CT_CTRL, one enable per direction
+localparam MRT_CT_CTRL_AB_EN_BIT = 0;
+localparam MRT_CT_CTRL_BA_EN_BIT = 1;
 
 // A_STATUS and B_STATUS
 localparam MRT_STATUS_STATE_LSB = 0;

@@ -12,6 +12,7 @@
 #define MRT_DRR_QUANTUM            0x018u
 #define MRT_POOL_CAP               0x01Cu
 #define MRT_LP_CFG                 0x020u
+#define MRT_CT_CTRL                0x024u
 #define MRT_A_STATUS               0x040u
 #define MRT_A_RX_LANES             0x044u
 #define MRT_A_TX_LANES             0x048u
@@ -27,7 +28,11 @@
 #define MRT_A_COUNTERS             0x100u
 #define MRT_B_COUNTERS             0x140u
 #define MRT_A_NULLIFIED            0x180u
+#define MRT_A_CT_GOOD              0x184u
+#define MRT_A_CT_NULL              0x188u
 #define MRT_B_NULLIFIED            0x190u
+#define MRT_B_CT_GOOD              0x194u
+#define MRT_B_CT_NULL              0x198u
 #define MRT_A_LANE_COUNTERS        0x200u
 #define MRT_B_LANE_COUNTERS        0x280u
 
@@ -37,6 +42,8 @@
 #define MRT_COUNTER(port, i)       (MRT_A_COUNTERS + 0x40u * (port) + 4u * (i))
 #define MRT_LANE_COUNTER(port, l)  (MRT_A_LANE_COUNTERS + 0x80u * (port) + 4u * (l))
 #define MRT_NULLIFIED(port)        (MRT_A_NULLIFIED + 0x10u * (port))
+#define MRT_CT_GOOD(port)          (MRT_A_CT_GOOD + 0x10u * (port))
+#define MRT_CT_NULL(port)          (MRT_A_CT_NULL + 0x10u * (port))
 
 #define MRT_CNT_CORRECTED          0u
 #define MRT_CNT_CRC_FAIL           1u
@@ -63,6 +70,7 @@
 #define MRT_RETRAIN_CFG_RESET      0x10000408u
 #define MRT_DRR_QUANTUM_RESET      0x01010101u
 #define MRT_LP_CFG_RESET           0x00000400u
+#define MRT_CT_CTRL_RESET          0x00000000u
 #define MRT_IRQ_ENABLE_RESET       0x00000000u
 #define MRT_IRQ_DEST_RESET         0x00000001u
 #define MRT_POOL_CAP_FIELD_RESET(sfb_depth, num_stacks) \
@@ -110,6 +118,10 @@
 
 /* LP_CFG */
 #define MRT_LP_TIMEOUT_MASK        0x0000FFFFu
+
+/* CT_CTRL; AB_EN is the direction A to B, sent on port B, and BA_EN the reverse */
+#define MRT_CT_CTRL_AB_EN          (1u << 0)
+#define MRT_CT_CTRL_BA_EN          (1u << 1)
 
 /* A_STATUS and B_STATUS */
 #define MRT_STATUS_STATE_SHIFT     0u
