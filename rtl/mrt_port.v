@@ -76,6 +76,7 @@ module mrt_port #(
     cfg_replay_timeout,
     cfg_skip_interval,
     cfg_drr_quantum,
+    cfg_ct_en,
     sts_state,
     sts_width8,
     sts_kept,
@@ -90,6 +91,8 @@ module mrt_port #(
     evt_lane_errors,
     evt_dropped_both,
     evt_nullified,
+    evt_ct_good,
+    evt_ct_null,
     evt_irq,
     err_valid,
     err_code,
@@ -175,6 +178,9 @@ module mrt_port #(
   input wire [MRT_REPLAY_TIMEOUT_W-1:0] cfg_replay_timeout;
   input wire [MRT_SKIP_INTERVAL_W-1:0] cfg_skip_interval;
   input wire [NUM_STACKS*MRT_STACK_FIELD_W-1:0] cfg_drr_quantum;
+  /* verilator lint_off UNUSEDSIGNAL */  // no transmit start to enable yet
+  input wire cfg_ct_en;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [MRT_LSTATE_W-1:0] sts_state;
   output wire sts_width8;
   output wire sts_kept;
@@ -189,6 +195,8 @@ module mrt_port #(
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire evt_dropped_both;
   output wire evt_nullified;
+  output wire evt_ct_good;
+  output wire evt_ct_null;
   output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -490,6 +498,12 @@ module mrt_port #(
   wire                      txs_ev_nop;
   wire                      txs_ev_replay;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                      txs_ev_ct_good;
+  wire                      txs_ev_ct_null;
+
+  // held low until the transmit start in mrt_txs drives them
+  assign txs_ev_ct_good = 1'b0;
+  assign txs_ev_ct_null = 1'b0;
 
   mrt_txs #(
       .NUM_STACKS(NUM_STACKS),
@@ -731,6 +745,9 @@ module mrt_port #(
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;
+
+  assign evt_ct_good = txs_ev_ct_good;
+  assign evt_ct_null = txs_ev_ct_null;
 
   // corrected symbol to its physical receive lane
   // At 8 lanes beat lanes L and L + 8 share logical lane L.

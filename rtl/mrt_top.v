@@ -127,6 +127,8 @@ module mrt_top #(
   wire                            cfg_a_retrain;
   wire                            cfg_b_retrain;
   wire                            cfg_wake;
+  wire                            cfg_ct_ab_en;
+  wire                            cfg_ct_ba_en;
 
   // low-power coordination
   wire                            lpc_sleep;
@@ -181,6 +183,8 @@ module mrt_top #(
   wire                            a_sts_kept;
   wire                            a_sts_null_ok;
   wire                            a_evt_nullified;
+  wire                            a_evt_ct_good;
+  wire                            a_evt_ct_null;
   wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
@@ -243,6 +247,8 @@ module mrt_top #(
   wire                            b_sts_kept;
   wire                            b_sts_null_ok;
   wire                            b_evt_nullified;
+  wire                            b_evt_ct_good;
+  wire                            b_evt_ct_null;
   wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
@@ -334,6 +340,8 @@ module mrt_top #(
       .evt_lane_errors      (a_evt_lane_errors),
       .evt_dropped_both     (a_evt_dropped_both),
       .evt_nullified        (a_evt_nullified),
+      .evt_ct_good          (a_evt_ct_good),
+      .evt_ct_null          (a_evt_ct_null),
       .evt_irq              (a_evt_irq),
       .err_valid            (a_err_valid),
       .err_code             (a_err_code),
@@ -348,7 +356,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ba_en)
   );
 
   mrt_port #(
@@ -427,6 +436,8 @@ module mrt_top #(
       .evt_lane_errors      (b_evt_lane_errors),
       .evt_dropped_both     (b_evt_dropped_both),
       .evt_nullified        (b_evt_nullified),
+      .evt_ct_good          (b_evt_ct_good),
+      .evt_ct_null          (b_evt_ct_null),
       .evt_irq              (b_evt_irq),
       .err_valid            (b_err_valid),
       .err_code             (b_err_code),
@@ -441,7 +452,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ab_en)
   );
 
   // store-and-forward buffers, A to B and B to A
@@ -619,6 +631,8 @@ module mrt_top #(
       .cfg_a_retrain     (cfg_a_retrain),
       .cfg_b_retrain     (cfg_b_retrain),
       .cfg_wake          (cfg_wake),
+      .cfg_ct_ab_en      (cfg_ct_ab_en),
+      .cfg_ct_ba_en      (cfg_ct_ba_en),
       .sts_a_state       (a_sts_state),
       .sts_a_width8      (a_sts_width8),
       .sts_a_kept        (a_sts_kept),
@@ -641,6 +655,8 @@ module mrt_top #(
       .evt_a_lane_errors (a_evt_lane_errors),
       .evt_a_dropped_both(a_evt_dropped_both),
       .evt_a_nullified   (a_evt_nullified),
+      .evt_a_ct_good     (a_evt_ct_good),
+      .evt_a_ct_null     (a_evt_ct_null),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   (b_evt_corrected),
       .evt_b_lane        (b_evt_lane_fix),
@@ -648,6 +664,8 @@ module mrt_top #(
       .evt_b_lane_errors (b_evt_lane_errors),
       .evt_b_dropped_both(b_evt_dropped_both),
       .evt_b_nullified   (b_evt_nullified),
+      .evt_b_ct_good     (b_evt_ct_good),
+      .evt_b_ct_null     (b_evt_ct_null),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),
