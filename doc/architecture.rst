@@ -1156,9 +1156,12 @@ apply none (CT-3). A beat that misses its time goes out as zeros, and the
 copy is then nullified anyway, so the transmitter never waits on the receive
 side.
 
-The transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
-built yet (known issues). The transmit pipeline model already has the
-tentative flit, see the models document.
+CT_CTRL and the CT_GOOD and CT_NULL counters are in ``mrt_csr``. ``mrt_top``
+gives AB_EN to port B and BA_EN to port A as ``cfg_ct_en``, and ``mrt_port``
+returns the good and nullified pulses of ``mrt_txs`` to the counters of its
+own port. The transmit start itself is not built yet (known issues), so
+``mrt_port`` leaves the enable unused and ties the pulses low. The transmit
+pipeline model already has the tentative flit, see the models document.
 
 Wrappers
 --------

@@ -948,7 +948,8 @@ Registers
 
 Registers are 32 bits at word addresses. Reads of unmapped addresses return 0
 with PSLVERR. Writes to unmapped addresses and to read-only registers are
-ignored with PSLVERR. pstrb selects the bytes written. Every access completes
+ignored with PSLVERR. pstrb selects the bytes written. Bits that the table
+does not name read 0, and writes to them are ignored. Every access completes
 with pready high in its first access cycle, except while the core is in reset.
 
 ============ ================ ====== ========== ============================================

@@ -499,14 +499,16 @@ failing.
        with`` comment of the table so that the draw can be repeated.
    * - Cut-through transmit start not built
      - The transmit side of the specification's cut-through mode is not in
-       the RTL. mrt_txs has no start
-       rules, no tentative slot, no CRC over the beats it sends and no
-       decision at the last beat, mrt_sfb neither streams undecided landing
-       rows to its read port nor holds a flit out of its stack queue, and
-       CT_CTRL (0x024) and the CT_GOOD and CT_NULL counters (0x184, 0x188,
-       0x194, 0x198) are unmapped, so they read 0 with PSLVERR. Every flit
-       therefore goes out store-and-forward, and the latency goal of 18
-       cycles at 16 lanes and 20 at 8 lanes is not measured. The transmit
-       pipeline model has the tentative flit, but the trace check against
-       the RTL runs with it left out, and the tests of the design review
-       rows CT-1 to CT-4 are not written yet.
+       the RTL. mrt_txs has no start rules, no tentative slot, no CRC over
+       the beats it sends and no decision at the last beat, and mrt_sfb
+       neither streams undecided landing rows to its read port nor holds a
+       flit out of its stack queue. CT_CTRL (0x024) and the CT_GOOD and
+       CT_NULL counters (0x184, 0x188, 0x194, 0x198) are mapped in mrt_csr
+       and wired through mrt_top to the ports, but mrt_port leaves its
+       cfg_ct_en input unused and ties the two events from mrt_txs low. A
+       write of CT_CTRL is therefore stored and read back with no effect,
+       the counters stay at 0, and every flit goes out store-and-forward.
+       The latency goal of 18 cycles at 16 lanes and 20 at 8 lanes is not
+       measured. The transmit pipeline model has the tentative flit, but
+       the trace check against the RTL runs with it left out, and the tests
+       of the design review rows CT-1 to CT-4 are not written yet.

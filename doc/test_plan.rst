@@ -565,6 +565,55 @@ side of cut-through (review findings CT-1 to CT-3) is not exercised here.
        nullifies 20 % of its payload flits. B must receive no nullified
        flit.
 
+Cut-through registers
+---------------------
+
+CT_CTRL and the four cut-through counters are checked in tb_csr, in every run
+of its list. The register model of the testbench follows them through the
+random accesses from APB and both sidebands as well as through the directed
+checks below, and it compares cfg_ct_ab_en and cfg_ct_ba_en with CT_CTRL in
+every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Expected
+   * - Reset
+     - CT_CTRL, A_CT_GOOD, A_CT_NULL, B_CT_GOOD and B_CT_NULL read 0 and both
+       enables are low. A reset after CT_CTRL was set to 0x3 and every
+       counter counted one event clears them again.
+   * - CT_CTRL bits
+     - Writing 0xFFFFFFFF reads back 0x3 without PSLVERR, and writing
+       0xFFFFFFFC reads back 0. AB_EN drives cfg_ct_ab_en alone and BA_EN
+       drives cfg_ct_ba_en alone. A write without the byte 0 strobe keeps
+       both bits.
+   * - Counting
+     - Overlapping bursts of 3, 5, 6 and 2 events on evt_a_ct_good,
+       evt_a_ct_null, evt_b_ct_good and evt_b_ct_null give exactly those
+       counts, each in its own register, and leave A_NULLIFIED and
+       B_NULLIFIED at 0.
+   * - Clear on read
+     - A read returns the count and leaves 0. A read in the cycle of an event
+       returns the old value, and the counter then holds 1.
+   * - Saturation
+     - A counter preloaded to 0xFFFFFFFE stops at 0xFFFFFFFF. A saturated
+       counter read in its event cycle returns 0xFFFFFFFF and then holds 1.
+   * - Writes to counters
+     - A write to any of the four counters gets PSLVERR over APB, or error
+       = 1 in REG_CPL over a sideband, and the count is kept.
+   * - Sidebands
+     - CT_CTRL written over sideband A reads back over sideband B, and a
+       write over sideband B reads back over APB. A sideband read of
+       A_CT_NULL or B_CT_GOOD returns the count and clears it.
+
+tb_csr drives the event inputs itself. In mrt_top the events of both ports
+are tied low and no unit reads cfg_ct_en yet, so no simulation checks that
+port B gets AB_EN, port A gets BA_EN, or that a port's events reach its own
+counters. The tb_fwd runs of cut-through mode must check it when they are
+written.
+
 Proved properties
 -----------------
 
