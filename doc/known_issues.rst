@@ -506,7 +506,7 @@ failing.
        CT_NULL counters (0x184, 0x188, 0x194, 0x198) are mapped in mrt_csr
        and wired through mrt_top to the ports, but mrt_port leaves its
        cfg_ct_en input unused and ties the two events from mrt_txs low. A
-       write of CT_CTRL is therefore stored and read back with no effect,
+       write of CT_CTRL therefore reads back but has no effect,
        the counters stay at 0, and every flit goes out store-and-forward.
        The latency goal of 18 cycles at 16 lanes and 20 at 8 lanes is not
        measured. The transmit pipeline model has the tentative flit, but

@@ -601,8 +601,9 @@ every cycle.
      - A counter preloaded to 0xFFFFFFFE stops at 0xFFFFFFFF. A saturated
        counter read in its event cycle returns 0xFFFFFFFF and then holds 1.
    * - Writes to counters
-     - A write to any of the four counters gets PSLVERR over APB, or error
-       = 1 in REG_CPL over a sideband, and the count is kept.
+     - A write to any of the four counters over APB gets PSLVERR and keeps
+       the count. A write to A_CT_GOOD over sideband B gets error = 1 in
+       REG_CPL.
    * - Sidebands
      - CT_CTRL written over sideband A reads back over sideband B, and a
        write over sideband B reads back over APB. A sideband read of
