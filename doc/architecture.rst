@@ -1332,8 +1332,10 @@ txs_ev_ct_good      1      out pulse one cycle after the last beat decision
 txs_ev_ct_null      1      out
 =================== ====== === ====================================================
 
-CT_CTRL and the CT_GOOD and CT_NULL counters are not in ``mrt_csr`` yet, so
-``mrt_top`` ties the enables low (known issues).
+CT_CTRL and the CT_GOOD and CT_NULL counters are in ``mrt_csr``. ``mrt_top``
+gives AB_EN to port B and BA_EN to port A as ``cfg_ct_en``, and ``mrt_port``
+passes the good and nullified pulses of ``mrt_txs`` to the counters of its
+own port.
 
 Wrappers
 --------

@@ -490,23 +490,22 @@ failing.
        <commit>`` that keeps only the candidate lines on the new side of
        ``git diff -U0 <commit>`` for each file, written into the ``drawn
        with`` comment of the table so that the draw can be repeated.
-   * - Cut-through transmit start not enabled at the top
+   * - Cut-through transmit start not built
      - mrt_txs and mrt_sfb carry the cut-through start, the stream of
        landing beats, the CRC over the beats sent, the last-beat decision and
-       the entry held out of its queue, and tb_txs checks them in its ct runs
+       the entry held out of its queue. tb_txs checks them in its ct runs
        against a behavioral sfb, and tb_sfb checks the stream, the held
        entry and its return at the queue head in its ct runs against a
-       behavioral txs. CT_CTRL (0x024) and the CT_GOOD and CT_NULL
-       counters (0x184, 0x188, 0x194, 0x198) are still unmapped in mrt_csr,
-       so mrt_top ties both enables low and drops the two event pulses of
-       each port. No top-level run sends a cut-through flit, the latency goal
-       of 18 cycles at 16 lanes and 20 at 8 lanes is not measured, and the
-       tests of the design review rows CT-1 to CT-3 at the top are not
-       written. The mrt_sfb proof ties txs_ct_want low, the transmit pipeline
-       model's trace check still runs with the tentative flit left out, and
-       make synth has not timed the new paths (the CRC tree behind
-       sfb_rd_data, the registered CRC sum and the verdict into the CRC
-       field of beat 3).
+       behavioral txs. CT_CTRL (0x024) and the CT_GOOD and CT_NULL counters
+       (0x184, 0x188, 0x194, 0x198) are mapped in mrt_csr and wired through
+       mrt_top to the ports. No top-level run sends a cut-through flit yet,
+       the latency goal of 18 cycles at 16 lanes and 20 at 8 lanes is not
+       measured, and the tests of the design review rows CT-1 to CT-3 at the
+       top are not written. The mrt_sfb proof ties txs_ct_want low, the
+       transmit pipeline model's trace check still runs with the tentative
+       flit left out, and make synth has not timed the new paths (the CRC
+       tree behind sfb_rd_data, the registered CRC sum and the verdict into
+       the CRC field of beat 3).
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

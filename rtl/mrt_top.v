@@ -130,11 +130,6 @@ module mrt_top #(
   wire                            cfg_ct_ab_en;
   wire                            cfg_ct_ba_en;
 
-  // CT_CTRL is not in mrt_csr yet, so both directions stay in
-  // store-and-forward mode and the CT_GOOD and CT_NULL events are not counted.
-  assign cfg_ct_ab_en = 1'b0;
-  assign cfg_ct_ba_en = 1'b0;
-
   // low-power coordination
   wire                            lpc_sleep;
   wire                            lpc_wake;
@@ -197,10 +192,8 @@ module mrt_top #(
   wire                            a_sts_kept;
   wire                            a_sts_null_ok;
   wire                            a_evt_nullified;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                            a_evt_ct_good;
   wire                            a_evt_ct_null;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
@@ -272,10 +265,8 @@ module mrt_top #(
   wire                            b_sts_kept;
   wire                            b_sts_null_ok;
   wire                            b_evt_nullified;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                            b_evt_ct_good;
   wire                            b_evt_ct_null;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
@@ -694,6 +685,8 @@ module mrt_top #(
       .cfg_a_retrain     (cfg_a_retrain),
       .cfg_b_retrain     (cfg_b_retrain),
       .cfg_wake          (cfg_wake),
+      .cfg_ct_ab_en      (cfg_ct_ab_en),
+      .cfg_ct_ba_en      (cfg_ct_ba_en),
       .sts_a_state       (a_sts_state),
       .sts_a_width8      (a_sts_width8),
       .sts_a_kept        (a_sts_kept),
@@ -716,6 +709,8 @@ module mrt_top #(
       .evt_a_lane_errors (a_evt_lane_errors),
       .evt_a_dropped_both(a_evt_dropped_both),
       .evt_a_nullified   (a_evt_nullified),
+      .evt_a_ct_good     (a_evt_ct_good),
+      .evt_a_ct_null     (a_evt_ct_null),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   (b_evt_corrected),
       .evt_b_lane        (b_evt_lane_fix),
@@ -723,6 +718,8 @@ module mrt_top #(
       .evt_b_lane_errors (b_evt_lane_errors),
       .evt_b_dropped_both(b_evt_dropped_both),
       .evt_b_nullified   (b_evt_nullified),
+      .evt_b_ct_good     (b_evt_ct_good),
+      .evt_b_ct_null     (b_evt_ct_null),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),
