@@ -201,6 +201,7 @@ module tb_fwd #(
   int lat_worst[2];
   int lat_over = 0;
   bit check_latency;
+  int clean_limit = LATENCY_CLEAN;
   int tx_skip_interval = 1024;
   real harness_skip_seen[2];
 
@@ -246,6 +247,7 @@ module tb_fwd #(
       nak_check_t entry;
       bit good;
       good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
+      if (ct_watch) ct_take_in(port, rec, good);
       if (!good && !(rs_clean(rec.flit) && flit_nullified(rec.flit))) return;
       if (good && rec.flit[1:0] == TYPE_PAYLOAD) begin
         arrive_time[tag_key(rec.flit)] = rec.time_first;
@@ -266,6 +268,10 @@ module tb_fwd #(
       int kind;
       bit [7:0] seq;
       rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
+      if (rec.flit == rs_fill(rec.flit) && flit_nullified(rec.flit)) begin
+        ct_take_null(port, rec);
+        return;
+      end
       if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
         out_bad[port]++;
         if (out_bad[port] <= 4 && !retrain_planted(port, rec.flit))
@@ -285,6 +291,7 @@ module tb_fwd #(
       if (rec.flit[1:0] != TYPE_PAYLOAD) return;
       seq = rec.flit[11:4];
       if (measuring) meas_payload[port]++;
+      if (ct_watch) ct_check_seq(port, seq, 1'b0, rec.flit[31:0]);
 
       // replay after NAK
       for (int k = 0; k < nak_pending[port].size(); k++) begin
@@ -329,6 +336,7 @@ module tb_fwd #(
       key = tag_key(rec.flit);
       if (forwarded.exists(key)) return;
       forwarded[key] = 1'b1;
+      if (ct_watch) ct_take_first(port, rec);
       if (!arrive_time.exists(key)) return;
       latency = cycles_between(arrive_time[key], rec.time_first);
       kind = 0;
@@ -338,7 +346,7 @@ module tb_fwd #(
       lat_count[kind]++;
       if (latency > lat_worst[kind]) lat_worst[kind] = latency;
       lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
-      if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
+      if (check_latency && latency > ((kind == 0) ? clean_limit : LATENCY_SKIP)) begin
         lat_over++;
         if (lat_over <= LATENCY_LISTED)
           check(1'b0, $sformatf(
@@ -348,7 +356,7 @@ module tb_fwd #(
                 port_name(
                     port
                 ),
-                (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP
+                (kind == 0) ? clean_limit : LATENCY_SKIP
                 ));
       end
     endfunction
@@ -775,6 +783,7 @@ module tb_fwd #(
   `include "tb_fwd_frame.svh"
   `include "tb_fwd_replay.svh"
   `include "tb_fwd_null.svh"
+  `include "tb_fwd_ct.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -784,7 +793,7 @@ module tb_fwd #(
   // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
   // the methods of the *_tests classes without optimization. Each group runs from its own
   // initial block, started once setup is done.
-  localparam int TEST_GROUPS = 9;
+  localparam int TEST_GROUPS = 10;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -854,6 +863,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     null_tests::run_null_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    ct_tests::run_ct_group(test, found);
     end_test_group(found);
   end
 

@@ -157,7 +157,7 @@
       real arrive;
 
       slot_start(port, slot_begin(rec, land_out[port].width));
-      if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+      if (rec.flit[1:0] != TYPE_PAYLOAD || flit_nullified(rec.flit)) return;
       land_check_copy(port, rec.flit);
 
       // first transmissions
@@ -184,7 +184,7 @@
         land_count[port][phase]++;
       end
       if (!land_check_latency) return;
-      if ((kind == LAND_CLEAN && latency > LATENCY_CLEAN) ||
+      if ((kind == LAND_CLEAN && latency > clean_limit) ||
           (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
         land_over++;
         if (land_over <= LATENCY_LISTED)
@@ -192,7 +192,7 @@
                 "%0s flit (stack %0d) forwarded to port %s at %0d lanes after %0d cycles (limit %0d)%0s",
                 (kind == LAND_SKIP) ? "skip set" : "clean", rec.flit[3:2], port_name(port),
                 land_out[port].width, latency,
-                (kind == LAND_SKIP) ? LATENCY_SKIP : LATENCY_CLEAN,
+                (kind == LAND_SKIP) ? LATENCY_SKIP : clean_limit,
                 (kind == LAND_SKIP) ? "" : $sformatf(", slot phase %0d", phase)));
       end
     endfunction
@@ -265,7 +265,7 @@
       land_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
       land_deskew[1].route[lane] = u_ch_b_rx.route[lane];
     end
-    if (test.substr(0, 4) == "land_" || test == "latency") land_watch = 1'b1;
+    if (test.substr(0, 4) == "land_" || test == "latency" || test == "ct_flow") land_watch = 1'b1;
     if (test == "land_header") fix_watch = 1'b1;
   end
 

@@ -1,0 +1,720 @@
+// Cut-through mode tests of tb_fwd
+
+// registers
+localparam bit [11:0] CT_CTRL = 12'h024;
+localparam bit [11:0] CT_RETRAIN_CTRL = 12'h008;
+localparam bit [11:0] CT_GOOD[2] = '{12'h184, 12'h194};
+localparam bit [11:0] CT_NULL[2] = '{12'h188, 12'h198};
+localparam bit [11:0] CT_NULLIFIED[2] = '{12'h180, 12'h190};
+localparam bit [31:0] CT_RETRAIN[2] = '{32'h0000_0103, 32'h0000_0203};
+localparam int CT_CNT_TIMEOUTS = 6;
+
+// cut-through latency goal by width
+localparam int CT_LIMIT_16 = 18;
+localparam int CT_LIMIT_8 = 20;
+
+// A cleared enable still covers a flit whose first beat leaves up to this many cycles after
+// the write, because the flit may have started before it.
+localparam int CT_GRACE = 64;
+
+// waits in cycles
+localparam int CT_REPLAY_WAIT = 4000;
+localparam int CT_SETTLE = 400;
+
+// ------------------------------------------------------------------------------------------
+// what the ports show of cut-through
+// ------------------------------------------------------------------------------------------
+// Enables by transmit port: port A sends direction B to A (BA_EN, bit 1) and port B direction
+// A to B (AB_EN, bit 0). Each interval runs from the write that set the bit to the write that
+// cleared it, or is still open (end below zero).
+bit ct_watch = 1'b0;
+bit [1:0] ct_value = 2'b00;
+real ct_on_since[2][$];
+real ct_off_since[2][$];
+
+// first arrival of each payload flit, good or corrected, by tag
+real ct_arrive[longint];
+bit ct_arrive_skip[longint];
+bit ct_arrive_fixed[longint];
+bit ct_crc_tags[longint];
+bit ct_null_tags[longint];
+
+// counts per transmit port since the last counter read
+longint ct_nulls[2];
+longint ct_nulls_crc[2];
+longint ct_nulls_fixed[2];
+longint ct_nulls_null[2];
+longint ct_first[2];
+longint ct_fast[2];
+longint ct_slow_skip[2];
+longint ct_saf_fast[2];
+longint ct_fixed_fast[2];
+longint ct_bad_null[2];
+longint ct_bad_seq[2];
+
+// totals of the run, and nullified flits that reached each port intact or corrected
+longint ct_null_in[2];
+longint ct_nulls_total[2];
+longint ct_nulls_crc_total[2];
+longint ct_nulls_fixed_total[2];
+longint ct_nulls_null_total[2];
+
+// next new sequence number each port must send
+bit [7:0] ct_next_seq[2];
+bit ct_next_valid[2];
+int ct_clears_seen[2];
+
+initial begin
+  for (int p = 0; p < 2; p++) begin
+    ct_nulls[p] = 0;
+    ct_nulls_crc[p] = 0;
+    ct_nulls_fixed[p] = 0;
+    ct_nulls_null[p] = 0;
+    ct_first[p] = 0;
+    ct_fast[p] = 0;
+    ct_slow_skip[p] = 0;
+    ct_saf_fast[p] = 0;
+    ct_fixed_fast[p] = 0;
+    ct_bad_null[p] = 0;
+    ct_bad_seq[p] = 0;
+    ct_null_in[p] = 0;
+    ct_nulls_total[p] = 0;
+    ct_nulls_crc_total[p] = 0;
+    ct_nulls_fixed_total[p] = 0;
+    ct_nulls_null_total[p] = 0;
+    ct_next_valid[p] = 1'b0;
+    ct_clears_seen[p] = 0;
+  end
+  #(1ns);
+  if (test.substr(0, 2) == "ct_") ct_watch = 1'b1;
+end
+
+function automatic int ct_enable_bit(input int port);
+  return (port == 0) ? 1 : 0;
+endfunction
+
+function automatic int ct_limit(input int port);
+  return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
+endfunction
+
+function automatic bit ct_enabled_at(input int port, input real at);
+  foreach (ct_on_since[port][k])
+  if (ct_on_since[port][k] < at &&
+      (ct_off_since[port][k] < 0.0 || at <= ct_off_since[port][k] + real'(CT_GRACE) * PERIOD))
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+// A nullified flit, and a flit within the cut-through goal, may leave a port only toward a
+// neighbor that sent NULL_OK 1 and with the direction enabled.
+function automatic bit ct_allowed(input int port, input real at);
+  return links[port].null_ok && ct_enabled_at(port, at);
+endfunction
+
+function automatic string ct_state(input int port);
+  return $sformatf("CT_CTRL 0x%0h, NULL_OK %0d from neighbor %s", ct_value, links[port].null_ok,
+                   port_name(port));
+endfunction
+
+// A nullified flit takes no sequence number, so it carries the next new one, and the next good
+// new flit carries the same. Replays go back, and a fresh link-up starts again at 0.
+function automatic void ct_check_seq(input int port, input bit [7:0] seq, input bit nullified,
+                                     input bit [31:0] header);
+  bit [7:0] ahead;
+  if (links[port].clears != ct_clears_seen[port]) begin
+    ct_clears_seen[port] = links[port].clears;
+    ct_next_valid[port]  = 1'b0;
+  end
+  if (!ct_next_valid[port]) begin
+    if (nullified) return;
+    ct_next_seq[port]   = seq + 8'd1;
+    ct_next_valid[port] = 1'b1;
+    return;
+  end
+  ahead = seq - ct_next_seq[port];
+  if (!nullified && ahead >= 8'd128) return;
+  if (ahead != 0) begin
+    ct_bad_seq[port]++;
+    if (ct_bad_seq[port] <= 4)
+      check(1'b0, $sformatf(
+            "port %s sent %s flit with seq %0d while %0d was the next new one (header %h)",
+            port_name(port), nullified ? "a nullified" : "a new", seq, ct_next_seq[port], header));
+  end
+  if (!nullified) ct_next_seq[port] = seq + 8'd1;
+endfunction
+
+// arrivals at the retimer that it must not send good as cut-through flits, and the first
+// arrival of every payload flit
+function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t rec, input bit good);
+  bit [2047:0] change;
+  bit [2047:0] fixed;
+  int symbols;
+  longint key;
+  if (good) begin
+    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+    key = tag_key(rec.flit);
+    if (ct_arrive.exists(key)) return;
+    ct_arrive[key] = rec.time_first;
+    ct_arrive_skip[key] = rec.skip_near;
+    ct_arrive_fixed[key] = 1'b0;
+    return;
+  end
+  if (rs_clean(rec.flit)) begin
+    if (flit_nullified(rec.flit)) ct_null_in[port]++;
+    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+    if (flit_nullified(rec.flit)) ct_null_tags[tag_key(rec.flit)] = 1'b1;
+    else ct_crc_tags[tag_key(rec.flit)] = 1'b1;
+    return;
+  end
+  if (flit_decode(rec.flit, change, symbols) != RS_FIXED) return;
+  fixed = rec.flit ^ change;
+  if (flit_nullified(fixed)) ct_null_in[port]++;
+  if (!flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
+  key = tag_key(fixed);
+  if (ct_arrive.exists(key)) return;
+  ct_arrive[key] = rec.time_first;
+  ct_arrive_skip[key] = rec.skip_near;
+  ct_arrive_fixed[key] = 1'b1;
+endfunction
+
+function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec_t rec);
+  longint key;
+  ct_nulls[port]++;
+  ct_nulls_total[port]++;
+  if (!ct_allowed(port, rec.time_first)) begin
+    ct_bad_null[port]++;
+    if (ct_bad_null[port] <= 4)
+      check(1'b0, $sformatf(
+            "port %s sent a nullified flit (header %h) with %s", port_name(port), rec.flit[31:0],
+            ct_state(port)));
+  end
+  if (rec.flit[1:0] == TYPE_PAYLOAD) ct_check_seq(port, rec.flit[11:4], 1'b1, rec.flit[31:0]);
+  key = tag_key(rec.flit);
+  if (ct_crc_tags.exists(key)) begin
+    ct_nulls_crc[port]++;
+    ct_nulls_crc_total[port]++;
+  end
+  if (ct_arrive.exists(key) && ct_arrive_fixed[key]) begin
+    ct_nulls_fixed[port]++;
+    ct_nulls_fixed_total[port]++;
+  end
+  if (ct_null_tags.exists(key)) begin
+    ct_nulls_null[port]++;
+    ct_nulls_null_total[port]++;
+  end
+endfunction
+
+// First good transmission of a payload flit. The store-and-forward path can't reach the
+// cut-through goal, so a flit within it was cut through, and that must be allowed and must not
+// be a corrected flit. A cut-through flit that met a skip set may take longer, so those are
+// counted apart.
+function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
+  longint key;
+  int latency;
+  bit skip;
+  key = tag_key(rec.flit);
+  ct_first[port]++;
+  if (!ct_arrive.exists(key)) return;
+  latency = cycles_between(ct_arrive[key], rec.time_first);
+  skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
+  if (latency <= ct_limit(port)) begin
+    if (ct_arrive_fixed[key]) begin
+      ct_fixed_fast[port]++;
+      if (ct_fixed_fast[port] <= 4)
+        check(1'b0, $sformatf(
+              "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
+              port_name(port), latency, rec.flit[31:0]));
+    end else if (ct_allowed(port, rec.time_first)) begin
+      ct_fast[port]++;
+    end else begin
+      ct_saf_fast[port]++;
+      if (ct_saf_fast[port] <= 4)
+        check(1'b0, $sformatf(
+              "port %s sent a flit %0d cycles after its arrival with %s, within the cut-through goal of %0d (header %h)",
+              port_name(port), latency, ct_state(port), ct_limit(port), rec.flit[31:0]));
+    end
+  end else if (skip && ct_allowed(port, rec.time_first)) begin
+    ct_slow_skip[port]++;
+  end
+  ct_arrive.delete(key);
+  ct_arrive_skip.delete(key);
+  ct_arrive_fixed.delete(key);
+endfunction
+
+// ------------------------------------------------------------------------------------------
+// tests
+// ------------------------------------------------------------------------------------------
+class ct_tests;
+  static task automatic ct_write(input bit [1:0] value);
+    bit on;
+    ct_watch = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      on = value[ct_enable_bit(p)];
+      if (on && !ct_value[ct_enable_bit(p)]) begin
+        ct_on_since[p].push_back($realtime);
+        ct_off_since[p].push_back(-1.0);
+      end
+    end
+    $display("%0t CT_CTRL 0x%0h", $realtime, value);
+    apb_write(CT_CTRL, {30'd0, value});
+    for (int p = 0; p < 2; p++) begin
+      on = value[ct_enable_bit(p)];
+      if (!on && ct_value[ct_enable_bit(p)]) ct_off_since[p][ct_off_since[p].size()-1] = $realtime;
+    end
+    ct_value = value;
+  endtask
+
+  static task automatic ct_rates(input int rate_a, input int rate_b);
+    for (int s = 0; s < 4; s++) begin
+      la.send_limit[s] = -1;
+      lb.send_limit[s] = -1;
+    end
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      la.rate[s] = rate_a;
+      lb.rate[s] = rate_b;
+    end
+  endtask
+
+  // Everything delivered and acknowledged, so every flit counted in the registers has been
+  // seen at the ports.
+  static task automatic ct_quiet();
+    drain();
+    ct_rates(0, 0);
+  endtask
+
+  // Reads CT_GOOD and CT_NULL of both ports (cleared on read) and compares them with the
+  // ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
+  // retrain cut on the wire. CT_GOOD lies between the flits seen within the cut-through goal and
+  // either those plus the ones over it that met a skip set (tight) or every first transmission.
+  static task automatic ct_read_counters(input string when, input int null_slack[2],
+                                         input bit tight);
+    bit [31:0] good;
+    bit [31:0] nulled;
+    longint upper;
+    for (int p = 0; p < 2; p++) begin
+      apb_read(CT_GOOD[p], good);
+      apb_read(CT_NULL[p], nulled);
+      upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
+      $display(
+          "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+          $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
+          ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
+      check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack[p],
+            $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
+                      nulled, port_name(p), ct_nulls[p],
+                      (null_slack[p] > 0) ? $sformatf(" and had %0d retrains", null_slack[p]) : ""));
+      check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
+            "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
+            when, port_name(p), good, port_name(p), ct_fast[p], upper));
+      ct_nulls[p] = 0;
+      ct_nulls_crc[p] = 0;
+      ct_nulls_fixed[p] = 0;
+      ct_nulls_null[p] = 0;
+      ct_first[p] = 0;
+      ct_fast[p] = 0;
+      ct_slow_skip[p] = 0;
+    end
+  endtask
+
+  static task automatic ct_no_slack(output int slack[2]);
+    slack = '{0, 0};
+  endtask
+
+  // The neighbors saw nothing wrong from the retimer: no failed flit, no gap, no NAK.
+  static task automatic ct_check_neighbors(input string when);
+    for (int p = 0; p < 2; p++)
+      check(links[p].rx_bad == 0 && links[p].gaps == 0 && links[p].naks_sent == 0, $sformatf(
+            "%s: neighbor %s received %0d failing flits and %0d gaps and sent %0d NAKs", when,
+            port_name(p), links[p].rx_bad, links[p].gaps, links[p].naks_sent));
+  endtask
+
+  // A burst meant for a payload flit can land on a nullified one, which then arrives as a CRC
+  // failure, so the count is that of the nullified flits seen at the receive port.
+  static task automatic ct_check_nullified_in();
+    bit [31:0] word;
+    for (int p = 0; p < 2; p++) begin
+      apb_read(CT_NULLIFIED[p], word);
+      check(longint'(word) == ct_null_in[p], $sformatf(
+            "%s_NULLIFIED %0d, %0d nullified flits reached port %s (neighbor %s sent %0d)",
+            port_name(p), word, ct_null_in[p], port_name(p), port_name(p), links[p].sent_null));
+    end
+  endtask
+
+  // A CRC error the code can't see, on one payload flit and the flits after it
+  static task automatic ct_crc_burst(input int port, input int count);
+    bit [2047:0] mask;
+    mask = '0;
+    mask[8*CRC_BYTE+:8] = 8'(1 << prng_below(rng, 8));
+    if (port == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, count, mask, '0);
+    else u_nbr_b.inject(u_nbr_b.MATCH_PAYLOAD, 0, count, mask, '0);
+  endtask
+
+  // One or two symbol errors per codeword in the payload bytes behind the tag, on one payload
+  // flit and the flits after it. Every one is corrected.
+  static task automatic ct_symbol_burst(input int port, input int count);
+    bit [2047:0] mask;
+    int per_word;
+    per_word = 1 + prng_below(rng, 2);
+    mask = symbol_errors(0, per_word, tb_refmodel::FILL_BYTE, CRC_BYTE - 1) |
+        symbol_errors(1, per_word, tb_refmodel::FILL_BYTE, CRC_BYTE - 1);
+    if (port == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, count, '0, mask);
+    else u_nbr_b.inject(u_nbr_b.MATCH_PAYLOAD, 0, count, '0, mask);
+  endtask
+
+  static task automatic ct_retrain(input int port, input bit from_retimer);
+    int ups;
+    longint since;
+    ups = (port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups;
+    since = cycles;
+    $display("%0t retrain of hop %s from the %s", $realtime, port_name(port),
+             from_retimer ? "retimer" : "neighbor");
+    if (from_retimer) apb_write(CT_RETRAIN_CTRL, CT_RETRAIN[port]);
+    else if (port == 0) u_nbr_a.retrain();
+    else u_nbr_b.retrain();
+    while (((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) == ups &&
+           cycles - since < NL_RETRAIN_WAIT)
+      @(posedge clk);
+    check(((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) > ups, $sformatf(
+          "hop %s did not come back from its retrain", port_name(port)));
+    wait_active();
+    repeat (CT_SETTLE) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // steady traffic with both directions cut through
+  // ------------------------------------------------------------------------------------------
+  // Light traffic first in store-and-forward mode, which must show no flit within the
+  // cut-through goal, then the same with CT_CTRL = 3, where every clean flit must meet the goal
+  // at each slot phase, then saturating traffic. No flit may be nullified, because nothing
+  // goes wrong on either hop.
+  static task automatic run_ct_flow();
+    int slack[2];
+    int lat_over_start;
+    bit [31:0] value;
+    ct_no_slack(slack);
+    null_tests::nl_check_offer("link-up");
+    check(mon_out[0].width == mon_out[1].width, "ct_flow needs both hops at one width");
+    repeat (1000) @(posedge clk);
+    gap_skips_on(1'b1);
+    la.min_gap = 9;
+    lb.min_gap = 9;
+    ct_rates(25, 25);
+    wait_delivered(flits / 4);
+    ct_quiet();
+    ct_read_counters("store-and-forward", slack, 1'b1);
+
+    // cut-through at low load
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < LAND_PHASES; k++) begin
+        land_count[p][k] = 0;
+        land_min[p][k] = 0;
+        land_max[p][k] = 0;
+      end
+      land_skip_count[p] = 0;
+      land_skip_min[p] = 0;
+      land_skip_max[p] = 0;
+    end
+    ct_write(2'b11);
+    clean_limit = ct_limit(0);
+    lat_over_start = lat_over;
+    land_over = 0;
+    check_latency = 1'b1;
+    land_check_latency = 1'b1;
+    ct_rates(25, 25);
+    wait_delivered(int'(sb.delivered_all()) + flits);
+    ct_quiet();
+    check_latency = 1'b0;
+    land_check_latency = 1'b0;
+    report_land_latency();
+    check(lat_over == lat_over_start && land_over == 0, $sformatf(
+          "%0d flits over the cut-through goal of %0d cycles", land_over, clean_limit));
+    for (int p = 0; p < 2; p++)
+      for (int k = 0; k < LAND_PHASES; k++)
+        check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
+              "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
+              port_name(p)));
+    ct_read_counters("cut-through at low load", slack, 1'b1);
+    for (int p = 0; p < 2; p++)
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+
+    // under load
+    la.min_gap = 0;
+    lb.min_gap = 0;
+    gap_skips_on(1'b0);
+    set_saturate(1'b1);
+    wait_delivered(int'(sb.delivered_all()) + flits / 2);
+    drain();
+    ct_read_counters("cut-through under load", slack, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+      foreach (QUIET_INDEX[i]) begin
+        read_counter(p, QUIET_INDEX[i], value);
+        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+      end
+    end
+    ct_check_neighbors("ct_flow");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // bursts of CRC errors and of corrected flits from both neighbors
+  // ------------------------------------------------------------------------------------------
+  // The retimer must nullify the cut-through copy of every flit it drops or corrects, and send
+  // the kept flit good later, from its queue or after the neighbor's replay. The neighbors also
+  // nullify a share of their payload flits (plusargs), and a copy of one of those must go out
+  // nullified as well.
+  static task automatic run_ct_errors();
+    int slack[2];
+    int bursts[2][2];
+    int port;
+    int kind;
+    ct_no_slack(slack);
+    bursts = '{'{0, 0}, '{0, 0}};
+    null_tests::nl_check_offer("link-up");
+    ct_write(2'b11);
+    la.min_gap = 3;
+    lb.min_gap = 3;
+    ct_rates(60, 60);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (300 + prng_below(rng, 1200)) @(posedge clk);
+      port = prng_below(rng, 2);
+      kind = prng_below(rng, 2);
+      bursts[port][kind]++;
+      if (kind == 0) ct_crc_burst(port, 1 + prng_below(rng, 4));
+      else ct_symbol_burst(port, 1 + prng_below(rng, 3));
+    end
+    drain();
+    ct_read_counters("ct_errors", slack, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      $display("neighbor %s: %0d bursts of CRC errors and %0d of symbol errors", port_name(p),
+               bursts[p][0], bursts[p][1]);
+      check(ct_nulls_crc_total[1-p] > 0, $sformatf(
+            "no cut-through copy of a flit with a CRC error from neighbor %s was seen nullified",
+            port_name(p)));
+      check(ct_nulls_fixed_total[1-p] > 0, $sformatf(
+            "no cut-through copy of a corrected flit from neighbor %s was seen nullified",
+            port_name(p)));
+      if (links[p].nullify_percent > 0)
+        check(ct_nulls_null_total[1-p] > 0, $sformatf(
+              "no cut-through copy of a nullified flit from neighbor %s was seen nullified",
+              port_name(p)));
+    end
+    ct_check_neighbors("ct_errors");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // neighbor B sends NULL_OK 0, then 1 after a retrain
+  // ------------------------------------------------------------------------------------------
+  // With CT_CTRL = 3 and CRC errors from A, nothing toward B may be cut through or nullified
+  // while B's last TRN_DETECT carried NULL_OK 0. B then offers 1 at a retrain and cut-through
+  // toward B starts.
+  static task automatic run_ct_null_ok_off();
+    int slack[2];
+    bit [31:0] good;
+    bit [31:0] nulled;
+    ct_no_slack(slack);
+    check(!links[1].null_ok, "ct_null_ok_off needs +nbr_b_null_ok=0");
+    repeat (CT_SETTLE) @(posedge clk);
+    null_tests::nl_check_status(1, "link-up");
+    ct_write(2'b11);
+    la.min_gap = 3;
+    lb.min_gap = 3;
+    ct_rates(40, 40);
+    while (sb.delivered_all() < longint'(flits / 2)) begin
+      repeat (500 + prng_below(rng, 1000)) @(posedge clk);
+      ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+    end
+    ct_quiet();
+    apb_read(CT_GOOD[1], good);
+    apb_read(CT_NULL[1], nulled);
+    check(good == 0 && nulled == 0, $sformatf(
+          "B_CT_GOOD %0d and B_CT_NULL %0d toward a neighbor that sent NULL_OK 0", good, nulled));
+    check(ct_nulls[1] == 0, $sformatf("port B sent %0d nullified flits", ct_nulls[1]));
+    ct_nulls[1] = 0;
+    ct_first[1] = 0;
+    ct_fast[1] = 0;
+    ct_slow_skip[1] = 0;
+    apb_read(CT_GOOD[0], good);
+    apb_read(CT_NULL[0], nulled);
+    check(longint'(nulled) == ct_nulls[0] && longint'(good) >= ct_fast[0] &&
+              longint'(good) <= ct_first[0], $sformatf(
+          "A_CT_GOOD %0d and A_CT_NULL %0d, port A sent %0d within the goal of %0d first transmissions and %0d nullified",
+          good, nulled, ct_fast[0], ct_first[0], ct_nulls[0]));
+    check(ct_fast[0] > 0, "nothing was cut through toward A");
+    ct_nulls[0] = 0;
+    ct_first[0] = 0;
+    ct_fast[0] = 0;
+    ct_slow_skip[0] = 0;
+
+    u_nbr_b.set_null_ok(1'b1);
+    ct_retrain(1, 1'b0);
+    null_tests::nl_check_status(1, "retrain with NULL_OK 1");
+    ct_rates(40, 40);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (500 + prng_below(rng, 1000)) @(posedge clk);
+      ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+    end
+    drain();
+    check(ct_fast[1] > 0, "nothing was cut through toward B after it sent NULL_OK 1");
+    ct_read_counters("NULL_OK 1 from B", slack, 1'b0);
+    ct_check_neighbors("ct_null_ok_off");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // CT_CTRL changed at random in mid-traffic
+  // ------------------------------------------------------------------------------------------
+  static task automatic run_ct_toggle();
+    int slack[2];
+    int writes;
+    bit [1:0] value;
+    ct_no_slack(slack);
+    writes = 0;
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(50, 50);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (100 + prng_below(rng, 1400)) @(posedge clk);
+      do value = 2'(prng_below(rng, 4)); while (value == ct_value);
+      ct_write(value);
+      writes++;
+      if (prng_below(rng, 3) == 0) ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 2));
+    end
+    drain();
+    $display("ct_toggle: %0d writes of CT_CTRL", writes);
+    check(writes >= 10, $sformatf("only %0d writes of CT_CTRL", writes));
+    for (int p = 0; p < 2; p++) check(ct_on_since[p].size() >= 3, $sformatf(
+          "cut-through toward %s was turned on only %0d times", port_name(p), ct_on_since[p].size()));
+    ct_read_counters("ct_toggle", slack, 1'b0);
+    ct_check_neighbors("ct_toggle");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // NAKs from the downstream neighbor while flits are cut through toward it
+  // ------------------------------------------------------------------------------------------
+  // In each round one neighbor drops a flit of the retimer and NAKs it. A NAK that comes while
+  // a cut-through flit is on the wire must nullify that flit, and the replay follows within
+  // the bound checked at the ports. Over the run at least one such flit must be seen.
+  static task automatic run_ct_nak();
+    int slack[2];
+    int rounds;
+    int port;
+    longint seq;
+    longint since;
+    bit [31:0] value;
+    tb_nbr_link link;
+    ct_no_slack(slack);
+    rounds = 40;
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(80, 80);
+    repeat (2000) @(posedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      port = round % 2;
+      link = links[port];
+      seq  = link.expect_seq + 2 + prng_below(rng, 6);
+      link.drop_arrival_of(seq, 1);
+      since = cycles;
+      while (!(link.arrivals.exists(seq) && link.arrivals[seq] >= 2) &&
+             cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(link.arrivals.exists(seq) && link.arrivals[seq] >= 2, $sformatf(
+            "round %0d: seq %0d not replayed to neighbor %s within %0d cycles", round, seq,
+            port_name(port), CT_REPLAY_WAIT));
+      repeat (50 + prng_below(rng, 300)) @(posedge clk);
+    end
+    drain();
+    $display("ct_nak: %0d rounds, %0d and %0d replays timed at ports A and B", rounds,
+             replay_checked[0], replay_checked[1]);
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_total[p] > 0, $sformatf(
+            "no NAK from neighbor %s met a cut-through flit on the wire in %0d rounds",
+            port_name(p), rounds / 2));
+      check(replay_checked[p] > 0, $sformatf("no replay timed at port %s", port_name(p)));
+      read_counter(p, CT_CNT_TIMEOUTS, value);
+      check(value == 0, $sformatf("port %s: TIMEOUTS %0d", port_name(p), value));
+      check(links[p].rx_bad == 0, $sformatf(
+            "neighbor %s received %0d failing flits", port_name(p), links[p].rx_bad));
+    end
+    ct_read_counters("ct_nak", slack, 1'b0);
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // retrains of either hop while flits are cut through
+  // ------------------------------------------------------------------------------------------
+  // Each hop is retrained by the retimer (CTRL.x_RETRAIN) and by its neighbor, twice over. A
+  // flit cut through toward the retraining hop may be cut on the wire, so CT_NULL may count it
+  // without the port showing it. A flit cut through from the retraining hop must be nullified.
+  static task automatic run_ct_retrain();
+    int slack[2];
+    int port;
+    ct_no_slack(slack);
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(80, 80);
+    for (int round = 0; round < 8; round++) begin
+      repeat (500 + prng_below(rng, 1500)) @(posedge clk);
+      port = (round / 2) % 2;
+      ct_retrain(port, round % 2 == 0);
+      slack[port]++;
+      check(la.clears == 1 && lb.clears == 1, $sformatf(
+            "round %0d: a hop lost its link-layer state in the retrain", round));
+    end
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++)
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    ct_read_counters("ct_retrain", slack, 1'b0);
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // cut-through toward a neighbor that grants little credit
+  // ------------------------------------------------------------------------------------------
+  // Neighbor B grants 1 or 2 entries per stack and frees them slowly, so flits toward B often
+  // wait for credit and a cut-through flit often takes the last one. The run sets a short
+  // round trip on hop B, so credit comes back about as fast as A sends. A flit held out of its
+  // queue while it is cut through must still go out exactly once.
+  static task automatic run_ct_credit();
+    int slack[2];
+    ct_no_slack(slack);
+    for (int s = 0; s < NUM_STACKS; s++) lb.buffer_size[s] = 1 + prng_below(rng, 2);
+    lb.drain_delay = 12;
+    ct_write(2'b11);
+    la.min_gap = 1;
+    ct_rates(60, 20);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (500 + prng_below(rng, 1500)) @(posedge clk);
+      lb.drain_delay = 2 + prng_below(rng, 30);
+      if (prng_below(rng, 4) == 0) ct_crc_burst(0, 1);
+    end
+    drain();
+    check(ct_fast[1] > 0, "nothing was cut through toward B");
+    ct_read_counters("ct_credit", slack, 1'b0);
+    ct_check_neighbors("ct_credit");
+    ct_check_nullified_in();
+  endtask
+
+  static task automatic run_ct_group(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "ct_flow": run_ct_flow();
+      "ct_errors": run_ct_errors();
+      "ct_null_ok_off": run_ct_null_ok_off();
+      "ct_toggle": run_ct_toggle();
+      "ct_nak": run_ct_nak();
+      "ct_retrain": run_ct_retrain();
+      "ct_credit": run_ct_credit();
+      default: found = 1'b0;
+    endcase
+  endtask
+endclass
