@@ -470,11 +470,9 @@ failing.
      - The behavioral neighbors send TRN_DETECT with NULL_OK = 1 by default
        and can send nullified flits. The tb_fwd null runs carry them through
        mrt_port and mrt_top, and read x_STATUS.NULL_OK and the NULLIFIED
-       counters (see the test plan). Every top-level run keeps CT_CTRL at 0,
-       so the retimer never sends a nullified flit there, and the tb_fwd
-       port check still counts any nullified flit it sends as a CRC error.
-       That check must change when the transmit side of cut-through lands.
-       Two receive cases have no top-level run: a nullified flit with
+       counters (see the test plan). The tb_fwd port check accepts a
+       nullified flit from the retimer only toward a neighbor that sent
+       NULL_OK = 1 and with its direction enabled in CT_CTRL. Two receive cases have no top-level run: a nullified flit with
        corrected symbols, and a credit or ACK outside the window carried in
        a nullified flit. Both are left to the tb_lrx nullified runs.
    * - Counting choices for nullified flits
@@ -508,5 +506,30 @@ failing.
        therefore goes out store-and-forward, and the latency goal of 18
        cycles at 16 lanes and 20 at 8 lanes is not measured. The transmit
        pipeline model has the tentative flit, but the trace check against
-       the RTL runs with it left out, and the tests of the design review
-       rows CT-1 to CT-4 are not written yet.
+       the RTL runs with it left out. The tb_fwd cut-through runs (next row)
+       carry the top-level tests of the design review rows CT-1 to CT-3.
+       They cut through flits with CRC errors, corrected flits and
+       nullified flits and hold credit at the limit, but no run aims at a
+       zero-filled beat or at a landing slot that last held a corrected
+       flit, which they meet only at random.
+   * - Cut-through runs of tb_fwd fail
+     - tb_fwd ct_flow, ct_flow_width8, ct_errors, ct_errors_width8,
+       ct_null_ok_off, ct_toggle, ct_nak, ct_retrain and ct_credit fail and
+       are listed as known failing, with the RTL at fault, because the
+       transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
+       in the RTL (row above). The write of CT_CTRL and the reads of the
+       counters answer with PSLVERR, every flit goes out store-and-forward,
+       so no flit meets the cut-through goal, and no nullified copy is seen.
+       Nothing else fails in them.
+   * - Cut-through flits told by their latency
+     - The ports do not show whether a good flit was cut through, so tb_fwd
+       counts a good first transmission as one when it leaves within the
+       cut-through goal (18 cycles at 16 lanes, 20 at 8 lanes) and checks
+       x_CT_GOOD against that count with bounds (test plan). This holds only
+       while the store-and-forward path is slower than the goal (19 cycles
+       or more at 16 lanes and 22 or more at 8 lanes today). A flit within
+       the goal with its direction off fails the cut-through runs, so a
+       faster store-and-forward path would show there first. A cut-through
+       flit over the goal is counted as store-and-forward, so outside
+       ct_flow at low load the upper bound on x_CT_GOOD is only the number
+       of first transmissions.

@@ -565,6 +565,114 @@ side of cut-through (review findings CT-1 to CT-3) is not exercised here.
        nullifies 20 % of its payload flits. B must receive no nullified
        flit.
 
+Cut-through at the ports
+------------------------
+
+With CT_CTRL set, a transmit port may start a flit that is still arriving on
+the other port and nullify it at its last beat. The tb_fwd port check accepts
+a nullified flit from the retimer only toward a neighbor whose last
+TRN_DETECT carried NULL_OK = 1, and only while the enable bit of that
+direction is set or was cleared less than 64 cycles before the flit's first
+beat, because a flit on the wire ends in the mode it started in. The
+testbench recomputes its RS parity and the complement of the CRC of bytes 0
+to 243 on its own. The flit must carry the next new sequence number of the
+hop, and the next good new flit must carry the same one. Any other nullified
+flit from the retimer fails the run, as it did before. The neighbor takes
+the ACK, NAK and credit fields of a nullified flit and delivers nothing from
+it, so the reference model checks that the good flits reach each neighbor
+once and in order per stack, as in store-and-forward mode.
+
+The ports do not show whether a good flit was cut through, so we tell by its
+latency. A good first transmission counts as a cut-through flit when it
+leaves within the cut-through goal of the specification (18 cycles at 16
+lanes, 20 at 8 lanes), counted from the first arrival of the flit. That
+works because the store-and-forward path never gets there, and every
+cut-through run checks this on its own flits: a flit within the goal while
+its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
+run. A corrected flit within the goal fails as well, because a corrected
+flit is never sent good as a cut-through flit. x_CT_GOOD must lie between
+the flits counted this way and, in ct_flow at low load, that count plus the
+flits over the goal that met a skip set, or else the number of first
+transmissions. x_CT_NULL must equal the nullified flits seen on port x. A
+retrain can cut a flit on the wire, so in ct_retrain each retrain of the hop
+adds one to the upper bound. The counters are read only when both neighbors
+are idle, so every flit they count has reached the port.
+
+Every run below fails until the transmit start, CT_CTRL and the counters are
+in the RTL (known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - ct_flow, ct_flow_width8
+     - Latency goal, counting
+     - Light traffic (25 flits per 1,000 slots per stack, 9 NOP slots after
+       each) first runs in store-and-forward mode, where no flit may meet
+       the goal and both counters stay 0. Then CT_CTRL = 3 with the same
+       traffic: every clean flit within 18 cycles (20 at 8 lanes) at each of
+       the 4 slot phases, with at least 20 flits per phase and port, and a
+       flit meeting a skip set within 28. Saturating traffic follows. Nothing
+       is nullified on these clean hops, the neighbors see no failed flit, gap
+       or NAK, x_NULLIFIED, CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT
+       stay 0. Both receive clocks run at +300 ppm, and ct_flow_width8 runs
+       both hops at 8 lanes.
+   * - ct_errors, ct_errors_width8
+     - CT-1, CT-3
+     - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways. Every
+       300 to 1,500 cycles one neighbor sends a burst of 1 to 4 flits with a
+       CRC error (one bit of the CRC field flipped before the RS parity) or 1
+       to 3 flits with 1 or 2 symbol errors per codeword behind the tag. Each
+       port must send at least one nullified copy of a flit that arrived with
+       a CRC error and one of a corrected flit. In ct_errors the neighbors
+       also nullify 3 % of their payload flits, and each port must send a
+       nullified copy carrying the tag of such a flit. x_NULLIFIED must
+       equal the nullified flits that reached port x intact or corrected,
+       since a burst can hit a nullified flit too. Every flit is
+       delivered once and in order after the upstream replay, the neighbors
+       see no failed flit, gap or NAK, and x_CT_NULL equals the nullified
+       flits seen. ct_errors_width8 runs both hops at 8 lanes, hop A at the
+       largest skew.
+   * - ct_null_ok_off
+     - NULL_OK = 0
+     - Neighbor B sends NULL_OK = 0, with CT_CTRL = 3 and CRC error bursts
+       from both neighbors. Port B must send no nullified flit and no flit
+       within the goal, and B_CT_GOOD and B_CT_NULL read 0, while flits to A
+       are cut through. B then offers NULL_OK = 1 at a retrain it starts
+       itself, B_STATUS.NULL_OK reads 1, and flits to B must be cut through.
+   * - ct_toggle
+     - Mode changes
+     - CT_CTRL takes a new random value every 100 to 1,500 cycles under
+       traffic both ways, with a CRC error burst after about one write in
+       three, at least 10 writes and each direction turned on at least 3
+       times. Delivery and the port check as above, x_CT_NULL equal to the
+       nullified flits seen. Receive clocks at -300 and +300 ppm.
+   * - ct_nak
+     - NAK during a cut-through flit
+     - In 40 rounds neighbors A and B in turn drop one flit of the retimer
+       and NAK it, with CT_CTRL = 3 and traffic both ways. Each flit must be
+       replayed within the bound of 26 cycles from the NAK flit and no
+       replay timer may expire. At each port at least one NAK must meet a
+       cut-through flit on the wire, which shows as a nullified flit.
+   * - ct_retrain
+     - Retrain during cut-through
+     - Each hop is retrained twice by CTRL.x_RETRAIN and twice by its
+       neighbor, with CT_CTRL = 3 and traffic both ways. Both hops keep
+       their state, every flit is delivered once and in order, flits to both
+       ports are cut through, and x_CT_NULL lies between the nullified flits
+       seen and that number plus the retrains of the hop.
+   * - ct_credit
+     - CT-2
+     - Neighbor B grants 1 or 2 entries per stack and frees them 2 to 30
+       slots after the commit, with a round trip of 4 flit times on hop B,
+       while A sends 60 flits per 1,000 slots per stack and now and then a
+       CRC error. Flits to B often take the last
+       credit of their stack while cut through and must still be delivered
+       exactly once, with flits to B cut through.
+
 Proved properties
 -----------------
 
