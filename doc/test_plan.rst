@@ -595,8 +595,10 @@ the flits counted this way and, in ct_flow at low load, that count plus the
 flits over the goal that met a skip set, or else the number of first
 transmissions. x_CT_NULL must equal the nullified flits seen on port x. A
 retrain can cut a flit on the wire, so in ct_retrain each retrain of the hop
-adds one to the upper bound. The counters are read only when both neighbors
-are idle, so every flit they count has reached the port.
+adds one to the upper bound. FLITS_TX counts a good cut-through flit, and a
+nullified one only when it goes out again from its queue, so it must equal
+the first transmissions seen on the port. The counters are read only when
+both neighbors are idle, so every flit they count has reached the port.
 
 Every run below fails until the transmit start, CT_CTRL and the counters are
 in the RTL (known issues).
@@ -612,7 +614,8 @@ in the RTL (known issues).
      - Latency goal, counting
      - Light traffic (25 flits per 1,000 slots per stack, 9 NOP slots after
        each) first runs in store-and-forward mode, where no flit may meet
-       the goal and both counters stay 0. Then CT_CTRL = 3 with the same
+       the goal and both counters stay 0. CT_CTRL reads 0 after reset and 3
+       after it is written. Then CT_CTRL = 3 with the same
        traffic: every clean flit within 18 cycles (20 at 8 lanes) at each of
        the 4 slot phases, with at least 20 flits per phase and port, and a
        flit meeting a skip set within 28. Saturating traffic follows. Nothing

@@ -8,6 +8,7 @@ localparam bit [11:0] CT_NULL[2] = '{12'h188, 12'h198};
 localparam bit [11:0] CT_NULLIFIED[2] = '{12'h180, 12'h190};
 localparam bit [31:0] CT_RETRAIN[2] = '{32'h0000_0103, 32'h0000_0203};
 localparam int CT_CNT_TIMEOUTS = 6;
+localparam int CT_CNT_FLITS_TX = 11;
 
 // cut-through latency goal by width
 localparam int CT_LIMIT_16 = 18;
@@ -282,38 +283,48 @@ class ct_tests;
     ct_rates(0, 0);
   endtask
 
-  // Reads CT_GOOD and CT_NULL of both ports (cleared on read) and compares them with the
-  // ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
+  // Reads CT_GOOD, CT_NULL and FLITS_TX of both ports (cleared on read) and compares them with
+  // the ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
   // retrain cut on the wire. CT_GOOD lies between the flits seen within the cut-through goal and
   // either those plus the ones over it that met a skip set (tight) or every first transmission.
+  // FLITS_TX counts a good cut-through flit, and a nullified one only when it goes out again
+  // from its queue, so it equals the first transmissions seen.
   static task automatic ct_read_counters(input string when, input int null_slack[2],
                                          input bit tight);
+    for (int p = 0; p < 2; p++) ct_read_port(p, when, null_slack[p], tight);
+  endtask
+
+  static task automatic ct_read_port(input int p, input string when, input int null_slack,
+                                     input bit tight);
     bit [31:0] good;
     bit [31:0] nulled;
+    bit [31:0] sent;
     longint upper;
-    for (int p = 0; p < 2; p++) begin
-      apb_read(CT_GOOD[p], good);
-      apb_read(CT_NULL[p], nulled);
-      upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
-      $display(
-          "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
-          $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
-          ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
-      check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack[p],
-            $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
-                      nulled, port_name(p), ct_nulls[p],
-                      (null_slack[p] > 0) ? $sformatf(" and had %0d retrains", null_slack[p]) : ""));
-      check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
-            "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
-            when, port_name(p), good, port_name(p), ct_fast[p], upper));
-      ct_nulls[p] = 0;
-      ct_nulls_crc[p] = 0;
-      ct_nulls_fixed[p] = 0;
-      ct_nulls_null[p] = 0;
-      ct_first[p] = 0;
-      ct_fast[p] = 0;
-      ct_slow_skip[p] = 0;
-    end
+    apb_read(CT_GOOD[p], good);
+    apb_read(CT_NULL[p], nulled);
+    read_counter(p, CT_CNT_FLITS_TX, sent);
+    upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
+    $display(
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
+        ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
+    check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
+          $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
+                    nulled, port_name(p), ct_nulls[p],
+                    (null_slack > 0) ? $sformatf(" and had %0d retrains", null_slack) : ""));
+    check(longint'(sent) == ct_first[p], $sformatf(
+          "%s: FLITS_TX of port %s %0d, %0d first transmissions seen", when, port_name(p), sent,
+          ct_first[p]));
+    check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
+          when, port_name(p), good, port_name(p), ct_fast[p], upper));
+    ct_nulls[p] = 0;
+    ct_nulls_crc[p] = 0;
+    ct_nulls_fixed[p] = 0;
+    ct_nulls_null[p] = 0;
+    ct_first[p] = 0;
+    ct_fast[p] = 0;
+    ct_slow_skip[p] = 0;
   endtask
 
   static task automatic ct_no_slack(output int slack[2]);
@@ -394,6 +405,8 @@ class ct_tests;
     ct_no_slack(slack);
     null_tests::nl_check_offer("link-up");
     check(mon_out[0].width == mon_out[1].width, "ct_flow needs both hops at one width");
+    apb_read(CT_CTRL, value);
+    check(value == 0, $sformatf("CT_CTRL reads 0x%08h after reset", value));
     repeat (1000) @(posedge clk);
     gap_skips_on(1'b1);
     la.min_gap = 9;
@@ -415,6 +428,8 @@ class ct_tests;
       land_skip_max[p] = 0;
     end
     ct_write(2'b11);
+    apb_read(CT_CTRL, value);
+    check(value == 32'h3, $sformatf("CT_CTRL reads 0x%08h after a write of 3", value));
     clean_limit = ct_limit(0);
     lat_over_start = lat_over;
     land_over = 0;
@@ -514,8 +529,6 @@ class ct_tests;
   // toward B starts.
   static task automatic run_ct_null_ok_off();
     int slack[2];
-    bit [31:0] good;
-    bit [31:0] nulled;
     ct_no_slack(slack);
     check(!links[1].null_ok, "ct_null_ok_off needs +nbr_b_null_ok=0");
     repeat (CT_SETTLE) @(posedge clk);
@@ -529,26 +542,11 @@ class ct_tests;
       ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
     end
     ct_quiet();
-    apb_read(CT_GOOD[1], good);
-    apb_read(CT_NULL[1], nulled);
-    check(good == 0 && nulled == 0, $sformatf(
-          "B_CT_GOOD %0d and B_CT_NULL %0d toward a neighbor that sent NULL_OK 0", good, nulled));
-    check(ct_nulls[1] == 0, $sformatf("port B sent %0d nullified flits", ct_nulls[1]));
-    ct_nulls[1] = 0;
-    ct_first[1] = 0;
-    ct_fast[1] = 0;
-    ct_slow_skip[1] = 0;
-    apb_read(CT_GOOD[0], good);
-    apb_read(CT_NULL[0], nulled);
-    check(longint'(nulled) == ct_nulls[0] && longint'(good) >= ct_fast[0] &&
-              longint'(good) <= ct_first[0], $sformatf(
-          "A_CT_GOOD %0d and A_CT_NULL %0d, port A sent %0d within the goal of %0d first transmissions and %0d nullified",
-          good, nulled, ct_fast[0], ct_first[0], ct_nulls[0]));
     check(ct_fast[0] > 0, "nothing was cut through toward A");
-    ct_nulls[0] = 0;
-    ct_first[0] = 0;
-    ct_fast[0] = 0;
-    ct_slow_skip[0] = 0;
+    ct_read_port(0, "NULL_OK 0 from B", 0, 1'b0);
+
+    // B_CT_GOOD and B_CT_NULL must read 0, which the tight bounds give with nothing allowed
+    ct_read_port(1, "NULL_OK 0 from B", 0, 1'b1);
 
     u_nbr_b.set_null_ok(1'b1);
     ct_retrain(1, 1'b0);
