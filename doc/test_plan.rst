@@ -586,7 +586,7 @@ The ports do not show whether a good flit was cut through, so we tell by its
 latency. A good first transmission counts as a cut-through flit when it
 leaves within the cut-through goal of the specification (18 cycles at 16
 lanes, 20 at 8 lanes), counted from the first arrival of the flit. That
-works because the store-and-forward path never gets there, and every
+holds while the store-and-forward path stays slower than the goal, and every
 cut-through run checks this on its own flits: a flit within the goal while
 its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
 run. A corrected flit within the goal fails as well, because a corrected
