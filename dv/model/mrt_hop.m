@@ -18,6 +18,9 @@ const
   MAX_FAULTS: 1;
   MAX_RESETS: 0;
   MAX_REQUESTS: 0;
+  MAX_NULLS: 0;
+  -- [0] A to B, [1] B to A, as in CT_CTRL
+  CUT_THROUGH: 0;
   MAILBOX_DEPTH: 2;
 
   -- ends: neighbor A, retimer port A, retimer port B, neighbor B
@@ -48,6 +51,7 @@ type
   MailboxIndex: 0..MAILBOX_DEPTH-1;
 
   FlitKind: enum { NOP, PAYLOAD };
+  Verdict: enum { CT_NONE, CT_WAIT, CT_KEPT, CT_DROPPED };
 
   Flit: record
     kind: FlitKind;
@@ -58,6 +62,12 @@ type
     credit_stack: Stack;
     credit_count: Seq;
     tag: Tag;
+    nullified: boolean;
+    -- cut: the upstream flit a retimer port is cutting through
+    -- copy, held: the cut-through copy, held until its last beat
+    cut: boolean;
+    copy: boolean;
+    held: boolean;
   end;
 
   Channel: record
@@ -94,6 +104,12 @@ type
 
   HopState: enum { HOP_UP, HOP_TRAIN, HOP_IDLE };
 
+  CutThrough: record
+    verdict: Verdict;
+    stack: Stack;
+    spoiled: boolean;
+  end;
+
   RetimerPower: enum { RP_RUN, RP_PENDING, RP_GRANTED, RP_IDLE };
   NeighborPower: enum { NP_RUN, NP_REQUESTED, NP_CONFIRMED, NP_ABORTED, NP_IDLE };
   Answer: enum { ANS_NONE, ANS_CONFIRM, ANS_ABORT };
@@ -112,6 +128,8 @@ var
   fresh: array [HopId] of boolean;
   resets: 0..MAX_RESETS;
   faults: 0..MAX_FAULTS;
+  nulls: 0..MAX_NULLS;
+  ct: array [DirId] of CutThrough;
 
   -- low-power handshake
   retimer_power: RetimerPower;
@@ -129,6 +147,7 @@ var
   last_delivered: array [DirId] of array [Stack] of TagCount;
   delivered: array [DirId] of array [Stack] of array [Tag] of boolean;
   crossed_down: array [DirId] of array [Stack] of array [Tag] of boolean;
+  good_copy: array [DirId] of array [Stack] of array [Tag] of boolean;
 
 -- topology helpers
 
@@ -243,7 +262,8 @@ function retimer_holds_nothing(): boolean;
 begin
   return (forall d: DirId do forall s: Stack do sfb[d][s].count = 0 endforall endforall)
        & unacked(END_RA) = 0 & unacked(END_RB) = 0
-       & !link[END_RA].nak_state & !link[END_RB].nak_state;
+       & !link[END_RA].nak_state & !link[END_RB].nak_state
+       & ct[DIR_AB].verdict = CT_NONE & ct[DIR_BA].verdict = CT_NONE;
 end;
 
 function retimer_empty(): boolean;
@@ -262,6 +282,51 @@ begin
            produced[d][s] = tags(d)
            & forall t: Tag do t > tags(d) | delivered[d][s][t] | crossed_down[d][s][t] endforall
          endforall endforall;
+end;
+
+-- cut-through helpers
+
+function cut_enabled(d: DirId): boolean;
+begin
+  if d = DIR_AB then return CUT_THROUGH % 2 = 1; else return CUT_THROUGH / 2 = 1; endif;
+end;
+
+-- the neighbor whose flits a retimer port can cut through
+function upstream(e: EndId): EndId;
+begin
+  if hop_of(e) = 0 then return END_B; else return END_A; endif;
+end;
+
+-- a kept flit is held out of its stack queue until its copy's last beat
+function held_back(d: DirId; s: Stack): boolean;
+begin
+  if ct[d].verdict = CT_KEPT then
+    return ct[d].stack = s;
+  endif;
+  return false;
+end;
+
+function copy_on_wire(e: EndId): boolean;
+begin
+  if channel[e].count = 0 then return false; endif;
+  return channel[e].flits[channel[e].count - 1].held;
+end;
+
+-- the flit at the head of a channel has had its last beat
+function arrived(c: EndId): boolean;
+begin
+  if channel[c].count = 0 then return false; endif;
+  return !channel[c].flits[0].held;
+end;
+
+function payload_ready(e: EndId): boolean;
+begin
+  return unacked(e) < WINDOW
+       & exists s: Stack do
+           credits(e, s) > 0
+           & sfb[tx_dir(e)][s].sent < sfb[tx_dir(e)][s].count
+           & !held_back(tx_dir(e), s)
+         endexists;
 end;
 
 -- A NOP whose arrival would change nothing at the peer is a stutter, so
@@ -299,14 +364,26 @@ end;
 
 -- channels
 
+-- A cut-through flit whose upstream copy leaves its channel is dropped,
+-- unless receive() commits it right after the pop.
 procedure flush(c: EndId);
 begin
+  for i: ChannelIndex do
+    if i < channel[c].count then
+      if channel[c].flits[i].cut & ct[tx_dir(c)].verdict = CT_WAIT then
+        ct[tx_dir(c)].verdict := CT_DROPPED;
+      endif;
+    endif;
+  endfor;
   undefine channel[c].flits;
   channel[c].count := 0;
 end;
 
 procedure pop(c: EndId);
 begin
+  if channel[c].flits[0].cut & ct[tx_dir(c)].verdict = CT_WAIT then
+    ct[tx_dir(c)].verdict := CT_DROPPED;
+  endif;
   for i: ChannelIndex do
     if i + 1 < channel[c].count then
       channel[c].flits[i] := channel[c].flits[i + 1];
@@ -319,6 +396,10 @@ end;
 -- common header fields of every outgoing flit
 procedure stamp(e: EndId; s: Stack; var f: Flit);
 begin
+  f.nullified := false;
+  f.cut := false;
+  f.copy := false;
+  f.held := false;
   f.ack := seq_diff(link[e].expected, 1);
   f.nak := link[e].nak_pending;
   f.credit_stack := s;
@@ -330,6 +411,16 @@ procedure push(e: EndId; f: Flit);
 begin
   channel[e].flits[channel[e].count] := f;
   channel[e].count := channel[e].count + 1;
+end;
+
+-- a new payload flit takes its sequence number, a credit and a ring slot
+procedure take_sequence(e: EndId; s: Stack; t: Tag);
+begin
+  link[e].ring[unacked(e)].stack := s;
+  link[e].ring[unacked(e)].tag := t;
+  link[e].credit_used[s] := seq_add(link[e].credit_used[s], 1);
+  link[e].next_seq := seq_add(link[e].next_seq, 1);
+  link[e].send_seq := link[e].next_seq;
 end;
 
 -- delivery check at a neighbor
@@ -420,12 +511,18 @@ begin
   retire(e, n);
   if f.nak then
     link[e].send_seq := seq_add(f.ack, 1);
+    if is_retimer(e) & ct[tx_dir(e)].verdict != CT_NONE then
+      ct[tx_dir(e)].spoiled := true;
+    endif;
   endif;
 
   -- credit return
   d := seq_diff(f.credit_count, link[e].credit_limit[f.credit_stack]);
   assert d < SEQ_HALF "credit count older than the one held";
   link[e].credit_limit[f.credit_stack] := f.credit_count;
+
+  -- a nullified flit is a NOP without its sequence field
+  if f.nullified then return; endif;
 
   -- sequence check
   d := seq_diff(f.seq, link[e].expected);
@@ -440,16 +537,21 @@ begin
   elsif d = 0 then
     assert outstanding(e, f.stack) > 0 "payload flit without credit";
     if is_retimer(e) then
+      assert f.tag <= produced[rx_dir(e)][f.stack] "nullified flit committed";
       alias q: sfb[rx_dir(e)][f.stack] do
         q.tags[q.count] := f.tag;
         q.count := q.count + 1;
       endalias;
+      if f.cut then
+        ct[rx_dir(e)].verdict := CT_KEPT;
+      endif;
       if retimer_power = RP_PENDING & pending_hop = hop_of(e) then
         post(to_neighbor[hop_of(e)], LP_DECLINE);
         retimer_power := RP_RUN;
         undefine pending_hop;
       endif;
     else
+      assert good_copy[rx_dir(e)][f.stack][f.tag] "nullified flit delivered";
       deliver(rx_dir(e), f.stack, f.tag);
       link[e].granted[f.stack] := seq_add(link[e].granted[f.stack], 1);
     endif;
@@ -504,9 +606,15 @@ end;
 
 startstate
 begin
+  for d: DirId do
+    ct[d].verdict := CT_NONE;
+    undefine ct[d].stack;
+    ct[d].spoiled := false;
+  endfor;
   for e: EndId do
     clear_link(e);
-    flush(e);
+    undefine channel[e].flits;
+    channel[e].count := 0;
   endfor;
   for d: DirId do
     for s: Stack do
@@ -518,6 +626,7 @@ begin
       for t: Tag do
         delivered[d][s][t] := false;
         crossed_down[d][s][t] := false;
+        good_copy[d][s][t] := false;
       endfor;
     endfor;
   endfor;
@@ -534,6 +643,7 @@ begin
   endfor;
   resets := 0;
   faults := 0;
+  nulls := 0;
   retimer_power := RP_RUN;
   undefine pending_hop;
   undefine first_asker;
@@ -546,12 +656,13 @@ end;
 
 ruleset e: EndId do
 
-  ruleset c: Stack do
+  ruleset c: Stack; nullify: boolean do
 
   rule "send replay"
     hop[hop_of(e)] = HOP_UP
     & channel[e].count < CHANNEL_DEPTH
     & link[e].send_seq != link[e].next_seq
+    & (nullify -> nulls < MAX_NULLS)
   ==>
   var f: Flit;
   begin
@@ -560,10 +671,18 @@ ruleset e: EndId do
     f.stack := link[e].ring[seq_diff(link[e].send_seq, link[e].oldest)].stack;
     f.tag := link[e].ring[seq_diff(link[e].send_seq, link[e].oldest)].tag;
     stamp(e, c, f);
+    if nullify then
+      f.nullified := true;
+      nulls := nulls + 1;
+    else
+      link[e].send_seq := seq_add(link[e].send_seq, 1);
+      if is_retimer(e) then good_copy[tx_dir(e)][f.stack][f.tag] := true; endif;
+    endif;
     push(e, f);
-    link[e].send_seq := seq_add(link[e].send_seq, 1);
   endrule;
 
+  -- A nullified flit changes nothing at its sender but the NAK request and
+  -- the credit field it carries.
   ruleset s: Stack do
     rule "send new payload"
       hop[hop_of(e)] = HOP_UP
@@ -571,8 +690,10 @@ ruleset e: EndId do
       & link[e].send_seq = link[e].next_seq
       & unacked(e) < WINDOW
       & credits(e, s) > 0
+      & (nullify -> nulls < MAX_NULLS)
       & (is_retimer(e)
-         -> sfb[tx_dir(e)][s].sent < sfb[tx_dir(e)][s].count)
+         -> (sfb[tx_dir(e)][s].sent < sfb[tx_dir(e)][s].count
+             & !held_back(tx_dir(e), s)))
       & (!is_retimer(e)
          -> (produced[tx_dir(e)][s] < tags(tx_dir(e))
              & (neighbor_power[hop_of(e)] = NP_RUN
@@ -584,24 +705,28 @@ ruleset e: EndId do
       f.seq := link[e].next_seq;
       f.stack := s;
       if is_retimer(e) then
-        alias q: sfb[tx_dir(e)][s] do
-          f.tag := q.tags[q.sent];
-          q.sent := q.sent + 1;
-        endalias;
+        f.tag := sfb[tx_dir(e)][s].tags[sfb[tx_dir(e)][s].sent];
       else
-        produced[tx_dir(e)][s] := produced[tx_dir(e)][s] + 1;
-        f.tag := produced[tx_dir(e)][s];
-        if neighbor_power[hop_of(e)] = NP_REQUESTED then
-          sent_after_request[hop_of(e)] := true;
-        endif;
+        f.tag := produced[tx_dir(e)][s] + 1;
       endif;
       stamp(e, c, f);
-      push(e, f);
-      link[e].ring[unacked(e)].stack := s;
-      link[e].ring[unacked(e)].tag := f.tag;
-      link[e].credit_used[s] := seq_add(link[e].credit_used[s], 1);
-      link[e].next_seq := seq_add(link[e].next_seq, 1);
-      link[e].send_seq := link[e].next_seq;
+      if nullify then
+        f.nullified := true;
+        nulls := nulls + 1;
+        push(e, f);
+      else
+        push(e, f);
+        if is_retimer(e) then
+          sfb[tx_dir(e)][s].sent := sfb[tx_dir(e)][s].sent + 1;
+          good_copy[tx_dir(e)][s][f.tag] := true;
+        else
+          produced[tx_dir(e)][s] := f.tag;
+          if neighbor_power[hop_of(e)] = NP_REQUESTED then
+            sent_after_request[hop_of(e)] := true;
+          endif;
+        endif;
+        take_sequence(e, s, f.tag);
+      endif;
     endrule;
   endruleset;
 
@@ -612,12 +737,8 @@ ruleset e: EndId do
     & channel[e].count = 0
     & link[e].send_seq = link[e].next_seq
     & nop_useful(e, c)
-    & (is_retimer(e)
-       -> !(unacked(e) < WINDOW
-            & exists s: Stack do
-                credits(e, s) > 0
-                & sfb[tx_dir(e)][s].sent < sfb[tx_dir(e)][s].count
-              endexists))
+    & (is_retimer(e) -> !payload_ready(e))
+    & (nullify -> nulls < MAX_NULLS)
   ==>
   var f: Flit;
   begin
@@ -626,9 +747,85 @@ ruleset e: EndId do
     undefine f.stack;
     undefine f.tag;
     stamp(e, c, f);
+    if nullify then
+      f.nullified := true;
+      nulls := nulls + 1;
+    endif;
     push(e, f);
   endrule;
 
+  -- A retimer port starts the flit arriving on its other port as a
+  -- cut-through copy when nothing else could use the slot. The copy carries
+  -- the next sequence number, which the sender takes only at a good last beat.
+  rule "start cut-through"
+    cut_enabled(tx_dir(e))
+    & !nullify
+    & is_retimer(e)
+    & hop[hop_of(e)] = HOP_UP
+    & hop[hop_of(peer_port(e))] = HOP_UP
+    & ct[tx_dir(e)].verdict = CT_NONE
+    & channel[e].count = 0
+    & link[e].send_seq = link[e].next_seq
+    & unacked(e) < WINDOW
+    & !payload_ready(e)
+    & channel[upstream(e)].count > 0
+    & channel[upstream(e)].flits[0].kind = PAYLOAD
+    & sfb[tx_dir(e)][channel[upstream(e)].flits[0].stack].sent
+      = sfb[tx_dir(e)][channel[upstream(e)].flits[0].stack].count
+    & credits(e, channel[upstream(e)].flits[0].stack) > 0
+  ==>
+  var f: Flit;
+  begin
+    alias u: channel[upstream(e)].flits[0] do
+      f.kind := PAYLOAD;
+      f.seq := link[e].next_seq;
+      f.stack := u.stack;
+      f.tag := u.tag;
+      stamp(e, c, f);
+      f.copy := true;
+      f.held := true;
+      push(e, f);
+      u.cut := true;
+      ct[tx_dir(e)].verdict := CT_WAIT;
+      ct[tx_dir(e)].stack := u.stack;
+      ct[tx_dir(e)].spoiled := false;
+    endalias;
+  endrule;
+
+  endruleset;
+
+  -- good: the flit was kept with no correction and every beat came in time
+  ruleset good: boolean do
+    rule "cut-through last beat"
+      CUT_THROUGH != 0
+      & is_retimer(e)
+      & (ct[tx_dir(e)].verdict = CT_KEPT | ct[tx_dir(e)].verdict = CT_DROPPED)
+      & (good -> (ct[tx_dir(e)].verdict = CT_KEPT & !ct[tx_dir(e)].spoiled
+                  & copy_on_wire(e)))
+    ==>
+    var s: Stack;
+    begin
+      s := ct[tx_dir(e)].stack;
+      if copy_on_wire(e) then
+        alias f: channel[e].flits[channel[e].count - 1] do
+          f.held := false;
+          if good then
+            alias q: sfb[tx_dir(e)][s] do
+              assert q.sent < q.count & q.tags[q.sent] = f.tag "cut-through flit not at its queue head";
+              q.sent := q.sent + 1;
+            endalias;
+            assert unacked(e) < WINDOW & credits(e, s) > 0 "cut-through flit without room";
+            good_copy[tx_dir(e)][s][f.tag] := true;
+            take_sequence(e, s, f.tag);
+          else
+            f.nullified := true;
+          endif;
+        endalias;
+      endif;
+      ct[tx_dir(e)].verdict := CT_NONE;
+      undefine ct[tx_dir(e)].stack;
+      ct[tx_dir(e)].spoiled := false;
+    endrule;
   endruleset;
 
   rule "replay timer expires"
@@ -646,7 +843,7 @@ ruleset e: EndId do
 
   rule "receive good flit"
     hop[hop_of(e)] = HOP_UP
-    & channel[peer(e)].count > 0
+    & arrived(peer(e))
   ==>
   var f: Flit;
   begin
@@ -658,7 +855,7 @@ ruleset e: EndId do
   rule "receive bad flit"
     faults < MAX_FAULTS
     & hop[hop_of(e)] = HOP_UP
-    & channel[peer(e)].count > 0
+    & arrived(peer(e))
   ==>
   begin
     pop(peer(e));
@@ -679,7 +876,7 @@ ruleset e: EndId do
   rule "lose flit"
     faults < MAX_FAULTS
     & hop[hop_of(e)] = HOP_UP
-    & channel[peer(e)].count > 0
+    & arrived(peer(e))
   ==>
   begin
     pop(peer(e));
@@ -896,6 +1093,35 @@ invariant "sender credits covered by receiver"
       endforall
   endforall;
 
+invariant "nullified flit never delivered"
+  forall d: DirId do forall s: Stack do
+    (forall t: Tag do delivered[d][s][t] -> good_copy[d][s][t] endforall)
+    & (forall i: QueueIndex do
+         i < sfb[d][s].count -> sfb[d][s].tags[i] <= produced[d][s]
+       endforall)
+  endforall endforall;
+
+-- With a single fault the NAK that a receiver in NAK state asked for is
+-- still to be sent, in flight, or taken by the sender, whose replay then
+-- covers the expected flit. A NAK carried by a nullified flit counts.
+invariant "NAK never lost"
+  MAX_FAULTS > 1
+  | forall e: EndId do
+      !link[e].nak_state
+      | link[e].nak_pending
+      | hop[hop_of(e)] != HOP_UP
+      | (exists i: ChannelIndex do
+           i < channel[e].count & channel[e].flits[i].nak
+         endexists)
+      | seq_diff(link[peer(e)].send_seq, link[peer(e)].oldest)
+        <= seq_diff(link[e].expected, link[peer(e)].oldest)
+      | (exists i: ChannelIndex do
+           i < channel[peer(e)].count & channel[peer(e)].flits[i].kind = PAYLOAD
+           & !channel[peer(e)].flits[i].nullified
+           & channel[peer(e)].flits[i].seq = link[e].expected
+         endexists)
+    endforall;
+
 liveness "all traffic delivered"
   all_done();
 
@@ -908,3 +1134,34 @@ cover "idle after A asked first"
 
 cover "idle after B asked first"
   MAX_REQUESTS = 0 | (retimer_power = RP_IDLE & first_asker = 1);
+
+-- nullified flits and every outcome of a cut-through must be reachable where enabled
+cover "NAK carried by a nullified flit"
+  MAX_NULLS = 0 | MAX_FAULTS = 0
+  | exists e: EndId do
+      channel[e].count > 0 & channel[e].flits[0].nullified & channel[e].flits[0].nak
+    endexists;
+
+cover "cut-through copy sent good"
+  CUT_THROUGH = 0
+  | exists e: EndId do
+      channel[e].count > 0 & channel[e].flits[0].copy
+      & !channel[e].flits[0].held & !channel[e].flits[0].nullified
+    endexists;
+
+cover "kept flit nullified, then sent from its queue"
+  CUT_THROUGH = 0
+  | exists e: EndId do
+      is_retimer(e) & channel[e].count > 0 & channel[e].flits[0].copy
+      & channel[e].flits[0].nullified
+      & sfb[tx_dir(e)][channel[e].flits[0].stack].sent
+        < sfb[tx_dir(e)][channel[e].flits[0].stack].count
+    endexists;
+
+cover "cut-through copy of a dropped flit"
+  CUT_THROUGH = 0
+  | exists d: DirId do ct[d].verdict = CT_DROPPED endexists;
+
+cover "NAK taken while a cut-through copy is on the wire"
+  CUT_THROUGH = 0 | MAX_FAULTS = 0
+  | exists e: EndId do is_retimer(e) & ct[tx_dir(e)].spoiled & copy_on_wire(e) endexists;
