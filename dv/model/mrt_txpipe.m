@@ -18,13 +18,31 @@ const
   FB_ACK: 1;
   FB_NAK: SEQ_MOD + 1;
 
+  -- cut-through starts, off in the trace check
+  CUT_THROUGH: 0;
+
+  -- decision on the flit being cut through
+  DECIDE_NONE: 0;
+  DECIDE_CLEAN: 1;
+  DECIDE_FIXED: 2;
+  DECIDE_DROP: 3;
+
+  -- cut-through input encoding: none, a decision, a start offered, a late beat
+  CUT_OFFER: DECIDE_DROP + 1;
+  CUT_LATE: DECIDE_DROP + 2;
+
 type
   Seq: 0..SEQ_MOD-1;
   Feedback: 0..2 * SEQ_MOD;
   BeatIndex: 0..3;
   BufferIndex: 0..1;
   Kind: enum { KIND_IDLE, KIND_SKIP, KIND_FLIT };
-  Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY };
+  Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY, SOURCE_CUT };
+  Decision: DECIDE_NONE..DECIDE_DROP;
+  CutInput: 0..CUT_LATE;
+
+  -- where the sfb entry of the last kept cut-through flit stands
+  Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_QUEUED, ENTRY_SENT };
 
   Buffer: record
     valid: boolean;
@@ -63,6 +81,14 @@ var
   next_seq: Seq;
   send_seq: Seq;
   replay_start: boolean;
+
+  -- tentative flit: started and not yet settled at its beat 3
+  cut_active: boolean;
+  cut_decision: Decision;
+  cut_spoiled: boolean;
+  cut_lost: boolean;
+  cut_rejoin: boolean;
+  cut_entry: Entry;
 
   -- receiver and checkers
   rx_expected: Seq;
@@ -193,6 +219,20 @@ begin
   wire_expected := 0;
   waiting := false;
   waited := 0;
+  cut_active := false;
+  cut_decision := DECIDE_NONE;
+  cut_spoiled := false;
+  cut_lost := false;
+  cut_rejoin := false;
+  cut_entry := ENTRY_NONE;
+end;
+
+procedure cut_clear();
+begin
+  cut_active := false;
+  cut_decision := DECIDE_NONE;
+  cut_spoiled := false;
+  cut_lost := false;
 end;
 
 startstate "16 lanes"
@@ -210,7 +250,8 @@ begin
   reset(false, false);
 end;
 
-ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
+ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
+        cut_input: CutInput do
   rule "clock"
     -- an ACK or NAK names a flit the receiver has committed, or the one before the oldest
     (feedback = FB_NONE
@@ -222,6 +263,18 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
                    & (wide | odd = ready_odd))
     -- the receiver loses a flit whose first beat goes out
     & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
+    -- A flit arriving on the other port can be lined up for this boundary. It
+    -- is decided before any later flit commits, and at the latest in the
+    -- cycle its beat 3 is loaded.
+    & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & !cut_active)
+    & ((cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP)
+       -> cut_active & cut_decision = DECIDE_NONE)
+    & (arrive -> !cut_active | cut_decision != DECIDE_NONE)
+    & ((cut_active & cut_decision = DECIDE_NONE & (wide | odd = ready_odd)
+        & out_kind = KIND_FLIT & out_source = SOURCE_CUT & out_index = 2)
+       -> (cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP))
+    -- a beat of the tentative flit misses its time
+    & (cut_input = CUT_LATE -> cut_active & out_kind = KIND_FLIT & out_source = SOURCE_CUT)
   ==>
   var
     ready: boolean;
@@ -257,7 +310,22 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
     head_next: BufferIndex;
     alloc_buffer: BufferIndex;
     new_start: boolean;
+    buffered: boolean;
+    cut_on_wire: boolean;
+    cut_start: boolean;
+    cut_settle: boolean;
+    cut_good: boolean;
+    verdict: Decision;
+    cut_receiver_loses: boolean;
+    rejoin_taken: boolean;
+    cut_offer: boolean;
+    decide: Decision;
+    late: boolean;
   begin
+    cut_offer := cut_input = CUT_OFFER;
+    if cut_input <= DECIDE_DROP then decide := cut_input; else decide := DECIDE_NONE; endif;
+    late := cut_input = CUT_LATE;
+
     if waiting then waited := waited + 1; endif;
 
     ready := wide | odd = ready_odd;
@@ -267,9 +335,12 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
     full := unacked() = WINDOW;
 
     -- offer and hold-back
+    -- No new flit is chosen while a tentative flit is unsettled, because its
+    -- sequence number and ring slot depend on how that flit ends.
     out_first := out_kind = KIND_FLIT & out_index = 0;
     buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
-    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive);
+    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | cut_rejoin)
+                  & !cut_active;
     nop_ok := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid & !replay_start;
     withdraw := out_first
                 & (nak | replay_start | (!wide & out_source = SOURCE_NOP & !nop_ok));
@@ -277,18 +348,22 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
     taken := ready & out_kind != KIND_IDLE & !withdraw;
     flit_beat := taken & out_kind = KIND_FLIT;
     skip_due := skip_due_q & !(out_kind = KIND_SKIP & taken);
+    buffered := out_source = SOURCE_NEW | out_source = SOURCE_REPLAY;
+    cut_on_wire := out_kind = KIND_FLIT & out_source = SOURCE_CUT & !out_first;
 
     -- wire
-    if taken & out_first & out_source != SOURCE_NOP then
+    if taken & out_first & buffered then
       flit_starts(out_seq, lose);
+    endif;
+    if taken & out_first & out_source = SOURCE_CUT then
+      cut_lost := lose;
     endif;
 
     -- beat register bookkeeping
     load_next := taken & out_kind = KIND_FLIT & out_index != 3;
     load_start := !load_next & (out_kind != KIND_FLIT | taken | out_first);
-    head_in_use := out_kind = KIND_FLIT & out_source != SOURCE_NOP
-                   & (out_index = 1 | out_index = 2);
-    release := load_next & out_index = 2 & out_source != SOURCE_NOP;
+    head_in_use := out_kind = KIND_FLIT & buffered & (out_index = 1 | out_index = 2);
+    release := load_next & out_index = 2 & buffered;
     keep_head := head_in_use & !release;
 
     -- read returns and take-back
@@ -301,6 +376,48 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
     can_read := read_wait = 0 & odd;
     replay_go := buffer_free & replay_valid & can_read;
     take := pick_valid & can_read;
+
+    -- tentative flit
+    -- A start takes a slot that nothing else can use. One on offer goes back
+    -- on a NAK like any first beat, and the kept flit then rejoins its queue.
+    cut_start := load_start & !skip_due & !flit_ready & !cut_active & cut_offer
+                 & nop_ok & !full & !queued & !arrive & !cut_rejoin;
+    if cut_active & decide != DECIDE_NONE then
+      cut_decision := decide;
+      if decide != DECIDE_DROP then cut_entry := ENTRY_HELD; endif;
+    endif;
+    if cut_active & !cut_on_wire & !(taken & out_first & out_source = SOURCE_CUT)
+       & (nak | replay_start | replay_valid) then
+      if cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED then
+        cut_rejoin := true;
+        cut_entry := ENTRY_QUEUED;
+      endif;
+      cut_clear();
+    endif;
+    if cut_active & (cut_on_wire & (nak | replay_go) | late) then
+      cut_spoiled := true;
+    endif;
+
+    -- beat 3 settles the flit as it is loaded
+    cut_settle := cut_active & load_next & out_source = SOURCE_CUT & out_index = 2;
+    verdict := cut_decision;
+    cut_good := cut_settle & verdict = DECIDE_CLEAN & !cut_spoiled;
+    if cut_good then
+      assert cut_entry = ENTRY_HELD "cut-through flit sent twice";
+      assert out_seq = next_seq "cut-through flit lost its sequence number";
+      assert !full "cut-through flit without a ring slot";
+      cut_entry := ENTRY_SENT;
+    elsif cut_settle & verdict != DECIDE_DROP then
+      cut_rejoin := true;
+      cut_entry := ENTRY_QUEUED;
+    endif;
+    cut_receiver_loses := cut_lost;
+    if cut_settle then cut_clear(); endif;
+    rejoin_taken := take & cut_rejoin;
+    if rejoin_taken then
+      assert cut_entry = ENTRY_QUEUED "cut-through flit sent twice";
+      cut_entry := ENTRY_SENT;
+    endif;
     if replay_go then
       assert diff(send_seq, oldest) < unacked() "freed entry read";
       alloc_seq := send_seq;
@@ -310,14 +427,14 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
 
     -- replay ring
     if feedback != FB_NONE then oldest_next := inc(acked); else oldest_next := oldest; endif;
-    if take then next_next := inc(next_seq); else next_next := next_seq; endif;
+    if take | cut_good then next_next := inc(next_seq); else next_next := next_seq; endif;
     if nak
        | (feedback != FB_NONE
           & diff(inc(acked), oldest) > diff(send_seq, oldest) + (replay_go ? 1 : 0)) then
       send_next := oldest_next;
     elsif replay_go then
       send_next := inc(send_seq);
-    elsif take & !replay_valid then
+    elsif (take | cut_good) & !replay_valid then
       send_next := next_next;
     else
       send_next := send_seq;
@@ -353,6 +470,15 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
         out_kind := KIND_FLIT;
         if buffers[0].replay then out_source := SOURCE_REPLAY; else out_source := SOURCE_NEW; endif;
         out_seq := buffers[0].seq;
+      elsif cut_start | cut_active then
+        if cut_start then
+          assert cut_entry = ENTRY_NONE | cut_entry = ENTRY_SENT "cut-through start with its queue not empty";
+          cut_active := true;
+          cut_entry := ENTRY_NONE;
+        endif;
+        out_kind := KIND_FLIT;
+        out_source := SOURCE_CUT;
+        out_seq := next_seq;
       elsif nop_ok then
         out_kind := KIND_FLIT;
         out_source := SOURCE_NOP;
@@ -396,7 +522,12 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
       undefine p1_buffer;
       if read_wait > 0 then read_wait := read_wait - 1; endif;
     endif;
-    queued := (queued | arrive) & !take;
+    if rejoin_taken then
+      cut_rejoin := false;
+      queued := queued | arrive;
+    else
+      queued := (queued | arrive) & !take;
+    endif;
 
     -- skip interval counter
     if skip_sent then
@@ -412,6 +543,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
     next_seq := next_next;
     send_seq := send_next;
     replay_start := new_start;
+    if cut_good then flit_starts(out_seq, cut_receiver_loses); endif;
 
     -- checkers
     if nak then
@@ -422,6 +554,13 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean do
       waiting := false;
       waited := 0;
     endif;
+
+    -- every outcome of a tentative flit is reachable when starts are on
+    cover "cut-through flit sent good" CUT_THROUGH = 0 | cut_good;
+    cover "kept flit nullified" CUT_THROUGH = 0 | (cut_settle & !cut_good & verdict != DECIDE_DROP);
+    cover "dropped flit nullified" CUT_THROUGH = 0 | (cut_settle & verdict = DECIDE_DROP);
+    cover "replay read during a cut-through flit" CUT_THROUGH = 0 | (cut_on_wire & replay_go);
+    cover "nullified flit sent from its queue" CUT_THROUGH = 0 | rejoin_taken;
 
     odd := !odd;
     rebase(head_next = 1);

@@ -61,7 +61,8 @@ def main():
     model = insert(model, "\nvar\n", "  step: Step;\n")
     model = insert(model, '  rule "clock"\n',
                    "    step < %d & feedback = feedback_at(step) & arrive = arrive_at(step)\n"
-                   "    & interval = interval_at(step) & lose = lose_at(step) &\n" % steps)
+                   "    & interval = interval_at(step) & lose = lose_at(step) & cut_input = 0 &\n"
+                   % steps)
     model = insert(model, "    -- wire\n", """\
     if !ready then
       assert take_at(step) = 0 "mrt_ftx took a beat the model did not";
