@@ -9,29 +9,50 @@ command -v rumur >/dev/null || { echo "FAIL rumur not installed (apt-get install
 command -v cc >/dev/null || { echo "FAIL no C compiler"; exit 1; }
 
 hop=dv/model/mrt_hop.m
-cp dv/model/mrt_txpipe.m "$out/txpipe.m"
-cp "$hop" "$out/hop_faults.m"
-sed -e 's/^  MAX_FAULTS: 1;/  MAX_FAULTS: 0;/' -e 's/^  MAX_RESETS: 0;/  MAX_RESETS: 1;/' "$hop" >"$out/hop_reset.m"
-sed -e 's/^  TAGS_BA: 1;/  TAGS_BA: 0;/' -e 's/^  MAX_FAULTS: 1;/  MAX_FAULTS: 0;/' \
-  -e 's/^  MAX_REQUESTS: 0;/  MAX_REQUESTS: 1;/' "$hop" >"$out/hop_power.m"
-sed -e 's/^  STACKS: 1;/  STACKS: 2;/' -e 's/^  TAGS_AB: 1;/  TAGS_AB: 0;/' -e 's/^  TAGS_BA: 1;/  TAGS_BA: 0;/' \
-  -e 's/^  MAX_FAULTS: 1;/  MAX_FAULTS: 0;/' "$hop" >"$out/hop_stacks.m"
+txpipe=dv/model/mrt_txpipe.m
 
-# every variant must differ from the file it came from, or a constant was renamed
-for variant in hop_reset hop_power hop_stacks; do
-  if cmp -s "$hop" "$out/$variant.m"; then
-    echo "FAIL $variant: constants not found in $hop"
-    exit 1
-  fi
-done
+# A run is its model file with some constants set. A constant that is not
+# found fails the run set, so a renamed constant cannot quietly widen a run.
+variant() {
+  local name=$1 src=$2 pair key
+  local edits=(-e '')
+  shift 2
+  for pair in "$@"; do
+    key=${pair%%=*}
+    if ! grep -q "^  $key: " "$src"; then
+      echo "FAIL $name: constant $key not found in $src"
+      exit 1
+    fi
+    edits+=(-e "s/^  $key: .*;/  $key: ${pair#*=};/")
+  done
+  sed "${edits[@]}" "$src" >"$out/$name.m"
+}
+
+variant txpipe "$txpipe"
+variant txpipe_ct "$txpipe" CUT_THROUGH=1
+variant hop_faults "$hop"
+variant hop_reset "$hop" MAX_FAULTS=0 MAX_RESETS=1
+variant hop_power "$hop" TAGS_BA=0 MAX_FAULTS=0 MAX_REQUESTS=1
+variant hop_stacks "$hop" STACKS=2 TAGS_AB=0 TAGS_BA=0 MAX_FAULTS=0
+variant hop_null "$hop" TAGS_BA=0 MAX_NULLS=1
+variant hop_cut "$hop" TAGS_AB=2 TAGS_BA=0 TAGS=2 NEIGHBOR_BUFFER=2 MAX_NULLS=1 CUT_THROUGH=1
+variant hop_cut_ba "$hop" CUT_THROUGH=2
+variant hop_cut_reset "$hop" MAX_FAULTS=0 MAX_RESETS=1 CUT_THROUGH=3
+variant hop_cut_power "$hop" TAGS_BA=0 MAX_FAULTS=0 MAX_REQUESTS=1 CUT_THROUGH=1
+
+# MODELS picks runs by name, and MODEL_THREADS caps the checker threads (0 is every core)
+models=${MODELS:-"txpipe txpipe_ct hop_faults hop_reset hop_power hop_stacks hop_null hop_cut hop_cut_ba
+  hop_cut_reset hop_cut_power txpipe_trace"}
+threads=${MODEL_THREADS:-0}
 
 failed=0
 passed=0
-for name in txpipe hop_faults hop_reset hop_power hop_stacks; do
+for name in $models; do
+  [ "$name" = txpipe_trace ] && continue
   log="$out/$name.log"
   # deadlock detection is off: the final state has nothing left to do, and a
   # liveness property that all traffic is delivered takes its place
-  if ! rumur --deadlock-detection off "$out/$name.m" --output "$out/$name.c" >"$log" 2>&1 ||
+  if ! rumur --deadlock-detection off --threads "$threads" "$out/$name.m" --output "$out/$name.c" >"$log" 2>&1 ||
     ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >>"$log" 2>&1; then
     echo "FAIL $name (build, see $log)"
     failed=$((failed + 1))
@@ -49,54 +70,58 @@ for name in txpipe hop_faults hop_reset hop_power hop_stacks; do
     failed=$((failed + 1))
   fi
 done
-# The transmit pipeline model must follow mrt_txs and mrt_rply cycle for cycle
-# on random traces: lanes, mrt_ftx ready phase, seed, skip interval, feedback
-# and arrival percentages.
-traces="16 1 1 11 10 40
+case " $models " in
+*" txpipe_trace "*)
+  # The transmit pipeline model must follow mrt_txs and mrt_rply cycle for cycle
+  # on random traces: lanes, mrt_ftx ready phase, seed, skip interval, feedback
+  # and arrival percentages.
+  traces="16 1 1 11 10 40
 16 1 2 20 25 70
 8 1 1 11 10 40
 8 1 2 20 25 70
 8 0 1 11 10 40
 8 0 2 20 25 70"
-trace_out="$out/txpipe_trace"
-log="$trace_out/build.log"
-mkdir -p "$trace_out"
-start=$(date +%s)
-if ! command -v verilator >/dev/null ||
-  ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-    --top-module tb_txpipe_trace rtl/mrt_txs_drr.v rtl/mrt_txs.v rtl/mrt_rply.v \
-    dv/model/tb_txpipe_trace.sv --Mdir "$trace_out/obj" -o sim -j 3 >"$log" 2>&1; then
-  echo "FAIL txpipe_trace (no verilator or build failed, see $log)"
-  failed=$((failed + 1))
-else
-  followed=0
-  count=0
-  while read -r lanes ready seed interval feedback arrive; do
-    count=$((count + 1))
-    dir="$trace_out/$count"
-    mkdir -p "$dir"
-    log="$dir/check.log"
-    (cd "$dir" && timeout 300 ../obj/sim +lanes="$lanes" +ready_odd="$ready" +seed="$seed" \
-      +cycles=3000 +skip_interval="$interval" +feedback_pct="$feedback" \
-      +arrive_pct="$arrive" >sim.log 2>&1) &&
-      grep -q "^PASS" "$dir/sim.log" &&
-      python3 dv/model/replay_trace.py dv/model/mrt_txpipe.m "$dir/trace.txt" "$dir/check.m" \
-        --lanes "$lanes" --ready-odd "$ready" >"$log" 2>&1 &&
-      rumur --deadlock-detection off "$dir/check.m" --output "$dir/check.c" >>"$log" 2>&1 &&
-      cc -O1 -mcx16 -o "$dir/check" "$dir/check.c" -lpthread >>"$log" 2>&1 &&
-      timeout 300 "$dir/check" >"$log" 2>&1 &&
-      grep -q "No error found" "$log" &&
-      followed=$((followed + 1))
-  done <<<"$traces"
-  took=$(($(date +%s) - start))
-  if [ $followed -eq $count ]; then
-    echo "PASS txpipe_trace ($count traces of 3000 cycles, ${took} s)"
-    passed=$((passed + 1))
-  else
-    echo "FAIL txpipe_trace ($followed of $count traces followed, see $trace_out/*/check.log)"
+  trace_out="$out/txpipe_trace"
+  log="$trace_out/build.log"
+  mkdir -p "$trace_out"
+  start=$(date +%s)
+  if ! command -v verilator >/dev/null ||
+    ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+      --top-module tb_txpipe_trace rtl/mrt_txs_drr.v rtl/mrt_txs.v rtl/mrt_rply.v \
+      dv/model/tb_txpipe_trace.sv --Mdir "$trace_out/obj" -o sim -j 3 >"$log" 2>&1; then
+    echo "FAIL txpipe_trace (no verilator or build failed, see $log)"
     failed=$((failed + 1))
+  else
+    followed=0
+    count=0
+    while read -r lanes ready seed interval feedback arrive; do
+      count=$((count + 1))
+      dir="$trace_out/$count"
+      mkdir -p "$dir"
+      log="$dir/check.log"
+      (cd "$dir" && timeout 300 ../obj/sim +lanes="$lanes" +ready_odd="$ready" +seed="$seed" \
+        +cycles=3000 +skip_interval="$interval" +feedback_pct="$feedback" \
+        +arrive_pct="$arrive" >sim.log 2>&1) &&
+        grep -q "^PASS" "$dir/sim.log" &&
+        python3 dv/model/replay_trace.py dv/model/mrt_txpipe.m "$dir/trace.txt" "$dir/check.m" \
+          --lanes "$lanes" --ready-odd "$ready" >"$log" 2>&1 &&
+        rumur --deadlock-detection off --threads "$threads" "$dir/check.m" --output "$dir/check.c" >>"$log" 2>&1 &&
+        cc -O1 -mcx16 -o "$dir/check" "$dir/check.c" -lpthread >>"$log" 2>&1 &&
+        timeout 300 "$dir/check" >"$log" 2>&1 &&
+        grep -q "No error found" "$log" &&
+        followed=$((followed + 1))
+    done <<<"$traces"
+    took=$(($(date +%s) - start))
+    if [ $followed -eq $count ]; then
+      echo "PASS txpipe_trace ($count traces of 3000 cycles, ${took} s)"
+      passed=$((passed + 1))
+    else
+      echo "FAIL txpipe_trace ($followed of $count traces followed, see $trace_out/*/check.log)"
+      failed=$((failed + 1))
+    fi
   fi
-fi
+  ;;
+esac
 
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] && [ $passed -gt 0 ]
