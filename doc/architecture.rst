@@ -1157,8 +1157,9 @@ copy is then nullified anyway, so the transmitter never waits on the receive
 side.
 
 The transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
-built yet (known issues). The transmit pipeline model already has the
-tentative flit, see the models document.
+built yet (known issues). The hop model already has nullified flits and
+cut-through copies, and the transmit pipeline model the tentative flit, see
+the models document.
 
 Wrappers
 --------

@@ -293,10 +293,11 @@ known-issues list carries the feature it waits for.
        last beat. A good copy counts as sent from the queue, and a nullified
        one puts the flit back at the head of its queue, ahead of later
        flits of its stack.
-     - transmit pipeline model run txpipe_ct (no flit delivered twice), hop
-       model hop_cut (exactly once and in order per stack). Not yet run at
-       the RTL (planned: tb_txs ct_hold, and tb_fwd ct_random with
-       corrections and drops on hop A).
+     - transmit pipeline model run txpipe_ct (no flit chosen before the
+       last beat, a kept flit sent good once). The hop model cannot reach
+       this case, because its port chooses nothing while a copy is on the
+       wire. Not yet run at the RTL (planned: tb_txs ct_hold, and tb_fwd
+       ct_random with corrections and drops on hop A).
 
    * - CT-3
      - A landing slot read before its decision applies the patch record of
@@ -304,10 +305,9 @@ known-issues list carries the feature it waits for.
        header and error values.
      - medium
      - A read of a slot that is not decided applies no patch record.
-     - transmit pipeline model run txpipe_ct (a read of an undecided slot
-       takes no record). Not yet run at the RTL (planned: mrt_sfb_chk
-       assertion on undecided reads, tb_sfb ct_undecided_read with a
-       corrected flit ahead in the same slot).
+     - Not in the models, which carry no flit data. Not yet run at the RTL
+       (planned: mrt_sfb_chk assertion on undecided reads, tb_sfb
+       ct_undecided_read with a corrected flit ahead in the same slot).
 
    * - CT-4
      - A NAK that goes out in a nullified flit is lost if the receiver

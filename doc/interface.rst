@@ -1194,6 +1194,13 @@ hold back a NOP and send one-beat skip sets instead, as it already does in
 store-and-forward mode at 8 lanes. The flit goes out with the next sequence
 number of the hop, the current ACK and credit fields, and the header delta
 applied to its CRC, like any new flit.
+No other new flit is chosen until its last beat, because the sequence
+number and replay ring slot of the next flit depend on how the cut-through
+flit ends. A NAK still starts a replay as usual. If the NAK comes before the
+first beat of the cut-through flit has reached x_tx_data, the slot is taken
+back as for any other flit (see Concurrent requests) and nothing goes out
+nullified. Otherwise the flit is nullified at its last beat. Either way the
+flit, once kept, goes out later from its stack queue.
 
 The transmitter reads the beats through the store-and-forward buffer's read
 port as they are written into the landing storage, while that port has no

@@ -24,6 +24,23 @@ while the other hop keeps running. A core reset of a neighbor clears that
 neighbor, and the next training of the hop is fresh. Low-power entry runs
 over reliable sideband mailboxes.
 
+Any end may nullify a flit it sends, a NOP or a payload flit, new or
+replayed. The sender then keeps its sequence number, credit and ring as they
+were, and the receiver takes only the ACK, NAK and credit fields, as from a
+NOP. With cut-through on for a direction, the retimer port that sends it can
+start a copy of the flit at the head of the upstream hop's channel. The copy
+sits in the downstream channel with the next sequence number and cannot be
+received until its last beat. The retimer's verdict on the upstream flit is
+kept when the flit is committed, and dropped when it leaves its channel in
+any other way (bad, lost, a duplicate, nullified or flushed by a retrain).
+The last beat is a rule of its own. The copy goes good only if the flit was
+kept, no NAK reached the port since the start, and the copy is still in its
+channel. It then takes the sequence number, a credit and a ring slot, and
+the kept flit counts as sent from its stack queue. Otherwise it goes out
+nullified, and a kept flit stays at the head of its queue. A kept flit may
+also be nullified when nothing went wrong, which stands for a corrected flit
+or a beat that came late.
+
 The sizes are the smallest at which requests collide.
 
 .. list-table::
@@ -45,13 +62,13 @@ The sizes are the smallest at which requests collide.
      - 1, 1, 1
      - sfb entries reserved per stack, shared pool, pool share per stack
    * - ``NEIGHBOR_BUFFER``
-     - 1
+     - 1 or 2
      - credits each neighbor grants per stack
    * - ``CHANNEL_DEPTH``
      - 1
      - flits in flight per hop and direction
    * - ``TAGS_AB``, ``TAGS_BA``
-     - 0 or 1
+     - 0 to 2
      - tagged payload flits per stack and direction
    * - ``MAX_FAULTS``
      - 0 or 1
@@ -62,6 +79,14 @@ The sizes are the smallest at which requests collide.
    * - ``MAX_REQUESTS``
      - 0 or 1
      - low-power requests per neighbor
+   * - ``MAX_NULLS``
+     - 0 or 1
+     - flits that any end nullifies of its own choice (cut-through copies
+       are not counted)
+   * - ``CUT_THROUGH``
+     - 0 to 3
+     - cut-through on per direction, bit 0 for A to B and bit 1 for B to A
+       as in CT_CTRL
 
 The model checks these properties.
 
@@ -100,6 +125,23 @@ The model checks these properties.
      - assertion
    * - Low power is reached with A asking first and with B asking first.
      - cover
+   * - A neighbor delivers only flits that the retimer sent good, and the
+       retimer commits only flits that a neighbor sent good. A nullified
+       flit is never committed or delivered.
+     - invariant, assertion
+   * - With at most one fault, a receiver in NAK state still has its NAK to
+       send or in flight, or the sender has taken it and its replay covers
+       the expected flit, or that flit is on its way. A NAK carried by a
+       nullified flit counts.
+     - invariant
+   * - A good cut-through copy is the head of its stack queue and has a ring
+       slot and a credit.
+     - assertion
+   * - A NAK rides in a nullified flit, a copy goes good, a kept flit goes
+       nullified and then from its queue, a copy of a dropped flit goes out,
+       and a NAK arrives while a copy is on the wire, in every run where the
+       features allow it.
+     - cover
 
 A NOP is sent only into an empty channel and only when its arrival would
 change something at the peer. A NOP that changes nothing is a stutter, and
@@ -110,9 +152,10 @@ stack's count a flit carries is chosen freely, so every credit return policy
 is covered.
 
 One run of every feature together does not fit in five minutes, so
-``make model`` runs the hop model in four configurations. Each one is the
+``make model`` runs the hop model in nine configurations. Each one is the
 file with a few constants changed, and ``hop_faults`` is the file as it
-stands.
+stands. The states are those of ``make model``, and its run times are under
+Running the models.
 
 .. list-table::
    :header-rows: 1
@@ -121,27 +164,67 @@ stands.
      - stacks
      - payload flits per stack
      - faults, resets, requests
+     - nullified, cut-through
      - states
    * - ``hop_faults``
      - 1
      - one each way
      - 1, 0, 0
+     - 0, off
      - 847,520
    * - ``hop_reset``
      - 1
      - one each way
      - 0, 1, 0
-     - 237,310
+     - 0, off
+     - 271,610
    * - ``hop_power``
      - 1
      - one from A to B
      - 0, 0, 1
+     - 0, off
      - 227,440
    * - ``hop_stacks``
      - 2
      - none
      - 0, 0, 0
+     - 0, off
      - 92,416
+   * - ``hop_null``
+     - 1
+     - one from A to B
+     - 1, 0, 0
+     - 1, off
+     - 247,856
+   * - ``hop_cut``
+     - 1
+     - two from A to B, 2 credits at neighbor B
+     - 1, 0, 0
+     - 1, A to B
+     - 1,412,798
+   * - ``hop_cut_ba``
+     - 1
+     - one each way
+     - 1, 0, 0
+     - 0, B to A
+     - 1,722,247
+   * - ``hop_cut_reset``
+     - 1
+     - one each way
+     - 0, 1, 0
+     - 0, both
+     - 920,546
+   * - ``hop_cut_power``
+     - 1
+     - one from A to B
+     - 0, 0, 1
+     - 0, A to B
+     - 322,666
+
+``hop_cut`` needs two flits and two credits at the neighbor, because only
+then can the neighbor NAK an earlier flit while a copy is on the wire. With
+one credit the copy can start only after the neighbor has taken the flit
+before it.
 
 The model leaves out the following.
 
@@ -161,6 +244,20 @@ The model leaves out the following.
   testbench.
 - The deficit round robin is replaced by a free choice among eligible
   stacks, and the retrain and NAK thresholds are not modelled.
+- Every end accepts nullified flits, so NULL_OK is not modelled. A neighbor
+  that sent NULL_OK = 0 is left to the testbench.
+- Nullified flits of an end's own choice run with traffic from A to B only,
+  and cut-through runs with them only from A to B. A copy of ``hop_null``
+  with one flit each way, run by hand on 2 threads, passed with 3,668,408
+  states in 317 s, so it is too slow for ``make model``.
+- Only one copy per direction is on the wire at a time, and the downstream
+  channel holds one flit, so the port chooses nothing else before the
+  copy's last beat. The hold-back of a kept flit out of its stack queue is
+  therefore not checked here. Taking it out of the model fails no run. The
+  transmit pipeline model checks that no flit is chosen before the last
+  beat, and the rest is left to the testbench.
+- A header error that changes the stack ID is not modelled. A corrected
+  flit and a late beat are both the free choice to nullify a kept flit.
 
 Transmit pipeline model
 -----------------------
@@ -258,6 +355,61 @@ replayed flit arrives in cycle 6 and goes straight into the beat register,
 and ``mrt_ftx`` takes it in 7, so it is complete in 10. The new flit was
 already pushed to the ring, so it goes out within the replay.
 
+Tentative flit
+~~~~~~~~~~~~~~
+
+With ``CUT_THROUGH`` at 1 (run ``txpipe_ct``) the model has the tentative
+flit of cut-through mode. One more input per cycle offers a start, gives the
+decision on the flit (clean, corrected or dropped) or makes a beat of the
+tentative flit late. The RTL has no transmit start yet, so this part follows
+the specification and not ``mrt_txs``.
+
+- A start is taken at a slot boundary that nothing else can use. No skip
+  set is due, no flit is ready, chosen, queued or arriving, no replay is
+  pending and the ring has a free slot. The beat register then holds the
+  tentative flit with the next sequence number, which it does not take.
+- The decision comes at the latest in the cycle in which beat 3 is loaded,
+  and before any later flit enters the queue.
+- While the flit is unsettled no new flit is chosen, but a NAK still starts
+  a replay.
+- A NAK while the first beat is on offer takes the start back like any
+  first beat. A NAK or a replay read from the cycle after ``mrt_ftx`` takes
+  the first beat, or a late beat, spoils the flit.
+- Loading beat 3 settles the flit. A clean flit that is not spoiled is good
+  and is pushed on the ring as if it had been read from the queue. Any
+  other flit changes nothing, and a kept one (clean or corrected) goes back
+  to the head of the queue, where the next read takes it.
+
+The model follows where the sfb entry of the kept flit is (held, queued or
+sent) and checks these properties on top of those above, which hold with a
+tentative flit on the wire too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - kind
+   * - A kept flit is sent good at most once, either as the tentative flit
+       or from its queue, and a start never finds a kept flit still waiting
+       in the queue.
+     - assertion
+   * - A good tentative flit still has the next sequence number and a free
+       ring slot at its last beat.
+     - assertion
+   * - A good tentative flit goes out in sequence order within its pass,
+       like any other flit.
+     - assertion
+   * - Each outcome is reached: sent good, a kept flit nullified, a dropped
+       flit nullified, a replay read during the flit, and a nullified flit
+       sent later from its queue.
+     - cover
+
+Run ``txpipe_ct`` visits 222,371 states and keeps the worst replays of
+10 and 11 cycles, so the tentative flit does not move the replay bound. It
+leaves out the data path. The CRC over the beats sent, the zero fill of a
+late beat and the patch record of an undecided landing slot are left to the
+testbench and the sfb checker.
+
 Trace check against the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -287,25 +439,44 @@ liveness or cover error. Deadlock detection is off, because the end state
 with all traffic delivered has no enabled rule, and the liveness property
 takes its place. The trace check builds its testbench with Verilator and
 compiles each copy of the model at ``-O1``, because the trace tables make
-the C large.
+the C large. ``MODELS`` names the runs to do (all by default), and
+``MODEL_THREADS`` caps the threads of each checker (every core by default).
+
+The times below are those of ``MODEL_THREADS=2 make model`` on the 8-core
+machine while place-and-route jobs ran beside it. They count the check
+alone, without rumur and the C compile, which take up to a minute more per
+run. Every run stays well inside the 300 s limit that the script puts on
+it.
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - time on 8 shared cores
+     - time
    * - ``txpipe``
-     - 6 s
+     - 20 s
+   * - ``txpipe_ct``
+     - 55 s
    * - ``hop_faults``
-     - 68 s
+     - 64 s
    * - ``hop_reset``
      - 16 s
    * - ``hop_power``
-     - 21 s
+     - 17 s
    * - ``hop_stacks``
-     - 14 s
+     - 9 s
+   * - ``hop_null``
+     - 18 s
+   * - ``hop_cut``
+     - 112 s
+   * - ``hop_cut_ba``
+     - 130 s
+   * - ``hop_cut_reset``
+     - 56 s
+   * - ``hop_cut_power``
+     - 24 s
    * - ``txpipe_trace``
-     - 76 s, the Verilator build included
+     - 26 s, the Verilator build included
 
 Decisions
 ---------
@@ -365,6 +536,28 @@ specification.
    flight.
 #. An ACK or NAK accepted in cycle t is applied before the slot decision of
    cycle t.
+#. A nullified flit takes no sequence number at either end. Its receiver
+   leaves E and the NAK state alone and takes the ACK, NAK and credit
+   fields as from a good NOP, because a NAK that went out in a nullified
+   flit is not sent again.
+#. A neighbor that does not accept nullified flits is never sent one. Such
+   a neighbor sees a CRC error and asks for a NAK it does not need, and its
+   one NAK is then spent when a real error follows.
+#. While a cut-through flit is unsettled no other new flit is chosen,
+   because its sequence number and ring slot depend on how that flit ends.
+#. A NAK that comes before the first beat of a cut-through flit is on the
+   wire takes the start back like any slot. A NAK from then until its last
+   beat nullifies it. A good copy after a NAK would take the place of the
+   replay, and the earlier flit would wait for the replay timer.
+#. A good cut-through flit counts exactly like a flit sent from its stack
+   queue. A nullified one changes nothing at the transmitter, and a kept
+   flit then goes out from the head of its stack queue with the same
+   sequence number.
+#. A cut-through flit counts as a flit the retimer holds from its start
+   until its last beat, for the low-power entry check as well.
+
+Rules 15 to 20 are in the specification under Nullified flits and
+Cut-through mode.
 
 The transmit pipeline model now has the RTL's timing, and it shows three
 places where the RTL departs from rules 13 and 14. At 16 lanes a first beat
@@ -512,3 +705,92 @@ completes at 10, which puts its read at 4, and the read port can be held up
 that long only by a read that issued in the NAK's cycle, as in the model's
 trace. At the ports of mrt_top the replay bound of 26 and 32 cycles is still
 held only by the NAK checks of the tb_fwd runs.
+
+Cases for nullified flits and cut-through
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case below failed a copy of a model with one rule taken out, and the
+stimulus carries that run's trace over to the ports. Sequence numbers are
+those of the hop that carries the flit. None of them is written as a test yet,
+and most of them need the transmit start, which is not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected
+   * - NAK in a nullified flit (fails when the receiver ignores the fields
+       of a nullified flit)
+     - Payload flit n from neighbor A reaches port A with a CRC error. The
+       next flit port A sends is a cut-through flit of direction B to A
+       that port A nullifies, so the NAK rides in it. The same with the
+       roles of the ports and neighbors swapped, and with a nullified flit
+       from neighbor B carrying a NAK for port B.
+     - The sender replays from n at once, without waiting for its replay
+       timer. No second NAK is sent, and every flit is delivered once.
+   * - Nullified flit toward a neighbor without NULL_OK (fails when the
+       receiver takes a nullified flit as a CRC error)
+     - Neighbor B sends NULL_OK = 0 at training and AB_EN is set. Flits go
+       from A to B with corrected symbol errors and with errors that make
+       port A NAK.
+     - Port B starts no cut-through flit, B_CT_GOOD and B_CT_NULL stay 0,
+       and neighbor B never sees a nullified flit. Without the rule a
+       nullified flit put neighbor B in NAK state for nothing, and its
+       NAK for a real error that followed was never sent.
+   * - Nullified flit and the expected sequence number (fails when a
+       nullified payload flit advances E)
+     - Neighbor A sends payload flit n, then a nullified payload flit with
+       seq n + 1, then a NOP with seq n + 1, then payload flit n + 1.
+     - Port A commits n and n + 1, counts one flit in A_NULLIFIED, sends no
+       NAK and logs no protocol error for the NOP.
+   * - Nullified flit cut through (CT-1, fails when the copy of a dropped
+       flit is not nullified)
+     - With AB_EN set and port B idle, neighbor A nullifies a payload flit
+       that port B cuts through. Neighbor A then sends the flit again with
+       the same seq.
+     - Neighbor B receives the copy nullified and delivers nothing from it.
+       A_NULLIFIED and B_CT_NULL count 1 each. The flit sent again is
+       delivered once.
+   * - NAK while a cut-through flit is on the wire (fails when the NAK does
+       not nullify the flit)
+     - With AB_EN set and neighbor B granting 2 credits, neighbor A sends
+       two flits. Port B sends the first (n) from its queue, and it reaches
+       neighbor B with a CRC error. Port B cuts the second through as
+       n + 1, and neighbor B's NAK naming n - 1 reaches port B before its
+       last beat.
+     - The copy goes out nullified and B_CT_NULL counts it. The replay of n
+       starts without a replay timeout, n + 1 follows from its stack queue
+       with seq n + 1, and neighbor B delivers both once and in order.
+   * - Duplicate cut through at the low-power check (fails when the entry
+       check does not count a cut-through flit)
+     - Neighbor A sends a payload flit and its replay timer expires, so it
+       sends the flit again. Both neighbors ask for low power. While the
+       duplicate arrives on port A, port B starts it as a cut-through flit.
+       The ACK then reaches neighbor A, and both neighbors answer
+       LP_CONFIRM.
+     - At the second check the retimer sees the cut-through flit on the
+       wire and sends LP_CANCEL to both. The copy goes out nullified, the
+       flit is delivered once, and no lane goes to electrical idle while the
+       copy is on the wire.
+   * - New flit chosen during a cut-through flit (fails when the port
+       chooses a flit before the last beat)
+     - At 16 lanes an idle port starts a cut-through flit, its decision is
+       clean, and a flit of another stack enters its queue while beats 1 to
+       3 go out.
+     - The queued flit is not read before the last beat of the cut-through
+       flit. The cut-through flit goes good with seq n and the queued flit
+       follows with seq n + 1.
+   * - NAK during a cut-through flit at the unit (fails when the NAK does
+       not nullify the flit)
+     - At 16 lanes the port sends cut-through flit n good, then starts
+       cut-through flit n + 1. A NAK naming n - 1 is accepted while beats 1
+       and 2 of n + 1 are loaded.
+     - n + 1 goes out nullified, the replay of n follows within the 12-cycle
+       bound, and then n + 1 again, read from the queue.
+   * - Cut-through start with the ring full (fails when the start does not
+       need a free ring slot)
+     - The port has RPLY_DEPTH flits unacknowledged and nothing queued, and
+       a clean flit arrives on the other port.
+     - No cut-through flit starts. The flit goes out from its queue once an
+       ACK frees a ring slot.

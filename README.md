@@ -196,12 +196,14 @@ column.
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 518,275 cells | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_trn and mrt_txs routed with 0 DRC, 7 units at global route, mrt_rxln not laid out, no negative slack in any (missed) | units of syn/pnr_blocks.txt | make pnr | partly |
 
-`make model` passes six runs: the protocol models in four configurations,
-the transmit pipeline model, and a trace check that replays random traces of
-mrt_txs and mrt_rply in the pipeline model cycle by cycle. Each takes under
-a minute and a half. The transmit pipeline model gives a worst replay of 10
-cycles at 16 lanes and 11 at 8 lanes from the NAK's acceptance, as do tb_txs
-replay_worst16_busy and replay_worst8.
+`make model` passes twelve runs: the hop protocol model in nine
+configurations (five with nullified flits, four of those with cut-through),
+the transmit pipeline model with and without the tentative flit of
+cut-through, and a trace check that replays random traces of mrt_txs and
+mrt_rply in the pipeline model cycle by cycle. Each check takes under two
+and a half minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
+a worst replay of 10 cycles at 16 lanes and 11 at 8 lanes from the NAK's
+acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
 `FORMAL_JOBS` at a time (the core count by default), and fails unless each
