@@ -1286,6 +1286,23 @@ module tb_lrx;
     add_flit(TYPE_NOP, 5);
   endfunction
 
+  // A nullified payload flit with seq E, then a NOP and the payload flit with the same seq. A
+  // receiver that let the nullified flit advance E would take the NOP as behind E (0x0E) and
+  // drop the payload flit as a duplicate.
+  function automatic void build_null_seq();
+    add_flit(TYPE_PAYLOAD, 0);
+    add_flit(TYPE_PAYLOAD, 1);
+    add_null(TYPE_PAYLOAD, 2, 0);
+    add_flit(TYPE_NOP, 2);
+    add_flit(TYPE_PAYLOAD, 2);
+    add_flit(TYPE_NOP, 3);
+    add_wait(30);
+    add_null(TYPE_PAYLOAD, 3, 0, FIX_TRUE);
+    add_flit(TYPE_NOP, 3);
+    add_flit(TYPE_PAYLOAD, 3);
+    add_flit(TYPE_NOP, 4);
+  endfunction
+
   // the edges of the window: 127 ahead is a gap, 128 away is behind
   function automatic void build_bounds();
     for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
@@ -1421,6 +1438,10 @@ module tb_lrx;
         scripted = 1;
         build_nullified();
       end
+      "null_seq": begin
+        scripted = 1;
+        build_null_seq();
+      end
       "start_cut": begin
         scripted  = 1;
         cut_index = 1 + int'(seed % 3);
@@ -1532,6 +1553,14 @@ module tb_lrx;
       if (null_fixed != 2 || null_nak != 2 || null_reserved != 1)
         fail($sformatf("nullified: %0d corrected, %0d with a NAK, %0d reserved, expected 2, 2 and 1",
                        null_fixed, null_nak, null_reserved));
+    end
+    if (test == "null_seq") begin
+      if (nak_count != 0 || keep_count != 4 || event_count[EV_NULL] != 2 ||
+          event_count[EV_NOP_SEQ] != 0 || event_count[EV_DUP] != 0 || ref_nak_state)
+        fail($sformatf(
+             "null seq: %0d NAKs, %0d commits, %0d nullified, %0d NOPs behind E, %0d duplicates, expected 0, 4, 2, 0 and 0",
+             nak_count, keep_count, event_count[EV_NULL], event_count[EV_NOP_SEQ],
+             event_count[EV_DUP]));
     end
     if (test == "start_cut") begin
       if (nak_count != 0 || keep_count != 4)
