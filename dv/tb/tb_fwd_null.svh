@@ -11,6 +11,7 @@ localparam bit [31:0] NL_RETRAIN_CFG_DEFAULT = 32'h1000_0408;
 localparam bit [31:0] NL_RETRAIN_CFG_IDLE256 = 32'h0100_0408;
 localparam int NL_IDLE_SLOTS = 256;
 localparam int NL_RESERVED_COUNT = 20;
+localparam int NL_ROUNDS = 8;
 localparam int NL_STATUS_NULL_OK = 6;
 localparam int NL_CNT_NAK_RCVD = 4;
 localparam int NL_CNT_REPLAYS = 5;
@@ -138,87 +139,101 @@ class null_tests;
   // ------------------------------------------------------------------------------------------
   // a NAK that rides in a nullified flit
   // ------------------------------------------------------------------------------------------
-  // Neighbor A drops one flit from the retimer and sends its NAK in a nullified flit, a NOP on
-  // an idle hop in the first round and a payload flit under load in the second. The retimer
-  // must take the NAK and replay within the bound checked at the ports, and never through its
-  // replay timer, which would take REPLAY_TIMEOUT (1,024 cycles).
-  static task automatic run_null_nak();
+  // The neighbor of the port drops one flit from the retimer and sends its NAK in a nullified
+  // flit, a NOP on an idle hop in the first round and a payload flit under load in the second.
+  // The retimer must take the NAK and replay within the bound checked at the ports, and never
+  // through its replay timer, which would take REPLAY_TIMEOUT (1,024 cycles).
+  static task automatic run_null_nak(input int port);
     bit [31:0] word;
     bit [31:0] timeouts;
     bit [31:0] naks_in;
     longint seq;
     longint since;
     longint nulls;
-    longint naks_at_a;
-    longint timeouts_at_a;
+    longint naks_at;
+    longint timeouts_at;
     int checked;
     int late;
     string carrier;
+    string name;
+    tb_nbr_link link;
+    tb_nbr_link other;
+    link = links[port];
+    other = links[1-port];
+    name = port_name(port);
     nl_check_offer("link-up");
-    lb.saturate = 1'b1;
+    other.saturate = 1'b1;
     for (int round = 0; round < 2; round++) begin
-      la.saturate = (round == 1);
+      link.saturate = (round == 1);
       repeat (NL_QUIET) @(posedge clk);
-      read_counter(0, CNT_TIMEOUTS, word);
-      read_counter(0, NL_CNT_NAK_RCVD, word);
-      nulls = la.sent_null_naks;
-      naks_at_a = la.naks_received;
-      timeouts_at_a = la.timeouts;
-      checked = replay_checked[0];
-      late = replay_bad[0];
-      seq = la.expect_seq + 8;
-      la.drop_arrival_of(seq, 1);
-      la.null_naks = 1;
-      $display("%0t round %0d: neighbor A drops seq %0d and nullifies the flit with its NAK",
-               $realtime, round, seq);
+      read_counter(port, CNT_TIMEOUTS, word);
+      read_counter(port, NL_CNT_NAK_RCVD, word);
+      nulls = link.sent_null_naks;
+      naks_at = link.naks_received;
+      timeouts_at = link.timeouts;
+      checked = replay_checked[port];
+      late = replay_bad[port];
+      seq = link.expect_seq + 8;
+      link.drop_arrival_of(seq, 1);
+      link.null_naks = 1;
+      $display("%0t round %0d: neighbor %s drops seq %0d and nullifies the flit with its NAK",
+               $realtime, round, name, seq);
 
       since = cycles;
-      while (!(la.arrivals.exists(seq) && la.arrivals[seq] >= 2) && cycles - since < NL_REPLAY_WAIT)
+      while (!(link.arrivals.exists(seq) && link.arrivals[seq] >= 2) &&
+             cycles - since < NL_REPLAY_WAIT)
         @(posedge clk);
-      check(la.arrivals.exists(seq) && la.arrivals[seq] >= 2, $sformatf(
-            "round %0d: seq %0d not replayed to neighbor A within %0d cycles",
+      check(link.arrivals.exists(seq) && link.arrivals[seq] >= 2, $sformatf(
+            "round %0d: seq %0d not replayed to neighbor %s within %0d cycles",
             round,
             seq,
+            name,
             NL_REPLAY_WAIT
             ));
-      $display("%0t round %0d: seq %0d back at neighbor A %0d cycles after the drop was set",
-               $realtime, round, seq, cycles - since);
+      $display("%0t round %0d: seq %0d back at neighbor %s %0d cycles after the drop was set",
+               $realtime, round, seq, name, cycles - since);
       repeat (NL_SETTLE) @(posedge clk);
 
-      check(la.sent_null_naks == nulls + 1, $sformatf(
-            "round %0d: neighbor A sent %0d NAKs in nullified flits, expected 1",
+      check(link.sent_null_naks == nulls + 1, $sformatf(
+            "round %0d: neighbor %s sent %0d NAKs in nullified flits, expected 1",
             round,
-            la.sent_null_naks - nulls
+            name,
+            link.sent_null_naks - nulls
             ));
-      check(la.null_naks == 0, $sformatf("round %0d: the NAK was never sent", round));
-      if (la.sent_null_naks > nulls) begin
-        carrier = (la.null_nak_header[1:0] == TYPE_NOP) ? "NOP" : "payload";
+      check(link.null_naks == 0, $sformatf("round %0d: the NAK was never sent", round));
+      if (link.sent_null_naks > nulls) begin
+        carrier = (link.null_nak_header[1:0] == TYPE_NOP) ? "NOP" : "payload";
         $display("round %0d: the NAK rode in a nullified %s flit (header %h)", round, carrier,
-                 la.null_nak_header);
-        check(la.null_nak_header[1:0] == ((round == 0) ? TYPE_NOP : TYPE_PAYLOAD), $sformatf(
-              "round %0d: the NAK rode in a flit of type %0d", round, la.null_nak_header[1:0]));
+                 link.null_nak_header);
+        check(link.null_nak_header[1:0] == ((round == 0) ? TYPE_NOP : TYPE_PAYLOAD), $sformatf(
+              "round %0d: the NAK rode in a flit of type %0d", round, link.null_nak_header[1:0]));
       end
-      read_counter(0, CNT_TIMEOUTS, timeouts);
-      read_counter(0, NL_CNT_NAK_RCVD, naks_in);
-      $display("round %0d: port A TIMEOUTS %0d, NAK_RCVD %0d", round, timeouts, naks_in);
+      read_counter(port, CNT_TIMEOUTS, timeouts);
+      read_counter(port, NL_CNT_NAK_RCVD, naks_in);
+      $display("round %0d: port %s TIMEOUTS %0d, NAK_RCVD %0d", round, name, timeouts, naks_in);
       check(timeouts == 0, $sformatf(
-            "round %0d: the retimer replayed toward A on its timer (TIMEOUTS %0d)", round, timeouts
+            "round %0d: the retimer replayed toward %s on its timer (TIMEOUTS %0d)",
+            round,
+            name,
+            timeouts
             ));
       check(naks_in == 1, $sformatf(
-            "round %0d: NAK_RCVD of port A %0d, expected 1", round, naks_in));
-      check(replay_checked[0] == checked + 1 && replay_bad[0] == late, $sformatf(
-            "round %0d: %0d replays measured at port A after the NAK, %0d late",
+            "round %0d: NAK_RCVD of port %s %0d, expected 1", round, name, naks_in));
+      check(replay_checked[port] == checked + 1 && replay_bad[port] == late, $sformatf(
+            "round %0d: %0d replays measured at port %s after the NAK, %0d late",
             round,
-            replay_checked[0] - checked,
-            replay_bad[0] - late
+            replay_checked[port] - checked,
+            name,
+            replay_bad[port] - late
             ));
-      check(la.naks_received == naks_at_a, $sformatf(
-            "round %0d: the retimer sent %0d NAKs to neighbor A",
+      check(link.naks_received == naks_at, $sformatf(
+            "round %0d: the retimer sent %0d NAKs to neighbor %s",
             round,
-            la.naks_received - naks_at_a
+            link.naks_received - naks_at,
+            name
             ));
-      check(la.timeouts == timeouts_at_a, $sformatf(
-            "round %0d: neighbor A replayed on its timer", round));
+      check(link.timeouts == timeouts_at, $sformatf(
+            "round %0d: neighbor %s replayed on its timer", round, name));
     end
     drain();
   endtask
@@ -356,11 +371,142 @@ class null_tests;
     drain();
   endtask
 
+  // reads the counters of one port that a round checks, which clears them
+  static task automatic nl_port_counts(input int port, output bit [31:0] nullified,
+                                       output bit [31:0] crc_fail, output bit [31:0] naks_out,
+                                       output bit [31:0] proto, output bit [31:0] duplicates);
+    apb_read(NL_NULLIFIED[port], nullified);
+    read_counter(port, CNT_CRC_FAIL, crc_fail);
+    read_counter(port, CNT_NAK_SENT, naks_out);
+    read_counter(port, CNT_PROTO_ERR, proto);
+    read_counter(port, CNT_DUPLICATES, duplicates);
+  endtask
+
+  // waits until the neighbor has sent count more new flits and everything is acknowledged
+  static task automatic nl_wait_sent(input tb_nbr_link link, input longint count);
+    longint since;
+    since = cycles;
+    while (!(link.sent_new >= count && link.idle()) && cycles - since < NL_REPLAY_WAIT)
+      @(posedge clk);
+    check(link.sent_new >= count && link.idle(), $sformatf(
+          "%s did not get its flits acknowledged within %0d cycles", link.name, NL_REPLAY_WAIT));
+    repeat (NL_SETTLE) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // a nullified flit and then a CRC error from the same neighbor
+  // ------------------------------------------------------------------------------------------
+  // The neighbor nullifies its next payload flit and sends it again at once with a bad CRC, on
+  // an idle hop, port A and B in turn. Only the second is an error, so the port must count one
+  // CRC_FAIL and send one NAK. A port that took the nullified flit for a CRC error would count
+  // two, and its NAK state would swallow the NAK of the real error.
+  static task automatic run_null_then_crc();
+    bit [31:0] nullified;
+    bit [31:0] crc_fail;
+    bit [31:0] naks_out;
+    bit [31:0] proto;
+    bit [31:0] duplicates;
+    longint naks_at;
+    longint timeouts_at;
+    longint nulls_at;
+    int port;
+    tb_nbr_link link;
+    nl_check_offer("link-up");
+    for (int p = 0; p < 2; p++) nl_port_counts(p, nullified, crc_fail, naks_out, proto, duplicates);
+    for (int round = 0; round < NL_ROUNDS; round++) begin
+      port = round % 2;
+      link = links[port];
+      repeat (NL_QUIET) @(posedge clk);
+      naks_at = link.naks_received;
+      timeouts_at = link.timeouts;
+      nulls_at = link.sent_null;
+      link.null_payloads = 1;
+      link.bad_payloads = 1;
+      link.add_payloads(round % NUM_STACKS, 1);
+      nl_wait_sent(link, link.sent_new + 1);
+
+      nl_port_counts(port, nullified, crc_fail, naks_out, proto, duplicates);
+      $display("%0t round %0d: port %s NULLIFIED %0d CRC_FAIL %0d NAK_SENT %0d", $realtime, round,
+               port_name(port), nullified, crc_fail, naks_out);
+      check(link.sent_null == nulls_at + 1 && link.null_payloads == 0, $sformatf(
+            "round %0d: neighbor %s sent %0d nullified flits, expected 1", round, port_name(port),
+            link.sent_null - nulls_at));
+      check(nullified == 1 && crc_fail == 1 && naks_out == 1, $sformatf(
+            "round %0d: port %s NULLIFIED %0d, CRC_FAIL %0d, NAK_SENT %0d, expected 1 each", round,
+            port_name(port), nullified, crc_fail, naks_out));
+      check(link.naks_received == naks_at + 1, $sformatf(
+            "round %0d: neighbor %s received %0d NAKs, expected 1", round, port_name(port),
+            link.naks_received - naks_at));
+      check(link.timeouts == timeouts_at, $sformatf(
+            "round %0d: neighbor %s replayed on its timer", round, port_name(port)));
+    end
+    drain();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // a nullified payload flit, then a NOP and the payload flit with its sequence number
+  // ------------------------------------------------------------------------------------------
+  // The neighbor sends payload flit n, a nullified copy of the next flit with seq n + 1, one NOP
+  // (seq n + 1) and then payload flit n + 1, on an idle hop, port A and B in turn. A port that
+  // let the nullified flit advance E would take the NOP as behind E and drop n + 1 as a
+  // duplicate.
+  static task automatic run_null_seq();
+    bit [31:0] nullified;
+    bit [31:0] crc_fail;
+    bit [31:0] naks_out;
+    bit [31:0] proto;
+    bit [31:0] duplicates;
+    bit [31:0] word;
+    longint naks_at;
+    longint timeouts_at;
+    longint nulls_at;
+    int port;
+    tb_nbr_link link;
+    nl_check_offer("link-up");
+    for (int p = 0; p < 2; p++) nl_port_counts(p, nullified, crc_fail, naks_out, proto, duplicates);
+    apb_write(NL_ERRLOG_CODE, 32'h8000_0000);
+    for (int round = 0; round < NL_ROUNDS; round++) begin
+      port = round % 2;
+      link = links[port];
+      repeat (NL_QUIET) @(posedge clk);
+      naks_at = link.naks_received;
+      timeouts_at = link.timeouts;
+      nulls_at = link.sent_null;
+      link.null_after = 1;
+      link.null_payloads = 1;
+      link.null_gap = 1;
+      link.add_payloads(round % NUM_STACKS, 2);
+      nl_wait_sent(link, link.sent_new + 2);
+      link.null_gap = 0;
+
+      nl_port_counts(port, nullified, crc_fail, naks_out, proto, duplicates);
+      $display("%0t round %0d: port %s NULLIFIED %0d NAK_SENT %0d PROTO_ERR %0d DUPLICATES %0d",
+               $realtime, round, port_name(port), nullified, naks_out, proto, duplicates);
+      check(link.sent_null == nulls_at + 1 && link.null_payloads == 0, $sformatf(
+            "round %0d: neighbor %s sent %0d nullified flits, expected 1", round, port_name(port),
+            link.sent_null - nulls_at));
+      check(nullified == 1, $sformatf(
+            "round %0d: %s_NULLIFIED %0d, expected 1", round, port_name(port), nullified));
+      check(crc_fail == 0 && naks_out == 0 && proto == 0 && duplicates == 0, $sformatf(
+            "round %0d: port %s CRC_FAIL %0d, NAK_SENT %0d, PROTO_ERR %0d, DUPLICATES %0d", round,
+            port_name(port), crc_fail, naks_out, proto, duplicates));
+      check(link.naks_received == naks_at && link.timeouts == timeouts_at, $sformatf(
+            "round %0d: neighbor %s received %0d NAKs and replayed %0d times on its timer", round,
+            port_name(port), link.naks_received - naks_at, link.timeouts - timeouts_at));
+    end
+    apb_read(NL_ERRLOG_CODE, word);
+    check(word == 0, $sformatf("ERRLOG_CODE 0x%08h after the nullified flits", word));
+    drain();
+  endtask
+
   static task automatic run_null_group(input string name, output bit found);
     found = 1'b1;
     case (name)
       "null_flow": run_null_flow();
-      "null_nak": run_null_nak();
+      "null_nak": run_null_nak(0);
+      "null_nak_b": run_null_nak(1);
+      "null_then_crc": run_null_then_crc();
+      "null_seq": run_null_seq();
       "null_idle": run_null_idle();
       "null_reserved": run_null_reserved();
       "null_ok_status": run_null_ok_status();

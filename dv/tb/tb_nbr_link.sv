@@ -45,6 +45,9 @@ class tb_nbr_link extends tb_nbr_link_base;
   int null_naks;  // nullify this many of the next flits that carry a NAK
   bit null_force;  // nullify even toward an end that sent NULL_OK 0, to test its receive side
   int null_reserved;  // send this many NOP slots as nullified flits of type 3, fields out of range
+  int null_payloads;  // nullify this many of the next new payload flits
+  int null_after;  // new payload flits sent as usual before null_payloads starts
+  int null_gap;  // NOP slots after each flit that null_payloads nullifies
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -119,6 +122,7 @@ class tb_nbr_link extends tb_nbr_link_base;
   longint sent_null_naks;
   longint sent_null_reserved;
   bit [31:0] null_nak_header;
+  longint rx_null_naks;
   int errors;
   longint most_unacked;
   longint naks_in_replay;
@@ -152,6 +156,9 @@ class tb_nbr_link extends tb_nbr_link_base;
     null_naks = 0;
     null_force = $test$plusargs({label, "_null_force"});
     null_reserved = 0;
+    null_payloads = 0;
+    null_after = 0;
+    null_gap = 0;
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -188,6 +195,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     sent_null_naks = 0;
     sent_null_reserved = 0;
     null_nak_header = 32'd0;
+    rx_null_naks = 0;
     errors = 0;
     most_unacked = 0;
     naks_in_replay = 0;
@@ -400,6 +408,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     bit corrupt;
     bit nullified;
     bit null_nak;
+    bit null_next;
     bit reserved;
     int rr_before;
     longint ack;
@@ -458,9 +467,14 @@ class tb_nbr_link extends tb_nbr_link_base;
     end else begin
       rr_before = rr_stack;
       chosen = pick_stack();
-      if (chosen >= 0 && (null_nak || draw_null())) begin
+      null_next = (peer_null_ok || null_force) && null_payloads > 0 && null_after == 0;
+      if (chosen >= 0 && (null_nak || null_next || draw_null())) begin
         rr_stack = rr_before;
         nullified = 1'b1;
+        if (null_next) begin
+          null_payloads--;
+          gap_left = null_gap;
+        end
         kind = tb_pkg::TYPE_PAYLOAD;
         stack = 2'(chosen);
         seq = 8'(next_seq);
@@ -478,6 +492,7 @@ class tb_nbr_link extends tb_nbr_link_base;
         next_seq++;
         replay_next = next_seq;
         sent_new++;
+        if (null_payloads > 0 && null_after > 0) null_after--;
         if (bad_payloads > 0) begin
           bad_payloads--;
           corrupt = 1'b1;
@@ -665,6 +680,7 @@ class tb_nbr_link extends tb_nbr_link_base;
       return;
     end
     if (flit[1:0] != tb_pkg::TYPE_NOP && flit[1:0] != tb_pkg::TYPE_PAYLOAD) return;
+    if (flit[20]) rx_null_naks++;
     if (ack_lag > 0) begin
       lag_due.push_back(slot + longint'(ack_lag));
       lag_field.push_back({flit[20], flit[19:12]});
