@@ -334,7 +334,10 @@ module tb_fwd #(
 
       // latency of the first transmission
       key = tag_key(rec.flit);
-      if (forwarded.exists(key)) return;
+      if (forwarded.exists(key)) begin
+        if (ct_watch && !ct_again_time.exists(key)) ct_again_time[key] = rec.time_first;
+        return;
+      end
       forwarded[key] = 1'b1;
       if (ct_watch) ct_take_first(port, rec);
       if (!arrive_time.exists(key)) return;

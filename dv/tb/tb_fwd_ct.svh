@@ -21,6 +21,22 @@ localparam int CT_GRACE = 64;
 // waits in cycles
 localparam int CT_REPLAY_WAIT = 4000;
 localparam int CT_SETTLE = 400;
+localparam int CT_RING_WAIT = 1000;
+
+// cases from the protocol models: rounds, offsets swept in cycles, and what counts as reached
+localparam int CT_ROUNDS = 16;
+localparam int CT_OFFSETS = 32;
+localparam int CT_COPY_ROUNDS = 48;
+localparam int CT_RING_ROUNDS = 3;
+localparam int CT_LP_ROUNDS = 23;
+localparam int CT_HOLD_NEAR = 12;
+localparam int CT_HOLD_HITS = 3;
+
+// A NAK whose flit began to arrive this many cycles ago has been taken by the replay ring
+// (decision within 11 cycles of the closing beat, which comes 3 cycles after beat 0 at 16 lanes).
+localparam int CT_NAK_TAKEN = 16;
+localparam bit [11:0] CT_REPLAY_TIMEOUT = 12'h010;
+localparam int CT_LONG_TIMEOUT = 20000;
 
 // ------------------------------------------------------------------------------------------
 // what the ports show of cut-through
@@ -60,6 +76,21 @@ longint ct_nulls_crc_total[2];
 longint ct_nulls_fixed_total[2];
 longint ct_nulls_null_total[2];
 
+// by tag: when a nullified copy and the first good transmission left the retimer, the latter's
+// seq, and whether it met the cut-through goal
+real ct_null_time[longint];
+real ct_first_time[longint];
+real ct_again_time[longint];
+real ct_nak_at[2];
+bit [7:0] ct_first_seq[longint];
+bit ct_first_fast[longint];
+
+// A port that goes to electrical idle in the middle of a payload flit. A NOP may be cut, since
+// every flit in flight is dropped at low-power entry.
+bit ct_watch_cut = 1'b0;
+int ct_cut_faults = 0;
+bit [17:0] ct_idle_before[2];
+
 // next new sequence number each port must send
 bit [7:0] ct_next_seq[2];
 bit ct_next_valid[2];
@@ -85,6 +116,7 @@ initial begin
     ct_nulls_null_total[p] = 0;
     ct_next_valid[p] = 1'b0;
     ct_clears_seen[p] = 0;
+    ct_nak_at[p] = -1.0;
   end
   #(1ns);
   if (test.substr(0, 2) == "ct_") ct_watch = 1'b1;
@@ -151,6 +183,8 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   bit [2047:0] fixed;
   int symbols;
   longint key;
+  if ((good || (rs_clean(rec.flit) && flit_nullified(rec.flit))) && rec.flit[20])
+    ct_nak_at[port] = rec.time_first;
   if (good) begin
     if (rec.flit[1:0] != TYPE_PAYLOAD) return;
     key = tag_key(rec.flit);
@@ -191,6 +225,7 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
   if (rec.flit[1:0] == TYPE_PAYLOAD) ct_check_seq(port, rec.flit[11:4], 1'b1, rec.flit[31:0]);
   key = tag_key(rec.flit);
+  if (rec.flit[1:0] == TYPE_PAYLOAD && !ct_null_time.exists(key)) ct_null_time[key] = rec.time_first;
   if (ct_crc_tags.exists(key)) begin
     ct_nulls_crc[port]++;
     ct_nulls_crc_total[port]++;
@@ -215,8 +250,12 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
   bit skip;
   key = tag_key(rec.flit);
   ct_first[port]++;
+  ct_first_time[key] = rec.time_first;
+  ct_first_seq[key] = rec.flit[11:4];
+  ct_first_fast[key] = 1'b0;
   if (!ct_arrive.exists(key)) return;
   latency = cycles_between(ct_arrive[key], rec.time_first);
+  ct_first_fast[key] = latency <= ct_limit(port) && !ct_arrive_fixed[key];
   skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
   if (latency <= ct_limit(port)) begin
     if (ct_arrive_fixed[key]) begin
@@ -240,6 +279,27 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
   ct_arrive.delete(key);
   ct_arrive_skip.delete(key);
   ct_arrive_fixed.delete(key);
+endfunction
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  bit [17:0] idle_now[2];
+  idle_now = '{a_tx_idle, b_tx_idle};
+  for (int p = 0; p < 2; p++) begin
+    if (ct_watch_cut && mon_out[p] != null && idle_now[p] == '1 && ct_idle_before[p] != '1 &&
+        mon_out[p].beat_index != 0 && mon_out[p].flit[1:0] == TYPE_PAYLOAD) begin
+      ct_cut_faults++;
+      if (ct_cut_faults <= 4)
+        check(1'b0, $sformatf("port %s went to electrical idle in the middle of a payload flit",
+                              port_name(p)));
+    end
+    ct_idle_before[p] = idle_now[p];
+  end
+end
+/* verilator lint_on BLKSEQ */
+
+function automatic longint ct_tag(input int port, input int stack, input longint index);
+  return tb_refmodel::tag_key(port, stack, int'(index));
 endfunction
 
 // ------------------------------------------------------------------------------------------
@@ -524,9 +584,9 @@ class ct_tests;
   // ------------------------------------------------------------------------------------------
   // neighbor B sends NULL_OK 0, then 1 after a retrain
   // ------------------------------------------------------------------------------------------
-  // With CT_CTRL = 3 and CRC errors from A, nothing toward B may be cut through or nullified
-  // while B's last TRN_DETECT carried NULL_OK 0. B then offers 1 at a retrain and cut-through
-  // toward B starts.
+  // With CT_CTRL = 3 and CRC errors and corrected flits from A, nothing toward B may be cut
+  // through or nullified while B's last TRN_DETECT carried NULL_OK 0, and B must never NAK. B
+  // then offers 1 at a retrain and cut-through toward B starts.
   static task automatic run_ct_null_ok_off();
     int slack[2];
     ct_no_slack(slack);
@@ -539,9 +599,11 @@ class ct_tests;
     ct_rates(40, 40);
     while (sb.delivered_all() < longint'(flits / 2)) begin
       repeat (500 + prng_below(rng, 1000)) @(posedge clk);
-      ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+      if (prng_below(rng, 2) == 0) ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+      else ct_symbol_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
     end
     ct_quiet();
+    check(lb.naks_sent == 0, $sformatf("neighbor B sent %0d NAKs with NULL_OK 0", lb.naks_sent));
     check(ct_fast[0] > 0, "nothing was cut through toward A");
     ct_read_port(0, "NULL_OK 0 from B", 0, 1'b0);
 
@@ -702,6 +764,400 @@ class ct_tests;
     ct_check_nullified_in();
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // cases from the protocol models
+  // ------------------------------------------------------------------------------------------
+  // waits until both neighbors have nothing queued or unacknowledged
+  static task automatic ct_wait_idle(input string when);
+    longint since;
+    since = cycles;
+    while (!(la.idle() && lb.idle()) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+    check(la.idle() && lb.idle(), $sformatf("%s: flits still unacknowledged after %0d cycles",
+                                            when, CT_REPLAY_WAIT));
+    repeat (CT_SETTLE) @(posedge clk);
+  endtask
+
+  // A NAK of the retimer that rides in a nullified cut-through flit. In each round neighbor X
+  // sends a flit with a CRC error to port X, and neighbor Y one with a CRC error that port X cuts
+  // through and must nullify. The second leaves 0 to 31 cycles after the first over the rounds,
+  // so that the NAK of port X is due just as the copy starts. Neighbor X must see exactly one
+  // NAK and replay without its timer, and at each port at least one NAK must come in a
+  // nullified flit.
+  static task automatic run_ct_nak_in_null();
+    int port;
+    int hits[2];
+    longint naks_at;
+    longint timeouts_at;
+    longint null_naks_at;
+    tb_nbr_link link;
+    tb_nbr_link other;
+    hits = '{0, 0};
+    ct_write(2'b11);
+    for (int round = 0; round < 2 * CT_OFFSETS; round++) begin
+      port = round % 2;
+      link = links[port];
+      other = links[1-port];
+      repeat (CT_SETTLE) @(posedge clk);
+      naks_at = link.naks_received;
+      timeouts_at = link.timeouts;
+      null_naks_at = link.rx_null_naks;
+      link.bad_payloads = 1;
+      link.add_payloads(0, 1);
+      repeat (round / 2) @(posedge clk);
+      other.bad_payloads = 1;
+      other.add_payloads(1 % NUM_STACKS, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(link.naks_received == naks_at + 1, $sformatf(
+            "round %0d: neighbor %s received %0d NAKs for one bad flit", round, port_name(port),
+            link.naks_received - naks_at));
+      check(link.timeouts == timeouts_at, $sformatf(
+            "round %0d: neighbor %s replayed on its timer", round, port_name(port)));
+      if (link.rx_null_naks > null_naks_at) hits[port]++;
+    end
+    for (int p = 0; p < 2; p++) begin
+      $display("port %s: %0d of %0d NAKs went out in a nullified flit", port_name(p), hits[p],
+               CT_OFFSETS);
+      check(hits[p] > 0, $sformatf("no NAK of port %s rode in a nullified flit", port_name(p)));
+    end
+    ct_read_counters("ct_nak_in_null", '{0, 0}, 1'b0);
+  endtask
+
+  // A nullified flit from the upstream neighbor, cut through on an idle port. Neighbor A and B
+  // in turn nullify one payload flit and send it again. The copy must reach the far neighbor
+  // nullified and count 1 in x_NULLIFIED and 1 in CT_NULL of the far port, and the flit sent
+  // again is delivered once.
+  static task automatic run_ct_null_upstream();
+    bit [31:0] word;
+    bit [31:0] nullified;
+    bit [31:0] nulled;
+    bit [31:0] good;
+    int port;
+    int stack;
+    longint key;
+    longint seen_at;
+    tb_nbr_link link;
+    ct_write(2'b11);
+    for (int p = 0; p < 2; p++) begin
+      apb_read(CT_NULLIFIED[p], word);
+      apb_read(CT_NULL[p], word);
+      apb_read(CT_GOOD[p], word);
+    end
+    for (int round = 0; round < CT_ROUNDS; round++) begin
+      port = round % 2;
+      link = links[port];
+      stack = (round / 2) % NUM_STACKS;
+      repeat (CT_SETTLE) @(posedge clk);
+      key = ct_tag(port, stack, link.tag_index[stack]);
+      seen_at = longint'(links[1-port].rx_nullified);
+      link.null_payloads = 1;
+      link.add_payloads(stack, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      apb_read(CT_NULLIFIED[port], nullified);
+      apb_read(CT_NULL[1-port], nulled);
+      apb_read(CT_GOOD[1-port], good);
+      $display("%0t round %0d: %s_NULLIFIED %0d, %s_CT_NULL %0d, %s_CT_GOOD %0d", $realtime,
+               round, port_name(port), nullified, port_name(1 - port), nulled, port_name(1 - port),
+               good);
+      check(link.null_payloads == 0, $sformatf(
+            "round %0d: neighbor %s nullified nothing", round, port_name(port)));
+      check(nullified == 1 && nulled == 1 && good <= 1, $sformatf(
+            "round %0d: %s_NULLIFIED %0d and %s_CT_NULL %0d, expected 1 each, %s_CT_GOOD %0d",
+            round, port_name(port), nullified, port_name(1 - port), nulled, port_name(1 - port),
+            good));
+      check(ct_null_time.exists(key), $sformatf(
+            "round %0d: no nullified copy of the flit reached neighbor %s", round,
+            port_name(1 - port)));
+      check(longint'(links[1-port].rx_nullified) == seen_at + 1, $sformatf(
+            "round %0d: neighbor %s received %0d nullified flits, expected 1", round,
+            port_name(1 - port), longint'(links[1-port].rx_nullified) - seen_at));
+    end
+    ct_check_neighbors("ct_null_upstream");
+  endtask
+
+  // A NAK from neighbor B while a cut-through flit is on port B. Neighbor B grants 2 credits
+  // on stack 0, and A sends 2 or 3 flits back to back on it. B drops the first arrival of the
+  // second-last one (n) and NAKs it, and its ACK delay steps from 0 to 7 slots, so the NAK
+  // meets the last one (n + 1) on the wire in some rounds. The copy of n + 1 must then go out
+  // nullified, n is replayed, and n + 1 follows good with seq n + 1. Over the run this must
+  // happen at least once with n sent from its queue and once with n cut through good.
+  static task automatic run_ct_nak_copy();
+    int burst;
+    int hits_queue;
+    int hits_cut;
+    longint first;
+    longint dropped;
+    longint key_n;
+    longint key_next;
+    longint since;
+    real nak_at;
+    bit [31:0] value;
+    hits_queue = 0;
+    hits_cut = 0;
+    lb.buffer_size[0] = 2;
+    ct_write(2'b01);
+    for (int round = 0; round < CT_COPY_ROUNDS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      burst = 2 + round % 2;
+      lb.ack_delay = (round / 2) % 8;
+      first = la.tag_index[0];
+      key_n = ct_tag(0, 0, first + burst - 2);
+      key_next = ct_tag(0, 0, first + burst - 1);
+      dropped = lb.expect_seq + burst - 2;
+      lb.drop_arrival_of(dropped, 1);
+      la.add_payloads(0, burst);
+      since = cycles;
+      while (!(lb.arrivals.exists(dropped) && lb.arrivals[dropped] >= 2) &&
+             cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(lb.arrivals.exists(dropped) && lb.arrivals[dropped] >= 2, $sformatf(
+            "round %0d: seq %0d not replayed to neighbor B", round, dropped));
+      nak_at = ct_nak_at[1];
+      ct_wait_idle($sformatf("round %0d", round));
+      if (ct_first_time.exists(key_next) && ct_again_time.exists(key_n) && nak_at > 0.0 &&
+          ct_first_time[key_next] >= nak_at + CT_NAK_TAKEN * PERIOD)
+        check(ct_first_time[key_next] > ct_again_time[key_n], $sformatf(
+              "round %0d: n + 1 went out good %0d cycles after the NAK flit reached port B, ahead of the replay of n",
+              round, cycles_between(nak_at, ct_first_time[key_next])));
+      if (!ct_null_time.exists(key_next) || !ct_first_time.exists(key_n)) continue;
+      if (!ct_first_time.exists(key_next)) begin
+        check(1'b0, $sformatf("round %0d: flit n + 1 was never sent good", round));
+        continue;
+      end
+      check(ct_first_time[key_next] > ct_null_time[key_next], $sformatf(
+            "round %0d: the nullified copy of n + 1 came after its good transmission", round));
+      check(ct_first_seq[key_next] == ct_first_seq[key_n] + 8'd1, $sformatf(
+            "round %0d: n + 1 went out good with seq %0d after n with seq %0d", round,
+            ct_first_seq[key_next], ct_first_seq[key_n]));
+      if (ct_first_fast[key_n]) hits_cut++;
+      else hits_queue++;
+      $display("%0t round %0d: copy of n + 1 nullified, n %s", $realtime, round,
+               ct_first_fast[key_n] ? "cut through" : "sent from its queue");
+    end
+    $display("ct_nak_copy: n + 1 nullified by the NAK in %0d rounds with n from its queue and %0d with n cut through",
+             hits_queue, hits_cut);
+    check(hits_queue > 0, "the NAK never met n + 1 on the wire with n sent from its queue");
+    check(hits_cut > 0, "the NAK never met n + 1 on the wire with n cut through");
+    read_counter(1, CT_CNT_TIMEOUTS, value);
+    check(value == 0, $sformatf("port B: TIMEOUTS %0d", value));
+    check(lb.rx_bad == 0, $sformatf("neighbor B received %0d failing flits", lb.rx_bad));
+    ct_read_counters("ct_nak_copy", '{0, 0}, 1'b0);
+  endtask
+
+  // No new flit is chosen while a cut-through flit is on the wire. Stack 1 of neighbor B is
+  // stalled with one entry, so a stack 1 flit (f2) waits at port B for credit, and a stack 0
+  // flit (f1) is cut through. B's grant for stack 1 is released 0 to 31 cycles before A sends
+  // f1, so in some rounds it reaches port B while f1 is on the wire. f1 must go out good with
+  // seq n and f2 after it with seq n + 1, and nothing may be nullified. A round counts when f1
+  // was cut through and f2 followed within CT_HOLD_NEAR cycles of its first beat.
+  static task automatic run_ct_hold();
+    int hits;
+    longint key_f1;
+    longint key_f2;
+    longint spare;
+    longint nulls_at;
+    longint since;
+    int apart;
+    hits = 0;
+    lb.ack_delay = 2;
+    lb.buffer_size[1] = 1;
+    ct_write(2'b01);
+    for (int round = 0; round < 2 * CT_OFFSETS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      nulls_at = ct_nulls_total[1];
+
+      // use up the stack 1 credit, then queue f2 without one
+      lb.stall[1] = 1'b1;
+      repeat (CT_SETTLE) @(posedge clk);
+      spare = lb.granted[1] - lb.committed[1];
+      la.add_payloads(1, spare);
+      since = cycles;
+      while (lb.committed[1] < lb.granted[1] && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(lb.committed[1] == lb.granted[1], $sformatf(
+            "round %0d: stack 1 of neighbor B still has %0d credits", round,
+            lb.granted[1] - lb.committed[1]));
+      key_f2 = ct_tag(0, 1, la.tag_index[1]);
+      la.add_payloads(1, 1);
+      since = cycles;
+      while (!la.idle() && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      repeat (20) @(posedge clk);
+      check(!ct_first_time.exists(key_f2), $sformatf(
+            "round %0d: f2 left port B without a credit", round));
+
+      key_f1 = ct_tag(0, 0, la.tag_index[0]);
+      lb.stall[1] = 1'b0;
+      repeat (round % CT_OFFSETS) @(posedge clk);
+      la.add_payloads(0, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(ct_nulls_total[1] == nulls_at, $sformatf(
+            "round %0d: port B nullified %0d flits", round, ct_nulls_total[1] - nulls_at));
+      if (!ct_first_time.exists(key_f1) || !ct_first_time.exists(key_f2)) begin
+        check(1'b0, $sformatf("round %0d: f1 or f2 not sent", round));
+        continue;
+      end
+      if (ct_first_time[key_f1] > ct_first_time[key_f2]) continue;
+      check(ct_first_seq[key_f2] == ct_first_seq[key_f1] + 8'd1, $sformatf(
+            "round %0d: f2 went out with seq %0d after f1 with seq %0d", round,
+            ct_first_seq[key_f2], ct_first_seq[key_f1]));
+      apart = cycles_between(ct_first_time[key_f1], ct_first_time[key_f2]);
+      if (ct_first_fast[key_f1] && apart <= CT_HOLD_NEAR) hits++;
+    end
+    $display("ct_hold: f2 right behind a cut-through f1 in %0d rounds", hits);
+    check(hits >= CT_HOLD_HITS, $sformatf(
+          "f2 followed a cut-through f1 within %0d cycles in %0d rounds, fewer than %0d",
+          CT_HOLD_NEAR, hits, CT_HOLD_HITS));
+    ct_check_neighbors("ct_hold");
+    ct_read_counters("ct_hold", '{0, 0}, 1'b0);
+  endtask
+
+  // No cut-through start with the replay ring full. Neighbor B holds its ACK, so port B sends
+  // RPLY_DEPTH flits and stops. A then sends one clean flit, which must not leave port B until
+  // B's ACK moves again, and then only from its queue. B_CT_GOOD and B_CT_NULL stay 0 from the
+  // time the ring is full.
+  static task automatic run_ct_ring_full();
+    bit [31:0] word;
+    bit [31:0] good;
+    bit [31:0] nulled;
+    longint committed;
+    longint firsts_at;
+    longint nulls_at;
+    longint key;
+    longint since;
+    apb_write(CT_REPLAY_TIMEOUT, CT_LONG_TIMEOUT);
+    ct_write(2'b01);
+    for (int round = 0; round < CT_RING_ROUNDS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      lb.ack_freeze = 1'b1;
+      committed = lb.committed_total;
+      for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, RPLY_DEPTH / NUM_STACKS);
+      since = cycles;
+      while (lb.committed_total < committed + RPLY_DEPTH && cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(lb.committed_total == committed + RPLY_DEPTH, $sformatf(
+            "round %0d: neighbor B committed %0d flits, expected %0d", round,
+            lb.committed_total - committed, RPLY_DEPTH));
+      while (!la.idle() && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      repeat (CT_SETTLE) @(posedge clk);
+      apb_read(CT_GOOD[1], word);
+      apb_read(CT_NULL[1], word);
+
+      firsts_at = ct_first[1];
+      nulls_at = ct_nulls_total[1];
+      key = ct_tag(0, 0, la.tag_index[0]);
+      la.add_payloads(0, 1);
+      repeat (CT_RING_WAIT) @(posedge clk);
+      check(ct_first[1] == firsts_at && ct_nulls_total[1] == nulls_at, $sformatf(
+            "round %0d: port B sent %0d flits and %0d nullified ones with its replay ring full",
+            round, ct_first[1] - firsts_at, ct_nulls_total[1] - nulls_at));
+      check(lb.committed_total == committed + RPLY_DEPTH, $sformatf(
+            "round %0d: neighbor B committed a flit past a full replay ring", round));
+
+      lb.ack_freeze = 1'b0;
+      ct_wait_idle($sformatf("round %0d", round));
+      check(ct_first_time.exists(key) && !ct_first_fast[key], $sformatf(
+            "round %0d: the flit %s", round, ct_first_time.exists(key) ? "was cut through" :
+            "never left port B"));
+      apb_read(CT_GOOD[1], good);
+      apb_read(CT_NULL[1], nulled);
+      check(good == 0 && nulled == 0, $sformatf(
+            "round %0d: B_CT_GOOD %0d and B_CT_NULL %0d from a full replay ring on", round, good,
+            nulled));
+    end
+    ct_check_neighbors("ct_ring_full");
+  endtask
+
+  // A duplicate cut through at the second low-power check. B asks first and A second. A holds
+  // one flit unacknowledged (it ignores ACKs) and confirms anyway, since an honest neighbor
+  // would have its ACK by then but the sideband is far slower than a flit. Once both confirm,
+  // A replays the flit so that it leaves 70 down to -40 cycles before the last LP_CONFIRM has
+  // crossed the sideband. A copy on port B then counts as a flit
+  // held, so the retimer must cancel, the copy goes out nullified and the lanes never go idle
+  // in the middle of a flit. At least one round must end in LP_CANCEL with a copy seen.
+  static task automatic run_ct_lp_dup();
+    int hits;
+    int lead;
+    longint key;
+    longint since;
+    realtime confirmed[2];
+    realtime last;
+    realtime answer;
+    bit cancelled;
+    bit copy;
+    hits = 0;
+    apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
+    ct_write(2'b01);
+    la.replay_timeout = CT_LONG_TIMEOUT;
+    ct_watch_cut = 1'b1;
+    for (int round = 0; round < CT_LP_ROUNDS; round++) begin
+      lead = 70 - 5 * round;
+      repeat (CT_SETTLE) @(posedge clk);
+      lp_tests::lp_mark_counts();
+      for (int p = 0; p < 2; p++) confirmed[p] = lp_tests::lp_sent_at(p, SB_LP, LP_CONFIRM);
+
+      key = ct_tag(0, 0, la.tag_index[0]);
+      la.add_payloads(0, 1);
+      since = cycles;
+      while (la.unacked() == 0 && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      la.ack_deaf = 1'b1;
+      while (!ct_first_time.exists(key) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      repeat (CT_SETTLE) @(posedge clk);
+
+      u_nbr_a.lp_confirm_forced = 1'b1;
+      lp_tests::lp_ask(1);
+      lp_tests::lp_wait_status(LP_B_PENDING, "with B pending");
+      lp_tests::lp_ask(0);
+      since = cycles;
+      while ((lp_tests::lp_sent_at(0, SB_LP, LP_CONFIRM) == confirmed[0] ||
+              lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM) == confirmed[1]) &&
+             cycles - since < LP_ANSWER_WAIT)
+        @(posedge clk);
+      last = lp_tests::lp_sent_at(0, SB_LP, LP_CONFIRM);
+      if (lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM) > last)
+        last = lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM);
+      while ($realtime < last + (SB_MESSAGE_CYCLES - lead) * PERIOD) @(posedge clk);
+
+      // A's replay timer runs out
+      la.ack_deaf = 1'b0;
+      la.replay_next = la.oldest;
+      since = cycles;
+      while (lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 0 ||
+             lp_tests::lp_new(1, LP_CANCEL) + lp_tests::lp_new(1, LP_ENTER) == 0)
+      begin
+        if (cycles - since >= LP_ANSWER_WAIT) break;
+        @(posedge clk);
+      end
+      cancelled = lp_tests::lp_new(0, LP_CANCEL) > 0 || lp_tests::lp_new(1, LP_CANCEL) > 0;
+      copy = ct_null_time.exists(key);
+      answer = lp_tests::lp_received_at(1, cancelled ? LP_CANCEL : LP_ENTER);
+      $display("%0t round %0d: duplicate %0d cycles ahead of the last LP_CONFIRM, %s at B %0d cycles after that confirm ended, %s",
+               $realtime, round, lead, cancelled ? "LP_CANCEL" : "LP_ENTER",
+               cycles_between(last + SB_MESSAGE_CYCLES * PERIOD, answer),
+               copy ? "nullified copy on port B" : "no copy on port B");
+      check(lp_tests::lp_new(0, LP_CANCEL) == lp_tests::lp_new(1, LP_CANCEL) &&
+            lp_tests::lp_new(0, LP_ENTER) == lp_tests::lp_new(1, LP_ENTER) &&
+            lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 1, $sformatf(
+            "round %0d: LP_CANCEL %0d and %0d, LP_ENTER %0d and %0d at A and B", round,
+            lp_tests::lp_new(0, LP_CANCEL), lp_tests::lp_new(1, LP_CANCEL),
+            lp_tests::lp_new(0, LP_ENTER), lp_tests::lp_new(1, LP_ENTER)));
+      check(!cancelled || copy, $sformatf(
+            "round %0d: LP_CANCEL with nothing held and no copy on port B", round));
+      if (cancelled && copy) hits++;
+      u_nbr_a.lp_confirm_forced = 1'b0;
+      if (!cancelled) begin
+        lp_tests::lp_wake(2);
+        lp_watch_idle = 1'b0;
+      end else begin
+        lp_tests::lp_wait_status(0, "after the cancel");
+      end
+      ct_null_time.delete(key);
+      ct_wait_idle($sformatf("round %0d", round));
+    end
+    ct_watch_cut = 1'b0;
+    $display("ct_lp_dup: %0d rounds cancelled for a copy on port B", hits);
+    check(hits > 0, "no round met the second low-power check with a copy on port B");
+    ct_read_counters("ct_lp_dup", '{0, 0}, 1'b0);
+  endtask
+
   static task automatic run_ct_group(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -712,6 +1168,12 @@ class ct_tests;
       "ct_nak": run_ct_nak();
       "ct_retrain": run_ct_retrain();
       "ct_credit": run_ct_credit();
+      "ct_nak_in_null": run_ct_nak_in_null();
+      "ct_null_upstream": run_ct_null_upstream();
+      "ct_nak_copy": run_ct_nak_copy();
+      "ct_hold": run_ct_hold();
+      "ct_ring_full": run_ct_ring_full();
+      "ct_lp_dup": run_ct_lp_dup();
       default: found = 1'b0;
     endcase
   endtask
