@@ -281,8 +281,11 @@ known-issues list carries the feature it waits for.
      - The nullified CRC is the complement of a CRC that mrt_txs computes
        over the bytes it sent, never derived from the incoming field.
      - hop model hop_cut (neighbor A nullifies a flit that port B cuts
-       through). Not yet run at the RTL (planned: tb_txs ct_null_in, and
-       tb_fwd ct_null_upstream with neighbor A nullifying flits at random).
+       through). tb_fwd ct_null_upstream (a nullified flit from each
+       neighbor, cut through on an idle port) and ct_errors (nullified flits
+       among CRC errors and corrected flits at random) are written but fail
+       until the transmit start is built, so the fix is not yet run at the
+       RTL. tb_txs ct_null_in is still planned.
 
    * - CT-2
      - A kept flit that is still being cut through stays in its stack queue,
@@ -296,8 +299,11 @@ known-issues list carries the feature it waits for.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
        last beat, a kept flit sent good once). The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
-       wire. Not yet run at the RTL (planned: tb_txs ct_hold, and tb_fwd
-       ct_random with corrections and drops on hop A).
+       wire. tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
+       another stack gets its credit while a cut-through flit is on the
+       wire) are written but fail until the transmit start is built, so the
+       fix is not yet run at the RTL. tb_txs ct_hold and tb_fwd ct_random are
+       still planned.
 
    * - CT-3
      - A landing slot read before its decision applies the patch record of
@@ -317,8 +323,13 @@ known-issues list carries the feature it waits for.
      - A receiver takes the ACK, NAK and credit fields of a nullified
        payload flit or NOP as from a good NOP.
      - hop model hop_null (any flit may be nullified, NAK state always
-       clears). Not yet run at the RTL (planned: tb_lrx null_fields, and
-       tb_fwd ct_nak with NAKs from neighbor B during cut-through flits).
+       clears). The receive side passes at the RTL in the tb_lrx nullified
+       runs, which check the ACK and NAK fields of every nullified flit (so
+       no separate null_fields run was written), and in tb_fwd null_nak and
+       null_nak_b (a NAK from neighbor A or B in a nullified NOP and in a
+       nullified payload flit). The retimer's own NAK in a nullified
+       cut-through flit runs in tb_fwd ct_nak_in_null and ct_nak, which fail
+       until the transmit start is built.
 
    * - CT-5
      - The latency limits of 24, 28 and 36 cycles apply at every transmit

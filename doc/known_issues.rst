@@ -520,7 +520,28 @@ failing.
        in the RTL (row above). The write of CT_CTRL and the reads of the
        counters answer with PSLVERR, every flit goes out store-and-forward,
        so no flit meets the cut-through goal, and no nullified copy is seen.
-       Nothing else fails in them.
+       Nothing else fails in them. The runs of the model cases
+       (ct_nak_in_null, ct_null_upstream, ct_nak_copy, ct_hold,
+       ct_ring_full and ct_lp_dup) fail for the same reason, on PSLVERR and
+       on the checks that need a nullified copy or a cut-through flit.
+   * - Runs of the model cases not yet met by a transmit start
+     - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_dup reach their case
+       by sweeping an offset, and the ranges were chosen without a transmit
+       start to try them on. Once it is built, a failing reach check (no NAK
+       in a nullified flit, no nullified n + 1, too few rounds of f2 behind
+       f1, no cancel for a copy) may mean the range is wrong rather than the
+       RTL. ct_lp_dup prints the timing of its answer in every round.
+       ct_lp_dup also needs the retimer to cut through a duplicate. The
+       start rules of the specification do not exclude one, but the 8-lane
+       NOP hold takes no duplicate, and if the start uses the same condition
+       the case cannot arise and the run fails with the RTL right. In
+       ct_nak_copy a copy of n + 1 zero-filled because the replay read took
+       the port counts like one nullified by the NAK, since both are correct.
+       The unit form of the NAK case (model case 8) runs at the ports in
+       ct_nak_copy and not in tb_txs, because the ports of the cut-through
+       beat source of mrt_txs are not defined yet. ct_ring_full runs at
+       RPLY_DEPTH 32, because at 64 a full ring holds every sfb entry and
+       neighbor A could send nothing more.
    * - Cut-through flits told by their latency
      - The ports do not show whether a good flit was cut through, so tb_fwd
        counts a good first transmission as one when it leaves within the

@@ -711,8 +711,9 @@ Cases for nullified flits and cut-through
 
 Each case below failed a copy of a model with one rule taken out, and the
 stimulus carries that run's trace over to the ports. Sequence numbers are
-those of the hop that carries the flit. None of them is written as a test yet,
-and most of them need the transmit start, which is not built.
+those of the hop that carries the flit. The test plan gives the run of each
+case under Cases from the protocol models. The first three are receive rules
+and pass, and the others wait for the transmit start, which is not built.
 
 .. list-table::
    :header-rows: 1

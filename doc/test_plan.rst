@@ -531,13 +531,13 @@ side of cut-through (review findings CT-1 to CT-3) is not exercised here.
      - Receive of a nullified flit
      - The same with both neighbors nullifying (10 % and 40 %), hop A at 8
        lanes and the largest skew.
-   * - null_nak
+   * - null_nak, null_nak_b
      - CT-4
-     - Neighbor A drops one flit of the retimer and sends its NAK in a
-       nullified NOP on an idle hop, then in a nullified payload flit under
-       load. The retimer must replay within the bound of 26 cycles from the
-       NAK flit, count one NAK_RCVD and no TIMEOUTS at port A, and send no
-       NAK to A.
+     - Neighbor A (B in null_nak_b) drops one flit of the retimer and sends
+       its NAK in a nullified NOP on an idle hop, then in a nullified
+       payload flit under load. The retimer must replay within the bound of
+       26 cycles from the NAK flit, count one NAK_RCVD and no TIMEOUTS at the
+       port, and send no NAK to that neighbor.
    * - null_idle
      - IDLE_LIMIT
      - IDLE_LIMIT is set to 256 slots and neighbor A nullifies every payload
@@ -641,10 +641,11 @@ in the RTL (known issues).
        largest skew.
    * - ct_null_ok_off
      - NULL_OK = 0
-     - Neighbor B sends NULL_OK = 0, with CT_CTRL = 3 and CRC error bursts
-       from both neighbors. Port B must send no nullified flit and no flit
-       within the goal, and B_CT_GOOD and B_CT_NULL read 0, while flits to A
-       are cut through. B then offers NULL_OK = 1 at a retrain it starts
+     - Neighbor B sends NULL_OK = 0, with CT_CTRL = 3 and bursts of CRC
+       errors or symbol errors from both neighbors. Port B must send no
+       nullified flit and no flit within the goal, B_CT_GOOD and B_CT_NULL
+       read 0 and neighbor B sends no NAK, while flits to A are cut
+       through. B then offers NULL_OK = 1 at a retrain it starts
        itself, B_STATUS.NULL_OK reads 1, and flits to B must be cut through.
    * - ct_toggle
      - Mode changes
@@ -675,6 +676,110 @@ in the RTL (known issues).
        CRC error. Flits to B often take the last
        credit of their stack while cut through and must still be delivered
        exactly once, with flits to B cut through.
+
+Cases from the protocol models
+------------------------------
+
+The protocol models found nine cases for nullified flits and cut-through,
+each by failing a copy of a model with one rule taken out (``doc/models.rst``,
+in the same order below). Cases 1 to 3 are receive rules, and their runs pass
+on the present RTL. The others need the transmit start of cut-through, so
+their runs fail until it is built (known issues). Where a case hangs on a
+timing that the ports cannot set, the run sweeps an offset over its rounds
+and fails if the case is never reached. Those reach conditions have not yet
+met a transmit start, so they may need new sweep ranges once it lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Model case
+     - Run
+     - Checks
+   * - 1. NAK in a nullified flit
+     - tb_fwd null_nak, null_nak_b, ct_nak_in_null
+     - null_nak and null_nak_b send the neighbor's NAK to port A or B in a
+       nullified flit (table above). In ct_nak_in_null the retimer is the
+       sender. CT_CTRL = 3, and over 64 rounds each neighbor in turn sends
+       a flit with a CRC error to its own port, and the other neighbor a
+       flit with a CRC error 0 to 31 cycles later, whose copy that port must
+       nullify. Each bad flit must get exactly one NAK and be replayed
+       without the neighbor's replay timer. At each port at least one NAK
+       must arrive in a nullified flit.
+   * - 2. Nullified flit toward a neighbor without NULL_OK
+     - tb_fwd null_then_crc, ct_null_ok_off
+     - In null_then_crc a neighbor nullifies a payload flit and sends it
+       again at once with a CRC error, on an idle hop, 8 rounds over both
+       ports. The port must count 1 in x_NULLIFIED, 1 in CRC_FAIL and 1 in
+       NAK_SENT, and the neighbor gets one NAK and replays without its
+       timer. A port that took the nullified flit for a CRC error would
+       count 2 CRC_FAIL, and its NAK state would swallow the NAK for the
+       real error. ct_null_ok_off covers the transmit rule (table above).
+   * - 3. Nullified flit and the expected sequence number
+     - tb_lrx null_seq, tb_fwd null_seq
+     - tb_lrx null_seq sends payload flits 0 and 1, a nullified payload
+       flit with seq 2, a NOP with seq 2 and payload flit 2, then the same
+       at seq 3 with the nullified flit corrected first. Its reference
+       expects 4 commits, 2 nullified flits and no NAK, NOP behind E or
+       duplicate. tb_fwd null_seq does the same at the ports, 8 rounds
+       over both ports: payload flit n, a nullified copy with seq n + 1, one
+       NOP and payload flit n + 1. x_NULLIFIED must read 1 per round, and
+       CRC_FAIL, NAK_SENT, PROTO_ERR, DUPLICATES and ERRLOG_CODE 0, with no
+       NAK or replay timeout at the neighbor.
+   * - 4. Nullified flit cut through (CT-1)
+     - tb_fwd ct_null_upstream, ct_errors
+     - In ct_null_upstream, CT_CTRL = 3 and idle hops, neighbors A and B in
+       turn nullify one payload flit and send it again, 16 rounds. The far
+       neighbor must receive exactly one nullified copy carrying the flit's
+       tag, x_NULLIFIED of the near port and x_CT_NULL of the far port
+       read 1, x_CT_GOOD at most 1, and the flit sent again is delivered
+       once. ct_errors meets the case at random and needs at least one such
+       copy per port.
+   * - 5. NAK while a cut-through flit is on the wire
+     - tb_fwd ct_nak_copy
+     - AB_EN set and neighbor B grants 2 credits on stack 0. In 48 rounds A
+       sends 2 or 3 flits back to back on stack 0, and B drops the first
+       arrival of the second-last one (n) and NAKs it, with its ACK delay
+       stepping from 0 to 7 slots. When the copy of n + 1 went out
+       nullified, n + 1 must follow good with the seq of n plus 1. A good
+       n + 1 that starts 16 cycles or more after the NAK flit began to
+       arrive and before the replay of n fails the run. At least one round
+       must nullify n + 1 with n sent from its queue (over the cut-through
+       goal). TIMEOUTS of port B stays 0 and B_CT_NULL equals the nullified
+       flits seen.
+   * - 6. Duplicate cut through at the low-power check
+     - tb_fwd ct_lp_dup
+     - AB_EN set, 23 rounds. Neighbor A ignores the ACK of one flit, B asks
+       for low power and then A, and A confirms anyway. A then replays the
+       flit 70 down to -40 cycles, in steps of 5, before the last LP_CONFIRM
+       has crossed the sideband. Both neighbors must receive the
+       same answer, a round that ends in LP_CANCEL must have a nullified
+       copy of the flit on port B, and no port may go to electrical idle in
+       the middle of a payload flit (a NOP may be cut at entry). At least one round must end in LP_CANCEL with
+       the copy. This is the changed form of the trace, as in
+       lp_flit_at_grant, because an honest neighbor has its ACK long before
+       a sideband message ends.
+   * - 7. New flit chosen during a cut-through flit
+     - tb_fwd ct_hold
+     - AB_EN set, stack 1 of neighbor B stalled with one entry, 64 rounds. A
+       stack 1 flit (f2) waits at port B for credit, B's grant is released
+       0 to 31 cycles before A sends a stack 0 flit (f1). Whenever f1 leaves
+       first, f2 must follow with the seq of f1 plus 1, and nothing may be
+       nullified. At least 3 rounds must have f1 cut through and f2 within
+       12 cycles of its first beat.
+   * - 8. NAK during a cut-through flit at the unit
+     - tb_fwd ct_nak_copy
+     - The rounds of case 5 in which n itself was cut through good. At
+       least one must nullify n + 1. tb_txs has no run for this, because
+       the unit ports of the cut-through beat source are not defined yet.
+   * - 9. Cut-through start with the ring full
+     - tb_fwd ct_ring_full (RPLY_DEPTH 32)
+     - AB_EN set, 3 rounds. Neighbor B holds its ACK, and port B sends 32
+       flits and stops. A then sends one clean flit, which must not leave
+       port B for 1,000 cycles, and once B's ACK moves again it must go out
+       over the cut-through goal. B_CT_GOOD and B_CT_NULL read 0 from the
+       full ring to the end of the round, and neighbor B commits no flit
+       past the ring.
 
 Proved properties
 -----------------
