@@ -463,11 +463,9 @@ failing.
      - The behavioral neighbors send TRN_DETECT with NULL_OK = 1 by default
        and can send nullified flits. The tb_fwd null runs carry them through
        mrt_port and mrt_top, and read x_STATUS.NULL_OK and the NULLIFIED
-       counters (see the test plan). Every top-level run keeps CT_CTRL at 0,
-       so the retimer never sends a nullified flit there, and the tb_fwd
-       port check still counts any nullified flit it sends as a CRC error.
-       That check must change when the transmit side of cut-through lands.
-       Two receive cases have no top-level run: a nullified flit with
+       counters (see the test plan). The tb_fwd port check accepts a
+       nullified flit from the retimer only toward a neighbor that sent
+       NULL_OK = 1 and with its direction enabled in CT_CTRL. Two receive cases have no top-level run: a nullified flit with
        corrected symbols, and a credit or ACK outside the window carried in
        a nullified flit. Both are left to the tb_lrx nullified runs.
    * - Counting choices for nullified flits
@@ -516,3 +514,45 @@ failing.
        is never cut through, so its copy is never on the wire, and a copy
        cut off by a retrain or link down of its hop counts in neither
        CT_GOOD nor CT_NULL.
+   * - Cut-through runs of tb_fwd fail
+     - tb_fwd ct_flow, ct_flow_width8, ct_errors, ct_errors_width8,
+       ct_null_ok_off, ct_toggle, ct_nak, ct_retrain and ct_credit fail and
+       are listed as known failing, with the RTL at fault, because the
+       transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
+       in the RTL (row above). The write of CT_CTRL and the reads of the
+       counters answer with PSLVERR, every flit goes out store-and-forward,
+       so no flit meets the cut-through goal, and no nullified copy is seen.
+       Nothing else fails in them. The runs of the model cases
+       (ct_nak_in_null, ct_null_upstream, ct_nak_copy, ct_hold,
+       ct_ring_full and ct_lp_dup) fail for the same reason, on PSLVERR and
+       on the checks that need a nullified copy or a cut-through flit.
+   * - Runs of the model cases not yet met by a transmit start
+     - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_dup reach their case
+       by sweeping an offset, and the ranges were chosen without a transmit
+       start to try them on. Once it is built, a failing reach check (no NAK
+       in a nullified flit, no nullified n + 1, too few rounds of f2 behind
+       f1, no cancel for a copy) may mean the range is wrong rather than the
+       RTL. ct_lp_dup prints the timing of its answer in every round.
+       ct_lp_dup also needs the retimer to cut through a duplicate. The
+       start rules of the specification do not exclude one, but the 8-lane
+       NOP hold takes no duplicate, and if the start uses the same condition
+       the case cannot arise and the run fails with the RTL right. In
+       ct_nak_copy a copy of n + 1 zero-filled because the replay read took
+       the port counts like one nullified by the NAK, since both are correct.
+       The unit form of the NAK case (model case 8) runs at the ports in
+       ct_nak_copy and not in tb_txs, because the ports of the cut-through
+       beat source of mrt_txs are not defined yet. ct_ring_full runs at
+       RPLY_DEPTH 32, because at 64 a full ring holds every sfb entry and
+       neighbor A could send nothing more.
+   * - Cut-through flits told by their latency
+     - The ports do not show whether a good flit was cut through, so tb_fwd
+       counts a good first transmission as one when it leaves within the
+       cut-through goal (18 cycles at 16 lanes, 20 at 8 lanes) and checks
+       x_CT_GOOD against that count with bounds (test plan). This holds only
+       while the store-and-forward path is slower than the goal (19 cycles
+       or more at 16 lanes and 22 or more at 8 lanes today). A flit within
+       the goal with its direction off fails the cut-through runs, so a
+       faster store-and-forward path would show there first. A cut-through
+       flit over the goal is counted as store-and-forward, so outside
+       ct_flow at low load the upper bound on x_CT_GOOD is only the number
+       of first transmissions.

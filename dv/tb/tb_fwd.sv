@@ -215,6 +215,7 @@ module tb_fwd #(
   int lat_worst[2];
   int lat_over = 0;
   bit check_latency;
+  int clean_limit = LATENCY_CLEAN;
   int tx_skip_interval = 1024;
   real harness_skip_seen[2];
 
@@ -261,6 +262,7 @@ module tb_fwd #(
       bit good;
       dup_take_in(port, rec);
       good = rs_clean(rec.flit) && flit_crc_ok(rec.flit);
+      if (ct_watch) ct_take_in(port, rec, good);
       if (!good && !(rs_clean(rec.flit) && flit_nullified(rec.flit))) return;
       if (good && rec.flit[1:0] == TYPE_PAYLOAD) begin
         arrive_time[tag_key(rec.flit)] = rec.time_first;
@@ -281,6 +283,10 @@ module tb_fwd #(
       int kind;
       bit [7:0] seq;
       rply_tx_event(port, slot_begin(rec, mon_out[port].width), 1'b0, rec.flit[1:0] == TYPE_PAYLOAD);
+      if (rec.flit == rs_fill(rec.flit) && flit_nullified(rec.flit)) begin
+        ct_take_null(port, rec);
+        return;
+      end
       dup_take_out(port, rec);
       if (rec.flit != rs_fill(rec.flit) || !flit_crc_ok(rec.flit)) begin
         out_bad[port]++;
@@ -301,6 +307,7 @@ module tb_fwd #(
       if (rec.flit[1:0] != TYPE_PAYLOAD) return;
       seq = rec.flit[11:4];
       if (measuring) meas_payload[port]++;
+      if (ct_watch) ct_check_seq(port, seq, 1'b0, rec.flit[31:0]);
 
       // replay after NAK
       for (int k = 0; k < nak_pending[port].size(); k++) begin
@@ -343,8 +350,12 @@ module tb_fwd #(
 
       // latency of the first transmission
       key = tag_key(rec.flit);
-      if (forwarded.exists(key)) return;
+      if (forwarded.exists(key)) begin
+        if (ct_watch && !ct_again_time.exists(key)) ct_again_time[key] = rec.time_first;
+        return;
+      end
       forwarded[key] = 1'b1;
+      if (ct_watch) ct_take_first(port, rec);
       if (!arrive_time.exists(key)) return;
       latency = cycles_between(arrive_time[key], rec.time_first);
       kind = 0;
@@ -354,11 +365,11 @@ module tb_fwd #(
       lat_count[kind]++;
       if (latency > lat_worst[kind]) lat_worst[kind] = latency;
       lat_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
-      if (check_latency && latency > ((kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP)) begin
+      if (check_latency && latency > ((kind == 0) ? clean_limit : LATENCY_SKIP)) begin
         lat_over++;
         latency_fail($sformatf("forwarding latency %0d cycles %0s port %s (limit %0d)", latency,
                                (kind == 0) ? "to" : "with a skip set to", port_name(port),
-                               (kind == 0) ? LATENCY_CLEAN : LATENCY_SKIP));
+                               (kind == 0) ? clean_limit : LATENCY_SKIP));
       end
     endfunction
 
@@ -780,6 +791,7 @@ module tb_fwd #(
   `include "tb_fwd_frame.svh"
   `include "tb_fwd_replay.svh"
   `include "tb_fwd_null.svh"
+  `include "tb_fwd_ct.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -789,7 +801,7 @@ module tb_fwd #(
   // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
   // the methods of the *_tests classes without optimization. Each group runs from its own
   // initial block, started once setup is done.
-  localparam int TEST_GROUPS = 9;
+  localparam int TEST_GROUPS = 10;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -859,6 +871,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     null_tests::run_null_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    ct_tests::run_ct_group(test, found);
     end_test_group(found);
   end
 
