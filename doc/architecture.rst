@@ -269,6 +269,11 @@ with a bad CRC, no longer counts, and neither does a flit in its decision
 cycle, so the registered ``lrx_hold_valid`` falls as the decision takes
 effect. A flit behind another one at E is compared again once E has moved on.
 An age count from beat 0 ends the wait for a flit whose beats stop coming.
+A nullified flit at E leaves E where it was, so the flit behind it is at E
+too and would carry the hold on without a break. We therefore drop the hold
+for the decision cycle of a nullified flit at E, which lets ``mrt_txs`` see
+a hold that ended without a flit. Without that gap a neighbor that nullifies
+flit after flit kept the other port from sending any NOP (tb_fwd null_idle).
 
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early
