@@ -59,6 +59,16 @@ replay and throughput figure of Measured results meets its limit.
 
 doc/known_issues.rst lists missed targets, weaknesses and failing tests.
 
+### Cut-through mode (not in release 1.0)
+
+A later version adds nullified flits and a cut-through mode. A port drops a
+nullified flit from its neighbor without a NAK and counts it, and with
+CT_CTRL set per direction a transmit port starts a flit that is still
+arriving on the other port and nullifies it at its last beat if the retimer
+does not keep it clean. The mode is off after reset. Its RTL and tests are
+in the tree, but its latency, timing and layout figures are not measured
+yet, so nothing under Measured results covers it (doc/known_issues.rst).
+
 ## Layout
 
 | Folder | Contents |
