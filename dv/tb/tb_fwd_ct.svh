@@ -26,11 +26,25 @@ localparam int CT_RING_WAIT = 1000;
 // cases from the protocol models: rounds, offsets swept in cycles, and what counts as reached
 localparam int CT_ROUNDS = 16;
 localparam int CT_OFFSETS = 32;
-localparam int CT_COPY_ROUNDS = 48;
 localparam int CT_RING_ROUNDS = 3;
-localparam int CT_LP_ROUNDS = 23;
 localparam int CT_HOLD_NEAR = 12;
 localparam int CT_HOLD_HITS = 3;
+
+// NAK against a timed copy: rounds, offsets, lead in slots before the NAK leaves, traffic rate
+localparam int CT_NAK_ROUNDS = 128;
+localparam int CT_NAK_OFFSETS = 16;
+localparam int CT_NAK_LEAD = 2;
+localparam int CT_NAK_RATE = 80;
+
+// n + 1 behind n: rounds and NOP slots between the two
+localparam int CT_COPY_ROUNDS = 60;
+localparam int CT_COPY_GAP_LOW = 5;
+localparam int CT_COPY_GAPS = 3;
+
+// copy at the low-power check: rounds and the lead ahead of the last LP_CONFIRM in cycles
+localparam int CT_LP_ROUNDS = 21;
+localparam int CT_LP_LEAD = 40;
+localparam int CT_LP_STEP = 2;
 
 // A NAK whose flit began to arrive this many cycles ago has been taken by the replay ring
 // (decision within 11 cycles of the closing beat, which comes 3 cycles after beat 0 at 16 lanes).
@@ -660,43 +674,76 @@ class ct_tests;
   // ------------------------------------------------------------------------------------------
   // In each round one neighbor drops a flit of the retimer and NAKs it. A NAK that comes while
   // a cut-through flit is on the wire must nullify that flit, and the replay follows within
-  // the bound checked at the ports. Over the run at least one such flit must be seen.
+  // the bound checked at the ports. Under random traffic a NAK meets a copy too seldom, so the
+  // other neighbor also sends one flit timed against the NAK. It is queued CT_NAK_LEAD slots
+  // before the NAK is due to leave the dropping neighbor, plus an offset of 0 to 15 cycles
+  // swept over the rounds. Over the run each port must send at least one nullified flit.
   static task automatic run_ct_nak();
     int slack[2];
-    int rounds;
     int port;
+    int stack;
+    int offset;
     longint seq;
     longint since;
+    longint slot_at;
+    longint key;
+    real nak_at;
     bit [31:0] value;
     tb_nbr_link link;
+    tb_nbr_link other;
     ct_no_slack(slack);
-    rounds = 40;
     ct_write(2'b11);
     la.min_gap = 2;
     lb.min_gap = 2;
-    ct_rates(80, 80);
+    ct_rates(CT_NAK_RATE, CT_NAK_RATE);
     repeat (2000) @(posedge clk);
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; round < CT_NAK_ROUNDS; round++) begin
       port = round % 2;
       link = links[port];
-      seq  = link.expect_seq + 2 + prng_below(rng, 6);
+      other = links[1-port];
+      stack = prng_below(rng, NUM_STACKS);
+      offset = (round / 2) % CT_NAK_OFFSETS;
+      seq = link.expect_seq + 2 + prng_below(rng, 6);
       link.drop_arrival_of(seq, 1);
       since = cycles;
+      while (!link.arrivals.exists(seq) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+
+      // The other neighbor stops its own traffic, so that the timed flit leaves on time and
+      // the NAKed port has nothing queued ahead of it.
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        other.rate[s] = 0;
+        other.pending[s] = 0;
+      end
+      slot_at = link.slot;
+      while (link.slot < slot_at + link.ack_delay - CT_NAK_LEAD && cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      repeat (offset) @(posedge clk);
+      key = ct_tag(1 - port, stack, other.tag_index[stack]);
+      other.add_payloads(stack, 1);
+      for (int s = 0; s < NUM_STACKS; s++) other.rate[s] = CT_NAK_RATE;
+
       while (!(link.arrivals.exists(seq) && link.arrivals[seq] >= 2) &&
              cycles - since < CT_REPLAY_WAIT)
         @(posedge clk);
       check(link.arrivals.exists(seq) && link.arrivals[seq] >= 2, $sformatf(
             "round %0d: seq %0d not replayed to neighbor %s within %0d cycles", round, seq,
             port_name(port), CT_REPLAY_WAIT));
+      nak_at = ct_nak_at[port];
       repeat (50 + prng_below(rng, 300)) @(posedge clk);
+      if (ct_null_time.exists(key))
+        $display("%0t round %0d: offset %0d, the timed flit nullified on port %s %0d cycles after the NAK flit",
+                 $realtime, round, offset, port_name(port), cycles_between(nak_at, ct_null_time[key]));
+      else if (ct_first_time.exists(key))
+        $display("%0t round %0d: offset %0d, the timed flit sent good on port %s %0d cycles after the NAK flit",
+                 $realtime, round, offset, port_name(port), cycles_between(nak_at, ct_first_time[key]));
     end
     drain();
-    $display("ct_nak: %0d rounds, %0d and %0d replays timed at ports A and B", rounds,
+    $display("ct_nak: %0d rounds, %0d and %0d replays timed at ports A and B", CT_NAK_ROUNDS,
              replay_checked[0], replay_checked[1]);
     for (int p = 0; p < 2; p++) begin
       check(ct_nulls_total[p] > 0, $sformatf(
             "no NAK from neighbor %s met a cut-through flit on the wire in %0d rounds",
-            port_name(p), rounds / 2));
+            port_name(p), CT_NAK_ROUNDS / 2));
       check(replay_checked[p] > 0, $sformatf("no replay timed at port %s", port_name(p)));
       read_counter(p, CT_CNT_TIMEOUTS, value);
       check(value == 0, $sformatf("port %s: TIMEOUTS %0d", port_name(p), value));
@@ -874,14 +921,16 @@ class ct_tests;
     ct_check_neighbors("ct_null_upstream");
   endtask
 
-  // A NAK from neighbor B while a cut-through flit is on port B. Neighbor B grants 2 credits
-  // on stack 0, and A sends 2 or 3 flits back to back on it. B drops the first arrival of the
-  // second-last one (n) and NAKs it, and its ACK delay steps from 0 to 7 slots, so the NAK
-  // meets the last one (n + 1) on the wire in some rounds. The copy of n + 1 must then go out
-  // nullified, n is replayed, and n + 1 follows good with seq n + 1. Over the run this must
-  // happen at least once with n sent from its queue and once with n cut through good.
+  // A NAK from neighbor B while a cut-through flit is on port B. Port B streams one copy at a
+  // time, so n + 1 must reach port A after port B has sent n. Neighbor B drops the first
+  // arrival of n and NAKs it, and A sends n + 1 a number of NOP slots after n, swept over the
+  // rounds, so that in some rounds the NAK comes while the copy of n + 1 is on the wire. That
+  // copy must then go out nullified, n is replayed, and n + 1 follows good with seq n + 1. In
+  // even rounds n goes right behind another flit, so it leaves from its queue, and in odd
+  // rounds it comes alone and is cut through. Both kinds must meet the NAK at least once.
   static task automatic run_ct_nak_copy();
-    int burst;
+    int behind;
+    int gap;
     int hits_queue;
     int hits_cut;
     longint first;
@@ -889,23 +938,34 @@ class ct_tests;
     longint key_n;
     longint key_next;
     longint since;
+    longint sent_at;
+    longint slot_at;
     real nak_at;
     bit [31:0] value;
     hits_queue = 0;
     hits_cut = 0;
-    lb.buffer_size[0] = 2;
+    la.min_gap = 0;
+    lb.ack_delay = 0;
     ct_write(2'b01);
     for (int round = 0; round < CT_COPY_ROUNDS; round++) begin
       repeat (CT_SETTLE) @(posedge clk);
-      burst = 2 + round % 2;
-      lb.ack_delay = (round / 2) % 8;
+      behind = (round % 2 == 0) ? 1 : 0;
+      gap = CT_COPY_GAP_LOW + (round / 2) % CT_COPY_GAPS;
       first = la.tag_index[0];
-      key_n = ct_tag(0, 0, first + burst - 2);
-      key_next = ct_tag(0, 0, first + burst - 1);
-      dropped = lb.expect_seq + burst - 2;
+      key_n = ct_tag(0, 0, first + behind);
+      key_next = ct_tag(0, 0, first + behind + 1);
+      dropped = lb.expect_seq + behind;
       lb.drop_arrival_of(dropped, 1);
-      la.add_payloads(0, burst);
+
+      // n, alone or behind another flit, then n + 1 after gap NOP slots
+      sent_at = la.sent_new;
+      la.add_payloads(0, 1 + behind);
       since = cycles;
+      while (la.sent_new < sent_at + 1 + behind && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      slot_at = la.slot;
+      while (la.slot < slot_at + gap && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      la.add_payloads(0, 1);
+
       while (!(lb.arrivals.exists(dropped) && lb.arrivals[dropped] >= 2) &&
              cycles - since < CT_REPLAY_WAIT)
         @(posedge clk);
@@ -913,16 +973,22 @@ class ct_tests;
             "round %0d: seq %0d not replayed to neighbor B", round, dropped));
       nak_at = ct_nak_at[1];
       ct_wait_idle($sformatf("round %0d", round));
-      if (ct_first_time.exists(key_next) && ct_again_time.exists(key_n) && nak_at > 0.0 &&
+      if (!ct_first_time.exists(key_n) || !ct_first_time.exists(key_next)) begin
+        check(1'b0, $sformatf("round %0d: n or n + 1 was never sent good", round));
+        continue;
+      end
+      $display("%0t round %0d: %0d NOP slots, n %s, NAK flit %0d cycles after n, n + 1 %s %0d cycles after the NAK flit",
+               $realtime, round, gap, ct_first_fast[key_n] ? "cut through" : "from its queue",
+               cycles_between(ct_first_time[key_n], nak_at),
+               ct_null_time.exists(key_next) ? "nullified" : "good",
+               ct_null_time.exists(key_next) ? cycles_between(nak_at, ct_null_time[key_next]) :
+               cycles_between(nak_at, ct_first_time[key_next]));
+      if (ct_again_time.exists(key_n) && nak_at > 0.0 &&
           ct_first_time[key_next] >= nak_at + CT_NAK_TAKEN * PERIOD)
         check(ct_first_time[key_next] > ct_again_time[key_n], $sformatf(
               "round %0d: n + 1 went out good %0d cycles after the NAK flit reached port B, ahead of the replay of n",
               round, cycles_between(nak_at, ct_first_time[key_next])));
-      if (!ct_null_time.exists(key_next) || !ct_first_time.exists(key_n)) continue;
-      if (!ct_first_time.exists(key_next)) begin
-        check(1'b0, $sformatf("round %0d: flit n + 1 was never sent good", round));
-        continue;
-      end
+      if (!ct_null_time.exists(key_next)) continue;
       check(ct_first_time[key_next] > ct_null_time[key_next], $sformatf(
             "round %0d: the nullified copy of n + 1 came after its good transmission", round));
       check(ct_first_seq[key_next] == ct_first_seq[key_n] + 8'd1, $sformatf(
@@ -930,8 +996,6 @@ class ct_tests;
             ct_first_seq[key_next], ct_first_seq[key_n]));
       if (ct_first_fast[key_n]) hits_cut++;
       else hits_queue++;
-      $display("%0t round %0d: copy of n + 1 nullified, n %s", $realtime, round,
-               ct_first_fast[key_n] ? "cut through" : "sent from its queue");
     end
     $display("ct_nak_copy: n + 1 nullified by the NAK in %0d rounds with n from its queue and %0d with n cut through",
              hits_queue, hits_cut);
@@ -1066,14 +1130,15 @@ class ct_tests;
     ct_check_neighbors("ct_ring_full");
   endtask
 
-  // A duplicate cut through at the second low-power check. B asks first and A second. A holds
-  // one flit unacknowledged (it ignores ACKs) and confirms anyway, since an honest neighbor
-  // would have its ACK by then but the sideband is far slower than a flit. Once both confirm,
-  // A replays the flit so that it leaves 70 down to -40 cycles before the last LP_CONFIRM has
-  // crossed the sideband. A copy on port B then counts as a flit
-  // held, so the retimer must cancel, the copy goes out nullified and the lanes never go idle
-  // in the middle of a flit. At least one round must end in LP_CANCEL with a copy seen.
-  static task automatic run_ct_lp_dup();
+  // A cut-through copy at the second low-power check. The retimer never cuts through a
+  // duplicate, so we use the other flit that leaves nothing held behind its copy, a nullified
+  // one. B asks first and A second, both confirm, and then A sends one nullified payload flit
+  // so that it leaves 40 down to 0 cycles before the last LP_CONFIRM has crossed the
+  // sideband. A nullified flit delivers nothing, so A may send it while held for low power.
+  // A copy on port B at the check counts as a flit held, so the retimer must cancel, and the
+  // lanes never go idle in the middle of a payload flit. At least one round must end in
+  // LP_CANCEL with a copy seen.
+  static task automatic run_ct_lp_copy();
     int hits;
     int lead;
     longint key;
@@ -1086,23 +1151,13 @@ class ct_tests;
     hits = 0;
     apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
     ct_write(2'b01);
-    la.replay_timeout = CT_LONG_TIMEOUT;
     ct_watch_cut = 1'b1;
     for (int round = 0; round < CT_LP_ROUNDS; round++) begin
-      lead = 70 - 5 * round;
+      lead = CT_LP_LEAD - CT_LP_STEP * round;
       repeat (CT_SETTLE) @(posedge clk);
       lp_tests::lp_mark_counts();
       for (int p = 0; p < 2; p++) confirmed[p] = lp_tests::lp_sent_at(p, SB_LP, LP_CONFIRM);
 
-      key = ct_tag(0, 0, la.tag_index[0]);
-      la.add_payloads(0, 1);
-      since = cycles;
-      while (la.unacked() == 0 && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
-      la.ack_deaf = 1'b1;
-      while (!ct_first_time.exists(key) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
-      repeat (CT_SETTLE) @(posedge clk);
-
-      u_nbr_a.lp_confirm_forced = 1'b1;
       lp_tests::lp_ask(1);
       lp_tests::lp_wait_status(LP_B_PENDING, "with B pending");
       lp_tests::lp_ask(0);
@@ -1116,9 +1171,11 @@ class ct_tests;
         last = lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM);
       while ($realtime < last + (SB_MESSAGE_CYCLES - lead) * PERIOD) @(posedge clk);
 
-      // A's replay timer runs out
-      la.ack_deaf = 1'b0;
-      la.replay_next = la.oldest;
+      // the nullified flit, sent again as usual once A may send payload
+      key = ct_tag(0, 0, la.tag_index[0]);
+      la.null_held = 1'b1;
+      la.null_payloads = 1;
+      la.add_payloads(0, 1);
       since = cycles;
       while (lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 0 ||
              lp_tests::lp_new(1, LP_CANCEL) + lp_tests::lp_new(1, LP_ENTER) == 0)
@@ -1126,13 +1183,17 @@ class ct_tests;
         if (cycles - since >= LP_ANSWER_WAIT) break;
         @(posedge clk);
       end
+      la.null_held = 1'b0;
+      check(la.null_payloads == 0, $sformatf("round %0d: neighbor A sent no nullified flit",
+                                             round));
       cancelled = lp_tests::lp_new(0, LP_CANCEL) > 0 || lp_tests::lp_new(1, LP_CANCEL) > 0;
       copy = ct_null_time.exists(key);
       answer = lp_tests::lp_received_at(1, cancelled ? LP_CANCEL : LP_ENTER);
-      $display("%0t round %0d: duplicate %0d cycles ahead of the last LP_CONFIRM, %s at B %0d cycles after that confirm ended, %s",
+      $display("%0t round %0d: nullified flit %0d cycles ahead of the last LP_CONFIRM, %s at B %0d cycles after that confirm ended, %s",
                $realtime, round, lead, cancelled ? "LP_CANCEL" : "LP_ENTER",
                cycles_between(last + SB_MESSAGE_CYCLES * PERIOD, answer),
-               copy ? "nullified copy on port B" : "no copy on port B");
+               copy ? $sformatf("copy on port B %0d cycles after it", cycles_between(
+               last + SB_MESSAGE_CYCLES * PERIOD, ct_null_time[key])) : "no copy on port B");
       check(lp_tests::lp_new(0, LP_CANCEL) == lp_tests::lp_new(1, LP_CANCEL) &&
             lp_tests::lp_new(0, LP_ENTER) == lp_tests::lp_new(1, LP_ENTER) &&
             lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 1, $sformatf(
@@ -1142,7 +1203,6 @@ class ct_tests;
       check(!cancelled || copy, $sformatf(
             "round %0d: LP_CANCEL with nothing held and no copy on port B", round));
       if (cancelled && copy) hits++;
-      u_nbr_a.lp_confirm_forced = 1'b0;
       if (!cancelled) begin
         lp_tests::lp_wake(2);
         lp_watch_idle = 1'b0;
@@ -1153,9 +1213,10 @@ class ct_tests;
       ct_wait_idle($sformatf("round %0d", round));
     end
     ct_watch_cut = 1'b0;
-    $display("ct_lp_dup: %0d rounds cancelled for a copy on port B", hits);
+    $display("ct_lp_copy: %0d rounds cancelled for a copy on port B", hits);
     check(hits > 0, "no round met the second low-power check with a copy on port B");
-    ct_read_counters("ct_lp_dup", '{0, 0}, 1'b0);
+    ct_check_neighbors("ct_lp_copy");
+    ct_read_counters("ct_lp_copy", '{0, 0}, 1'b0);
   endtask
 
   static task automatic run_ct_group(input string name, output bit found);
@@ -1173,7 +1234,7 @@ class ct_tests;
       "ct_nak_copy": run_ct_nak_copy();
       "ct_hold": run_ct_hold();
       "ct_ring_full": run_ct_ring_full();
-      "ct_lp_dup": run_ct_lp_dup();
+      "ct_lp_copy": run_ct_lp_copy();
       default: found = 1'b0;
     endcase
   endtask

@@ -48,6 +48,7 @@ class tb_nbr_link extends tb_nbr_link_base;
   int null_payloads;  // nullify this many of the next new payload flits
   int null_after;  // new payload flits sent as usual before null_payloads starts
   int null_gap;  // NOP slots after each flit that null_payloads nullifies
+  bit null_held;  // null_payloads go out even while held for low power
   int peer_window;  // unacknowledged flits the other end may have
   bit credit_blind;  // send without credit, to check the checks
   bit verbose;  // print NAKs and timeouts
@@ -159,6 +160,7 @@ class tb_nbr_link extends tb_nbr_link_base;
     null_payloads = 0;
     null_after = 0;
     null_gap = 0;
+    null_held = 1'b0;
     peer_window = 127;
     credit_blind = 1'b0;
     verbose = 1'b0;
@@ -373,7 +375,8 @@ class tb_nbr_link extends tb_nbr_link_base;
 
   function int pick_stack();
     int s;
-    if (!sending || lp_held || unacked() >= longint'(window) || gap_left > 0) return -1;
+    if (!sending || unacked() >= longint'(window) || gap_left > 0) return -1;
+    if (lp_held && !(null_held && null_payloads > 0 && null_after == 0)) return -1;
     for (int k = 0; k < num_stacks; k++) begin
       s = (rr_stack + k) % num_stacks;
       if (pending[s] > 0 && (credit_used[s] < credit_limit[s] || credit_blind)) begin
