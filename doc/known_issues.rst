@@ -522,26 +522,39 @@ failing.
        so no flit meets the cut-through goal, and no nullified copy is seen.
        Nothing else fails in them. The runs of the model cases
        (ct_nak_in_null, ct_null_upstream, ct_nak_copy, ct_hold,
-       ct_ring_full and ct_lp_dup) fail for the same reason, on PSLVERR and
+       ct_ring_full and ct_lp_copy) fail for the same reason, on PSLVERR and
        on the checks that need a nullified copy or a cut-through flit.
-   * - Runs of the model cases not yet met by a transmit start
-     - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_dup reach their case
-       by sweeping an offset, and the ranges were chosen without a transmit
-       start to try them on. Once it is built, a failing reach check (no NAK
-       in a nullified flit, no nullified n + 1, too few rounds of f2 behind
-       f1, no cancel for a copy) may mean the range is wrong rather than the
-       RTL. ct_lp_dup prints the timing of its answer in every round.
-       ct_lp_dup also needs the retimer to cut through a duplicate. The
-       start rules of the specification do not exclude one, but the 8-lane
-       NOP hold takes no duplicate, and if the start uses the same condition
-       the case cannot arise and the run fails with the RTL right. In
-       ct_nak_copy a copy of n + 1 zero-filled because the replay read took
-       the port counts like one nullified by the NAK, since both are correct.
-       The unit form of the NAK case (model case 8) runs at the ports in
-       ct_nak_copy and not in tb_txs, because the ports of the cut-through
-       beat source of mrt_txs are not defined yet. ct_ring_full runs at
-       RPLY_DEPTH 32, because at 64 a full ring holds every sfb entry and
-       neighbor A could send nothing more.
+   * - Runs of the model cases that hang on a timing
+     - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
+       by sweeping an offset, and ct_nak times one flit against each NAK.
+       The ranges of ct_nak, ct_nak_copy and ct_lp_copy were set on a trial
+       merge of the transmit start with CT_CTRL and its counters, where
+       they pass and reach their case in 2 to 6 rounds. The window is only
+       a few cycles wide, so a change of the receive or transmit pipeline
+       depth can move it out of range, and a failing reach check (no
+       nullified flit, no nullified n + 1, no cancel for a copy) may then
+       mean the range is wrong rather than the RTL. ct_nak, ct_nak_copy
+       and ct_lp_copy print the timing of every round.
+
+       The transmit start as built streams one flit at a time, so
+       ct_nak_copy sends n + 1 a few slots after n instead of right behind
+       it. Under random traffic alone a NAK met a copy too seldom at port A,
+       which is why ct_nak adds the timed flit. The start never takes a
+       duplicate, which the specification allows, since a port may start a
+       cut-through flit but need not. The model case of a duplicate cut
+       through at the low-power check therefore cannot arise at the ports,
+       and ct_lp_copy uses a nullified flit from neighbor A instead, which
+       like a duplicate leaves nothing in the store-and-forward buffer or
+       the NAK state, so only its copy can make the check fail. Neighbor A
+       sends it after its grant, because it delivers no payload.
+
+       In ct_nak_copy a copy of n + 1 zero-filled because the replay read
+       took the port counts like one nullified by the NAK, since both are
+       correct. The unit form of the NAK case (model case 8) runs at the
+       ports in ct_nak_copy and not in tb_txs, because the ports of the
+       cut-through beat source of mrt_txs are not defined yet.
+       ct_ring_full runs at RPLY_DEPTH 32, because at 64 a full ring holds
+       every sfb entry and neighbor A could send nothing more.
    * - Cut-through flits told by their latency
      - The ports do not show whether a good flit was cut through, so tb_fwd
        counts a good first transmission as one when it leaves within the

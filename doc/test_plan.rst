@@ -656,11 +656,17 @@ in the RTL (known issues).
        nullified flits seen. Receive clocks at -300 and +300 ppm.
    * - ct_nak
      - NAK during a cut-through flit
-     - In 40 rounds neighbors A and B in turn drop one flit of the retimer
-       and NAK it, with CT_CTRL = 3 and traffic both ways. Each flit must be
+     - In 128 rounds neighbors A and B in turn drop one flit of the retimer
+       and NAK it, with CT_CTRL = 3 and 80 flits per 1,000 slots per stack
+       both ways. Once the flit is dropped, the other neighbor stops its own
+       traffic and sends one flit, queued 2 slots before the NAK is due to
+       leave plus 0 to 15 cycles swept over the rounds, so that its copy can
+       be on the wire when the NAK comes. Each dropped flit must be
        replayed within the bound of 26 cycles from the NAK flit and no
        replay timer may expire. At each port at least one NAK must meet a
-       cut-through flit on the wire, which shows as a nullified flit.
+       cut-through flit on the wire, which shows as a nullified flit. The
+       receive clocks run at +300 and -300 ppm, so that the slot phase of
+       one neighbor drifts against the other's.
    * - ct_retrain
      - Retrain during cut-through
      - Each hop is retrained twice by CTRL.x_RETRAIN and twice by its
@@ -686,8 +692,10 @@ in the same order below). Cases 1 to 3 are receive rules, and their runs pass
 on the present RTL. The others need the transmit start of cut-through, so
 their runs fail until it is built (known issues). Where a case hangs on a
 timing that the ports cannot set, the run sweeps an offset over its rounds
-and fails if the case is never reached. Those reach conditions have not yet
-met a transmit start, so they may need new sweep ranges once it lands.
+and fails if the case is never reached. The ranges of ct_nak_copy and
+ct_lp_copy, and the timed flit of ct_nak, were set on a trial merge of the
+transmit start with CT_CTRL and its counters, where each run reached its
+case in 2 to 6 rounds.
 
 .. list-table::
    :header-rows: 1
@@ -737,28 +745,32 @@ met a transmit start, so they may need new sweep ranges once it lands.
        copy per port.
    * - 5. NAK while a cut-through flit is on the wire
      - tb_fwd ct_nak_copy
-     - AB_EN set and neighbor B grants 2 credits on stack 0. In 48 rounds A
-       sends 2 or 3 flits back to back on stack 0, and B drops the first
-       arrival of the second-last one (n) and NAKs it, with its ACK delay
-       stepping from 0 to 7 slots. When the copy of n + 1 went out
-       nullified, n + 1 must follow good with the seq of n plus 1. A good
-       n + 1 that starts 16 cycles or more after the NAK flit began to
-       arrive and before the replay of n fails the run. At least one round
-       must nullify n + 1 with n sent from its queue (over the cut-through
-       goal). TIMEOUTS of port B stays 0 and B_CT_NULL equals the nullified
-       flits seen.
+     - AB_EN set, 60 rounds. Port B streams one copy at a time, so n + 1
+       must arrive after n has left port B. In even rounds A sends a flit
+       with n right behind it, so n leaves from its queue, and in odd rounds
+       n alone, so it is cut through. A sends n + 1 after 5, 6 or 7 NOP
+       slots, and B drops the first arrival of n and NAKs it with no ACK
+       delay. When the copy of n + 1 went out nullified, n + 1 must follow
+       good with the seq of n plus 1. A good n + 1 that starts 16 cycles or
+       more after the NAK flit began to arrive and before the replay of n
+       fails the run. At least one round must nullify n + 1 with n sent from
+       its queue (over the cut-through goal). TIMEOUTS of port B stays 0 and
+       B_CT_NULL equals the nullified flits seen. The receive clocks run at
+       +300 and -300 ppm, so that the phase of the NAK against the copy
+       drifts over the rounds.
    * - 6. Duplicate cut through at the low-power check
-     - tb_fwd ct_lp_dup
-     - AB_EN set, 23 rounds. Neighbor A ignores the ACK of one flit, B asks
-       for low power and then A, and A confirms anyway. A then replays the
-       flit 70 down to -40 cycles, in steps of 5, before the last LP_CONFIRM
-       has crossed the sideband. Both neighbors must receive the
-       same answer, a round that ends in LP_CANCEL must have a nullified
-       copy of the flit on port B, and no port may go to electrical idle in
-       the middle of a payload flit (a NOP may be cut at entry). At least one round must end in LP_CANCEL with
-       the copy. This is the changed form of the trace, as in
-       lp_flit_at_grant, because an honest neighbor has its ACK long before
-       a sideband message ends.
+     - tb_fwd ct_lp_copy
+     - The retimer may start a duplicate but never does, so the run uses
+       the other flit that leaves nothing held behind its copy, a nullified
+       one. AB_EN set, 21 rounds. B asks for low power and then A, both
+       confirm, and A then sends one nullified payload flit 40 down to 0
+       cycles, in steps of 2, before the last LP_CONFIRM has crossed the
+       sideband. Both neighbors must receive the same answer, a round that
+       ends in LP_CANCEL must have a nullified copy of the flit on port B,
+       and no port may go to electrical idle in the middle of a payload
+       flit. At least one round must end in LP_CANCEL with the copy, which
+       the retimer sends only if it counts the copy as a flit held. The flit
+       sent again afterwards is delivered once.
    * - 7. New flit chosen during a cut-through flit
      - tb_fwd ct_hold
      - AB_EN set, stack 1 of neighbor B stalled with one entry, 64 rounds. A
@@ -769,8 +781,8 @@ met a transmit start, so they may need new sweep ranges once it lands.
        12 cycles of its first beat.
    * - 8. NAK during a cut-through flit at the unit
      - tb_fwd ct_nak_copy
-     - The rounds of case 5 in which n itself was cut through good. At
-       least one must nullify n + 1. tb_txs has no run for this, because
+     - The rounds of case 5 in which n itself was cut through good (the odd
+       rounds). At least one must nullify n + 1. tb_txs has no run for this, because
        the unit ports of the cut-through beat source are not defined yet.
    * - 9. Cut-through start with the ring full
      - tb_fwd ct_ring_full (RPLY_DEPTH 32)
