@@ -287,11 +287,12 @@ known-issues list carries the feature it waits for.
      - The nullified CRC is the complement of a CRC that mrt_txs computes
        over the bytes it sent, never derived from the incoming field.
      - hop model hop_cut (neighbor A nullifies a flit that port B cuts
-       through). tb_fwd ct_null_upstream (a nullified flit from each
-       neighbor, cut through on an idle port) and ct_errors (nullified flits
-       among CRC errors and corrected flits at random) are written but fail
-       until the transmit start is built, so the fix is not yet run at the
-       RTL. tb_txs ct_null_in is still planned.
+       through). mrt_txs_chk recomputes the CRC field of every cut-through
+       copy. tb_txs ct16, ct8 and ct_faults16 (corrected, failed and
+       beat-lost flits nullified), tb_fwd ct_null_upstream (a nullified flit
+       from each neighbor, cut through on an idle port) and ct_errors and
+       ct_errors_width8 (nullified flits among CRC errors and corrected
+       flits at random).
 
    * - CT-2
      - A kept flit that is still being cut through stays in its stack queue,
@@ -305,11 +306,11 @@ known-issues list carries the feature it waits for.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
        last beat, a kept flit sent good once). The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
-       wire. tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
+       wire. mrt_sfb_chk (entry never queued while held), tb_sfb ct runs
+       (held entry and its return at the queue head), tb_txs ct_credit, and
+       tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
        another stack gets its credit while a cut-through flit is on the
-       wire) are written but fail until the transmit start is built, so the
-       fix is not yet run at the RTL. tb_txs ct_hold and tb_fwd ct_random are
-       still planned.
+       wire).
 
    * - CT-3
      - A landing slot read before its decision applies the patch record of
@@ -317,9 +318,12 @@ known-issues list carries the feature it waits for.
        header and error values.
      - medium
      - A read of a slot that is not decided applies no patch record.
-     - Not in the models, which carry no flit data. Not yet run at the RTL
-       (planned: mrt_sfb_chk assertion on undecided reads, tb_sfb
-       ct_undecided_read with a corrected flit ahead in the same slot).
+     - Not in the models, which carry no flit data. mrt_sfb takes the
+       stream beats from the receive beat itself, so they never pass the
+       patch select. tb_sfb ct runs check every stream beat against the
+       receive beat of the cycle before, and mrt_txs_chk checks that stream
+       beats go out unpatched. No run aims at a slot that last held a
+       corrected flit, which tb_fwd ct_errors meets only at random.
 
    * - CT-4
      - A NAK that goes out in a nullified flit is lost if the receiver
@@ -334,8 +338,8 @@ known-issues list carries the feature it waits for.
        no separate null_fields run was written), and in tb_fwd null_nak and
        null_nak_b (a NAK from neighbor A or B in a nullified NOP and in a
        nullified payload flit). The retimer's own NAK in a nullified
-       cut-through flit runs in tb_fwd ct_nak_in_null and ct_nak, which fail
-       until the transmit start is built.
+       cut-through flit runs in tb_fwd ct_nak_in_null, and a neighbor's NAK
+       that meets a cut-through flit on the wire in ct_nak.
 
    * - CT-5
      - The latency limits of 24, 28 and 36 cycles apply at every transmit

@@ -480,30 +480,22 @@ failing.
        same way as a good flit of a reserved type. tb_lrx expects these
        outcomes, so a different reading in the specification means changing
        both.
-   * - No mutant rows for the nullified-flit code
-     - scripts/mutants.py draw can narrow a draw to units (--units) and RTL
-       files (--files), but not to lines that are new since a commit, so no
-       row was drawn for this code. A draw over the whole files would mostly
-       hit old lines. The script would need an option such as ``--since
-       <commit>`` that keeps only the candidate lines on the new side of
-       ``git diff -U0 <commit>`` for each file, written into the ``drawn
-       with`` comment of the table so that the draw can be repeated.
-   * - Cut-through transmit start not built
-     - mrt_txs and mrt_sfb carry the cut-through start, the stream of
-       landing beats, the CRC over the beats sent, the last-beat decision and
-       the entry held out of its queue. tb_txs checks them in its ct runs
-       against a behavioral sfb, and tb_sfb checks the stream, the held
-       entry and its return at the queue head in its ct runs against a
-       behavioral txs. CT_CTRL (0x024) and the CT_GOOD and CT_NULL counters
-       (0x184, 0x188, 0x194, 0x198) are mapped in mrt_csr and wired through
-       mrt_top to the ports. No top-level run sends a cut-through flit yet,
-       the latency goal of 18 cycles at 16 lanes and 20 at 8 lanes is not
-       measured, and the tests of the design review rows CT-1 to CT-3 at the
-       top are not written. The mrt_sfb proof ties txs_ct_want low, the
-       transmit pipeline model's trace check still runs with the tentative
-       flit left out, and make synth has not timed the new paths (the CRC
-       tree behind sfb_rd_data, the registered CRC sum and the verdict into
-       the CRC field of beat 3).
+   * - Cut-through mode unfinished
+     - The transmit start is in mrt_txs and mrt_sfb, CT_CTRL and the
+       CT_GOOD and CT_NULL counters are in mrt_csr, and mrt_top wires AB_EN
+       to port B, BA_EN to port A and each port's events to its own
+       counters. In make test, tb_fwd ct_flow and ct_flow_width8 hold every
+       clean flit within 18 cycles at 16 lanes and 20 at 8 lanes at each
+       slot phase. Still missing for the feature: make synth and make pnr of
+       the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
+       which have not timed the new paths (the CRC tree behind sfb_rd_data,
+       the registered CRC sum and the verdict into the CRC field of beat 3),
+       the trace check
+       of the transmit pipeline model with the tentative flit (it still runs
+       with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
+       low), mutant rows for the cut-through and nullified-flit lines (none
+       drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
+       and the latency figures of both modes in the README.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and
@@ -514,18 +506,6 @@ failing.
        is never cut through, so its copy is never on the wire, and a copy
        cut off by a retrain or link down of its hop counts in neither
        CT_GOOD nor CT_NULL.
-   * - Cut-through runs of tb_fwd fail
-     - tb_fwd ct_flow, ct_flow_width8, ct_errors, ct_errors_width8,
-       ct_null_ok_off, ct_toggle, ct_nak, ct_retrain and ct_credit fail and
-       are listed as known failing, with the RTL at fault, because the
-       transmit start, CT_CTRL and the CT_GOOD and CT_NULL counters are not
-       in the RTL (row above). The write of CT_CTRL and the reads of the
-       counters answer with PSLVERR, every flit goes out store-and-forward,
-       so no flit meets the cut-through goal, and no nullified copy is seen.
-       Nothing else fails in them. The runs of the model cases
-       (ct_nak_in_null, ct_null_upstream, ct_nak_copy, ct_hold,
-       ct_ring_full and ct_lp_copy) fail for the same reason, on PSLVERR and
-       on the checks that need a nullified copy or a cut-through flit.
    * - Runs of the model cases that hang on a timing
      - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
        by sweeping an offset, and ct_nak times one flit against each NAK.
@@ -553,8 +533,7 @@ failing.
        In ct_nak_copy a copy of n + 1 zero-filled because the replay read
        took the port counts like one nullified by the NAK, since both are
        correct. The unit form of the NAK case (model case 8) runs at the
-       ports in ct_nak_copy and not in tb_txs, because the ports of the
-       cut-through beat source of mrt_txs are not defined yet.
+       ports in ct_nak_copy and has no tb_txs run of its own.
        ct_ring_full runs at RPLY_DEPTH 32, because at 64 a full ring holds
        every sfb entry and neighbor A could send nothing more.
    * - Cut-through flits told by their latency

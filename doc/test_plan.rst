@@ -698,7 +698,7 @@ on its own, since a port must accept nullified flits in any case.
 
 Every run below keeps CT_CTRL at 0, so the retimer forwards in
 store-and-forward mode and must send no nullified flit at all. The transmit
-side of cut-through (review findings CT-1 to CT-3) is not exercised here.
+side of cut-through (review findings CT-1 to CT-3) has its own runs below.
 
 .. list-table::
    :header-rows: 1
@@ -835,9 +835,6 @@ nullified one only when it goes out again from its queue, so it must equal
 the first transmissions seen on the port. The counters are read only when
 both neighbors are idle, so every flit they count has reached the port.
 
-Every run below fails until the transmit start, CT_CTRL and the counters are
-in the RTL (known issues).
-
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
@@ -923,14 +920,12 @@ Cases from the protocol models
 
 The protocol models found nine cases for nullified flits and cut-through,
 each by failing a copy of a model with one rule taken out (``doc/models.rst``,
-in the same order below). Cases 1 to 3 are receive rules, and their runs pass
-on the present RTL. The others need the transmit start of cut-through, so
-their runs fail until it is built (known issues). Where a case hangs on a
-timing that the ports cannot set, the run sweeps an offset over its rounds
-and fails if the case is never reached. The ranges of ct_nak_copy and
-ct_lp_copy, and the timed flit of ct_nak, were set on a trial merge of the
-transmit start with CT_CTRL and its counters, where each run reached its
-case in 2 to 6 rounds.
+in the same order below). Cases 1 to 3 are receive rules, and the others need
+the transmit start of cut-through. Where a case hangs on a timing that the
+ports cannot set, the run sweeps an offset over its rounds and fails if the
+case is never reached. The ranges of ct_nak_copy and ct_lp_copy, and the
+timed flit of ct_nak, were set on a trial merge of the transmit start with
+CT_CTRL and its counters, where each run reached its case in 2 to 6 rounds.
 
 .. list-table::
    :header-rows: 1
