@@ -269,6 +269,11 @@ with a bad CRC, no longer counts, and neither does a flit in its decision
 cycle, so the registered ``lrx_hold_valid`` falls as the decision takes
 effect. A flit behind another one at E is compared again once E has moved on.
 An age count from beat 0 ends the wait for a flit whose beats stop coming.
+A nullified flit at E leaves E where it was, so the flit behind it is at E
+too and would carry the hold on without a break. We therefore drop the hold
+for the decision cycle of a nullified flit at E, which lets ``mrt_txs`` see
+a hold that ended without a flit. Without that gap a neighbor that nullifies
+flit after flit kept the other port from sending any NOP (tb_fwd null_idle).
 
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early
@@ -1194,6 +1199,149 @@ registered, and only odd cycles take reads. Letting the commit reach
 flight. A read in the decision cycle would also need the lookup and the patch
 record to bypass their registers, on the landing read path that has the least
 slack of the sfb, so we did not build it.
+
+Cut-through mode
+----------------
+
+Cut-through lets ``mrt_txs`` start a flit while it is still landing, so the
+wait for the verdict and the commit overlaps the flit's own beats on the
+wire. Everything upstream of the decision stays as it is. ``mrt_lrx`` still
+checks and decides every flit, ``mrt_sfb`` still stores it and only then
+lets the ACK go upstream, and ``mrt_rply`` still keeps it for replay. What a
+cut-through adds is a tentative copy on the downstream wire that ``mrt_txs``
+settles at its last beat, good when the flit was kept clean and nullified
+otherwise.
+
+The receive side is the same in both modes. ``mrt_lrx`` compares the CRC it
+computes with the CRC field and with its complement in the CRC step. A
+nullified flit gets no decision that touches E, the NAK state, credit or the
+landing ring's commit, and its ACK, NAK and credit fields go to
+``mrt_rply`` and ``mrt_txs`` exactly as those of a good NOP would.
+``mrt_trn`` sends NULL_OK = 1 in every TRN_DETECT and keeps the neighbor's
+bit, and ``mrt_port`` counts NULLIFIED.
+
+The transmit start touches three units.
+
+========= ===============================================================
+Unit      Change
+========= ===============================================================
+mrt_txs   start rules, a tentative slot that holds the next sequence
+          number without taking it, a CRC over the beats it sends, and the
+          decision at beat 3 between the header delta and the complemented
+          CRC
+mrt_sfb   a stream of landing rows to the read port as they are written,
+          no patch record on a slot that is not decided, and a kept flit
+          held out of its stack queue until the tentative copy is settled
+mrt_ftx   nothing new, because a nullified flit is an ordinary flit to the
+          RS encoder and the scrambler
+========= ===============================================================
+
+We never derive the nullified CRC from the received CRC field. The incoming
+flit may be nullified itself, and the complement of its field with the
+header delta on top is then a valid CRC for bytes the retimer dropped
+(design review CT-1). ``mrt_txs`` therefore runs its own CRC over the beats
+it hands to ``mrt_ftx``, zero-filled beats included.
+
+Stream
+~~~~~~
+
+``mrt_txs`` raises ``txs_ct_want`` while the mode is on, the neighbor sent
+NULL_OK, both flit buffers are empty and nothing else could use the slot (no
+replay, no round robin candidate, ring not full). The next beat 0 of a payload
+flit that lands in ``mrt_sfb`` then starts a stream, provided no read beat
+holds the read port in the next cycle. NOPs start none, because the neighbor's
+NOPs land right in front of its payload flits, and a stream that ``mrt_txs``
+gives up leaves ``txs_ct_want`` low for the next beat 0. Every beat of that
+flit goes to the read port in the cycle after it lands, with ``sfb_ct_valid``
+in place of ``sfb_rd_valid``. The beat comes from ``rxeb_rd_data`` itself and
+not from the landing rows, so the stream never passes through the patch select
+and no record is applied to a slot that is not decided (CT-3). A read beat
+always wins the port, and the stream beat of that cycle is lost. A beat out of
+order, a skip beat or an early closing beat inside the flit marks the stream
+broken, because its slot may then hold beats of two flits.
+
+``mrt_txs`` writes the stream into its head buffer, each beat once, and
+reduces every beat to a 32-bit CRC term as it arrives. From the cycle after
+beat 0 it checks the start rules each cycle against the header in the buffer:
+a payload flit, a downstream credit for its stack and no queued flit that the
+round robin could take. Until the decision, the far receiver's hold must name
+the same stack and ``sfb_ct_first`` must say that no earlier flit is
+undecided. After it, ``sfb_ct_clean`` must be set. When a rule fails we drop
+``txs_ct_want`` and the flit goes store-and-forward.
+
+Start and last beat
+~~~~~~~~~~~~~~~~~~~
+
+The beat register may load beat 0 of the streamed flit two cycles after the
+stream's beat 0 reached ``mrt_txs``, or three at 8 lanes when ``mrt_ftx``
+would take it in the very next cycle. Since the receive side delivers the
+beats of a flit back to back (every other cycle at 8 lanes) and the transmit
+side takes them at the same rate, every beat is then in the buffer a cycle
+before it is loaded, and the decision of a clean flit, registered in
+``mrt_sfb`` one cycle after the commit, is there when beat 3 is loaded. For
+example, at 16 lanes with beat 0 landing in cycle 0, the stream beat is in
+``mrt_txs`` in cycle 1, beat 0 is loaded in cycle 3 and taken in 4, beat 3
+lands in 3 and is decided in 5, and beat 3 is loaded in 6 with the verdict
+of cycle 5. The header takes the next sequence number without a ring push.
+In tb_txs (make test, runs ct_clean16 and ct_clean8) beat 0 of a copy is taken
+4 to 6 cycles after the flit's beat 0 lands at 16 lanes and 5 to 9 at 8
+lanes. Copies above the least wait for a NOP or skip set already under way.
+
+While a streamed flit waits or is on the wire no round robin choice is made,
+and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
+registered every cycle. In the cycle beat 3 is loaded the flit passes when it
+was decided kept, not corrected and under its starting stack, every beat was
+in the buffer in time, and no NAK, replay timeout or replay start came since
+beat 0 was taken. A passing flit keeps the received CRC field with the
+header delta, is pushed on the ring with the entry from ``sfb_ct_entry``,
+spends a credit and the round robin turn as a take of its stack would, and
+counts in FLITS_TX. Any other flit gets the complement of our CRC, with the
+header delta that moves it from the received header to the header sent, and
+changes no count. ``txs_ev_ct_good`` or ``txs_ev_ct_null`` pulses one cycle
+later. A hop that stops in the middle of a copy cuts it off without an event,
+as it cuts off any flit.
+
+Held entry
+~~~~~~~~~~
+
+A kept flit of the stream is committed as usual (entry, owner, credit, RAM
+copy and ``sfb_commit_done``), but ``mrt_sfb_queue`` leaves it out of its
+stack queue (CT-2). ``txs_ct_want`` falls in the cycle after the last beat
+decision, together with ``txs_ct_good`` for a good copy, whose entry is then
+already on the ring. Otherwise the entry is pushed at the head of its queue
+in that cycle, ahead of anything of its stack committed since. ``mrt_txs``
+makes no choice in that cycle, so the push never meets a pop. A link down of
+the transmit hop (``sfb_flush``) pushes a held entry at the head at once and
+counts it among the flits the drain drops. ``sfb_empty`` stays low while a
+stream is on, so a low-power entry sees the flit as held.
+
+Transmit signals
+~~~~~~~~~~~~~~~~
+
+=================== ====== === ====================================================
+Signal              Width  Dir Meaning (at mrt_txs)
+=================== ====== === ====================================================
+cfg_ct_en           1      in  CT_CTRL bit of the direction this port sends
+trn_nbr_null_ok     1      in  the neighbor's NULL_OK, kept by mrt_trn
+txs_ct_want         1      out level: stream the next landing flit, held until the
+                               copy is settled or given up
+txs_ct_good         1      out pulse with the fall of txs_ct_want: the copy went
+                               out good and its entry is on the ring
+sfb_ct_valid        1      in  a stream beat on sfb_rd_idx and sfb_rd_data
+sfb_ct_first        1      in  no flit ahead of the streamed one is undecided
+sfb_ct_decided      1      in  the streamed flit is decided (one cycle after the
+                               commit)
+sfb_ct_clean        1      in  it was kept, not corrected, under its starting
+                               stack, and its stream is not broken
+sfb_ct_entry        EW     in  its entry
+txs_ev_ct_good      1      out pulse one cycle after the last beat decision
+txs_ev_ct_null      1      out
+=================== ====== === ====================================================
+
+CT_CTRL and the CT_GOOD and CT_NULL counters are in ``mrt_csr``. ``mrt_top``
+gives AB_EN to port B and BA_EN to port A as ``cfg_ct_en``, and ``mrt_port``
+passes the good and nullified pulses of ``mrt_txs`` to the counters of its
+own port.
 
 Wrappers
 --------

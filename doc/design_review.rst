@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second reading of the plan added the
 cases R-1 to R-5, a review of the elastic buffer redesign the cases EB-1
 to EB-5, a review of the smaller landing storage the cases LS-1 to LS-3, and
-the review of the cut-through plan the case CT-5, which the release fixes
-ahead of the mode itself.
+the review of the cut-through plan the cases CT-1 to CT-5. The release fixes
+CT-5 ahead of the mode itself.
 Each row gives the failing case, its severity, the fix now
 in the design or the reason for none, and the test or run that covers it.
 A test named here but not yet in the suite is marked "planned", and the
@@ -277,6 +277,69 @@ known-issues list carries the feature it waits for.
        frame_eb_over_a, frame_eb_under_b, frame_eb_over_width8,
        frame_garbage_a, frame_garbage_width8_b and frame_word_drop (no good
        flit lost or duplicated, counters and log)
+
+   * - CT-1
+     - A cut-through flit is nullified by complementing the CRC field it
+       received, with the header delta applied. When the incoming flit was
+       itself nullified, the result is a valid CRC, and the downstream
+       neighbor commits a flit that the retimer dropped.
+     - high
+     - The nullified CRC is the complement of a CRC that mrt_txs computes
+       over the bytes it sent, never derived from the incoming field.
+     - hop model hop_cut (neighbor A nullifies a flit that port B cuts
+       through). mrt_txs_chk recomputes the CRC field of every cut-through
+       copy. tb_txs ct16, ct8 and ct_faults16 (corrected, failed and
+       beat-lost flits nullified), tb_fwd ct_null_upstream (a nullified flit
+       from each neighbor, cut through on an idle port) and ct_errors and
+       ct_errors_width8 (nullified flits among CRC errors and corrected
+       flits at random).
+
+   * - CT-2
+     - A kept flit that is still being cut through stays in its stack queue,
+       is chosen again by the round robin and reaches the neighbor twice
+       when the cut-through copy ends good.
+     - high
+     - The flit is held out of its stack queue from its commit until its
+       last beat. A good copy counts as sent from the queue, and a nullified
+       one puts the flit back at the head of its queue, ahead of later
+       flits of its stack.
+     - transmit pipeline model run txpipe_ct (no flit chosen before the
+       last beat, a kept flit sent good once). The hop model cannot reach
+       this case, because its port chooses nothing while a copy is on the
+       wire. mrt_sfb_chk (entry never queued while held), tb_sfb ct runs
+       (held entry and its return at the queue head), tb_txs ct_credit, and
+       tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
+       another stack gets its credit while a cut-through flit is on the
+       wire).
+
+   * - CT-3
+     - A landing slot read before its decision applies the patch record of
+       the slot's previous flit, so the cut-through beats carry that flit's
+       header and error values.
+     - medium
+     - A read of a slot that is not decided applies no patch record.
+     - Not in the models, which carry no flit data. mrt_sfb takes the
+       stream beats from the receive beat itself, so they never pass the
+       patch select. tb_sfb ct runs check every stream beat against the
+       receive beat of the cycle before, and mrt_txs_chk checks that stream
+       beats go out unpatched. No run aims at a slot that last held a
+       corrected flit, which tb_fwd ct_errors meets only at random.
+
+   * - CT-4
+     - A NAK that goes out in a nullified flit is lost if the receiver
+       ignores the flit's fields, because the sender has already cleared its
+       NAK request. The hop then waits for the replay timer.
+     - medium
+     - A receiver takes the ACK, NAK and credit fields of a nullified
+       payload flit or NOP as from a good NOP.
+     - hop model hop_null (any flit may be nullified, NAK state always
+       clears). The receive side passes at the RTL in the tb_lrx nullified
+       runs, which check the ACK and NAK fields of every nullified flit (so
+       no separate null_fields run was written), and in tb_fwd null_nak and
+       null_nak_b (a NAK from neighbor A or B in a nullified NOP and in a
+       nullified payload flit). The retimer's own NAK in a nullified
+       cut-through flit runs in tb_fwd ct_nak_in_null, and a neighbor's NAK
+       that meets a cut-through flit on the wire in ct_nak.
 
    * - CT-5
      - The latency limits of 24, 28 and 36 cycles apply at every transmit

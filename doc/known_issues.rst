@@ -453,3 +453,92 @@ failing.
        link_down_arrivals (cp_sfb_free_near_read). mrt_sfb_chk
        a_no_alloc_during_read and a_no_copy_during_read therefore hold in
        those runs without meeting that case.
+   * - Nullified flits at the top level
+     - The behavioral neighbors send TRN_DETECT with NULL_OK = 1 by default
+       and can send nullified flits. The tb_fwd null runs carry them through
+       mrt_port and mrt_top, and read x_STATUS.NULL_OK and the NULLIFIED
+       counters (see the test plan). The tb_fwd port check accepts a
+       nullified flit from the retimer only toward a neighbor that sent
+       NULL_OK = 1 and with its direction enabled in CT_CTRL. Two receive cases have no top-level run: a nullified flit with
+       corrected symbols, and a credit or ACK outside the window carried in
+       a nullified flit. Both are left to the tb_lrx nullified runs.
+   * - Counting choices for nullified flits
+     - Three cases are not settled by the rules the receive side was built
+       from, and mrt_lrx decides them as follows. The symbols corrected in a
+       nullified flit whose corrected CRC field is the exact complement
+       count in CORRECTED and in the lane counters, because the CRC check
+       agrees with the correction. A credit count outside the window in a
+       nullified payload flit or NOP counts in PROTO_ERR and is logged with
+       code 0x08, as it would be for a NOP. A nullified flit of a reserved
+       type counts in NULLIFIED but not as a good flit for IDLE_LIMIT, in the
+       same way as a good flit of a reserved type. tb_lrx expects these
+       outcomes, so a different reading in the specification means changing
+       both.
+   * - Cut-through mode unfinished
+     - The transmit start is in mrt_txs and mrt_sfb, CT_CTRL and the
+       CT_GOOD and CT_NULL counters are in mrt_csr, and mrt_top wires AB_EN
+       to port B, BA_EN to port A and each port's events to its own
+       counters. In make test, tb_fwd ct_flow and ct_flow_width8 hold every
+       clean flit within 18 cycles at 16 lanes and 20 at 8 lanes at each
+       slot phase. Still missing for the feature: make synth and make pnr of
+       the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
+       which have not timed the new paths (the CRC tree behind sfb_rd_data,
+       the registered CRC sum and the verdict into the CRC field of beat 3),
+       the trace check
+       of the transmit pipeline model with the tentative flit (it still runs
+       with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
+       low), mutant rows for the cut-through and nullified-flit lines (none
+       drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
+       and the latency figures of both modes in the README.
+   * - Cut-through after a busy port
+     - A stream starts only at a beat 0 that lands while both flit buffers
+       of the transmit port are empty and no other flit could be chosen, and
+       only one flit streams at a time. Of flits that arrive back to back,
+       the first can be cut through and the ones behind it go
+       store-and-forward. A flit that the far receiver does not hold the
+       port for (a duplicate, a flit past E or one without upstream credit)
+       is never cut through, so its copy is never on the wire, and a copy
+       cut off by a retrain or link down of its hop counts in neither
+       CT_GOOD nor CT_NULL.
+   * - Runs of the model cases that hang on a timing
+     - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
+       by sweeping an offset, and ct_nak times one flit against each NAK.
+       The ranges of ct_nak, ct_nak_copy and ct_lp_copy were set on a trial
+       merge of the transmit start with CT_CTRL and its counters, where
+       they pass and reach their case in 2 to 6 rounds. The window is only
+       a few cycles wide, so a change of the receive or transmit pipeline
+       depth can move it out of range, and a failing reach check (no
+       nullified flit, no nullified n + 1, no cancel for a copy) may then
+       mean the range is wrong rather than the RTL. ct_nak, ct_nak_copy
+       and ct_lp_copy print the timing of every round.
+
+       The transmit start as built streams one flit at a time, so
+       ct_nak_copy sends n + 1 a few slots after n instead of right behind
+       it. Under random traffic alone a NAK met a copy too seldom at port A,
+       which is why ct_nak adds the timed flit. The start never takes a
+       duplicate, which the specification allows, since a port may start a
+       cut-through flit but need not. The model case of a duplicate cut
+       through at the low-power check therefore cannot arise at the ports,
+       and ct_lp_copy uses a nullified flit from neighbor A instead, which
+       like a duplicate leaves nothing in the store-and-forward buffer or
+       the NAK state, so only its copy can make the check fail. Neighbor A
+       sends it after its grant, because it delivers no payload.
+
+       In ct_nak_copy a copy of n + 1 zero-filled because the replay read
+       took the port counts like one nullified by the NAK, since both are
+       correct. The unit form of the NAK case (model case 8) runs at the
+       ports in ct_nak_copy and has no tb_txs run of its own.
+       ct_ring_full runs at RPLY_DEPTH 32, because at 64 a full ring holds
+       every sfb entry and neighbor A could send nothing more.
+   * - Cut-through flits told by their latency
+     - The ports do not show whether a good flit was cut through, so tb_fwd
+       counts a good first transmission as one when it leaves within the
+       cut-through goal (18 cycles at 16 lanes, 20 at 8 lanes) and checks
+       x_CT_GOOD against that count with bounds (test plan). This holds only
+       while the store-and-forward path is slower than the goal (19 cycles
+       or more at 16 lanes and 22 or more at 8 lanes today). A flit within
+       the goal with its direction off fails the cut-through runs, so a
+       faster store-and-forward path would show there first. A cut-through
+       flit over the goal is counted as store-and-forward, so outside
+       ct_flow at low load the upper bound on x_CT_GOOD is only the number
+       of first transmissions.

@@ -316,6 +316,97 @@ with its first transmissions per stack since the hop was cleared.
      - mrt_txs_chk
      - tb_txs/hold8_odd, tb_txs/hold8, tb_txs/hold_faults8
 
+Nullified flits
+~~~~~~~~~~~~~~~
+
+A nullified flit carries the complement of its CRC. Every port takes it
+whatever the mode, drops it without a NAK and uses only its ACK, NAK and
+credit fields, unless its type is reserved. The tb_lrx runs nullified,
+nullified_random, nullified_back_to_back, nullified_vectors and
+nullified_outages mix such flits with good, bad, corrected and duplicate ones
+(the vectors run complements the CRC field of each zlib vector). tb_trn
+null_ok and the NULL_OK checks added to the other tb_trn scenarios cover the
+capability bit, and tb_csr the new status bit and counters. The runs column
+of these points was measured on the five nullified runs of tb_lrx alone,
+built with coverage, and not on the selection used for the rest of the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_nullified``
+     - a nullified payload flit or NOP decided
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_nak``
+     - a nullified flit whose NAK bit is taken
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+   * - ``cp_nullified_reserved``
+     - a nullified flit of a reserved type, dropped with its fields ignored
+     - mrt_lrx_chk
+     - tb_lrx/nullified_outages, tb_lrx/nullified_random, tb_lrx/nullified
+   * - ``cp_nullified_fixed``
+     - a nullified flit recognised by the linear CRC update after correction
+     - mrt_lrx_chk
+     - tb_lrx/nullified_back_to_back, tb_lrx/nullified_outages, tb_lrx/nullified_random
+
+Cut-through transmit start
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tb_txs ct runs put a landing model in front of mrt_txs. Each payload
+flit lands beat by beat, streams to the read port while mrt_txs asks for it,
+holds the port from two cycles after its beat 0 until its decision, and is
+decided 2 cycles after its closing beat (11 for a corrected one), kept out of
+its queue while the stream is on. With ``+ct_bad_pct`` a share of the flits
+is corrected (the streamed bytes differ from the kept flit), fails its CRC
+(not kept) or loses one stream beat. The testbench takes a copy with the CRC
+of its bytes as the next first transmission and a copy with the complement
+as nothing, and expects the kept flit of a nullified copy to go out again
+from the head of its queue with the same sequence number. mrt_txs_chk
+recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
+runs drive txs_ct_want from a transmit model that arms now and then, gives
+streams up and settles decided copies good or not. They check every stream
+beat against the receive beat of the cycle before, the decision flags
+against the model's decision, the queues against a held entry, and its
+return at the queue head, once at a live flush as well. The runs column of
+these points was measured on four tb_txs ct runs and three tb_sfb ct runs
+alone, built with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 14 16
+
+   * - Cover point
+     - Shows
+     - Checker
+     - Runs that hit it
+   * - ``cp_ct_good``
+     - a cut-through copy passes at its last beat and is pushed on the ring
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_null``
+     - a cut-through copy is nullified at its last beat
+     - mrt_txs_chk
+     - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_front``
+     - a held entry goes back to the head of its queue
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_front_behind``
+     - the same ahead of a flit of its stack committed meanwhile
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+   * - ``cp_ct_settled_good``
+     - a held entry left out of its queue for good after a good copy
+     - mrt_sfb_chk
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+
 Elastic buffer
 ~~~~~~~~~~~~~~
 
@@ -587,6 +678,351 @@ phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
 other run keeps holds back to back long enough for the NOP owed after a
 dropped flit to matter.
 
+Nullified flits at the ports
+----------------------------
+
+A nullified flit carries the complement of its CRC in the CRC field, and every
+port must drop it without a NAK, count it in its NULLIFIED register and take
+its ACK, NAK and credit fields as from a NOP. The tb_fwd neighbors send such
+flits on request. A neighbor nullifies a share of its payload flits set by
+``+nbr_a_nullify`` or ``+nbr_b_nullify`` (in percent), and it sends the same
+payload again later as a new flit with the same sequence number, because the
+nullified flit used no sequence number, credit or replay slot. The reference
+model never counts a nullified flit as sent, so one that gets through shows up
+as a flit delivered early or twice. A neighbor sends NULL_OK per
+``+nbr_a_null_ok`` or ``+nbr_b_null_ok`` (1 by default), nullifies nothing
+toward a retimer that sent NULL_OK 0, and fails every nullified flit it
+receives after it sent 0 itself. With ``+nbr_a_null_force`` (or ``_b_``) it
+nullifies whatever the retimer sent, which tests the receive side of a port
+on its own, since a port must accept nullified flits in any case.
+
+Every run below keeps CT_CTRL at 0, so the retimer forwards in
+store-and-forward mode and must send no nullified flit at all. The transmit
+side of cut-through (review findings CT-1 to CT-3) has its own runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - null_a, null_b
+     - Receive of a nullified flit
+     - Neighbor A (or B) nullifies 20 % of its payload flits under saturating
+       traffic both ways. Every flit is delivered once and in order,
+       x_NULLIFIED (0x180, 0x190) equals the number the neighbor sent,
+       CRC_FAIL, NAK_SENT and DUPLICATES stay 0 and neither neighbor sees a
+       NAK. null_b runs the receive clocks at +300 and -300 ppm.
+   * - null_both_width8
+     - Receive of a nullified flit
+     - The same with both neighbors nullifying (10 % and 40 %), hop A at 8
+       lanes and the largest skew.
+   * - null_nak, null_nak_b
+     - CT-4
+     - Neighbor A (B in null_nak_b) drops one flit of the retimer and sends
+       its NAK in a nullified NOP on an idle hop, then in a nullified
+       payload flit under load. The retimer must replay within the bound of
+       26 cycles from the NAK flit, count one NAK_RCVD and no TIMEOUTS at the
+       port, and send no NAK to that neighbor.
+   * - null_idle
+     - IDLE_LIMIT
+     - IDLE_LIMIT is set to 256 slots and neighbor A nullifies every payload
+       flit for 4,096 cycles while it always has one to send, so nothing
+       but nullified flits reach port A. Hop A must not retrain, and port A
+       must see no replay timeout, because the ACKs toward A ride in those
+       flits. A_NULLIFIED must equal the number sent.
+   * - null_reserved
+     - Reserved type
+     - Neighbor A sends 20 nullified flits of type 3 among light traffic,
+       each with the NAK bit set, an ACK 100 past the last one sent and a
+       credit count 100 higher than the last one. Port A must count all 20
+       in A_NULLIFIED and take none of their fields (no NAK_RCVD, no
+       REPLAYS, nothing in the error log, no credit overrun at A).
+   * - null_ok_status
+     - Capability exchange
+     - x_STATUS.NULL_OK (bit 6) reads 1 on both ports after link-up. It
+       then follows neighbor B, which offers the other value at a retrain
+       started by the retimer (CTRL.B_RETRAIN) and its first value again at
+       a retrain it starts itself. Both neighbors must receive NULL_OK 1 from
+       the retimer every time.
+   * - null_ok_zero
+     - Capability exchange
+     - The same starting from NULL_OK 0 at neighbor B, while neighbor A
+       nullifies 20 % of its payload flits. B must receive no nullified
+       flit.
+
+Cut-through registers
+---------------------
+
+CT_CTRL and the four cut-through counters are checked in tb_csr, in every run
+of its list. The register model of the testbench follows them through the
+random accesses from APB and both sidebands as well as through the directed
+checks below, and it compares cfg_ct_ab_en and cfg_ct_ba_en with CT_CTRL in
+every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Expected
+   * - Reset
+     - CT_CTRL, A_CT_GOOD, A_CT_NULL, B_CT_GOOD and B_CT_NULL read 0 and both
+       enables are low. A reset after CT_CTRL was set to 0x3 and every
+       counter counted one event clears them again.
+   * - CT_CTRL bits
+     - Writing 0xFFFFFFFF reads back 0x3 without PSLVERR, and writing
+       0xFFFFFFFC reads back 0. AB_EN drives cfg_ct_ab_en alone and BA_EN
+       drives cfg_ct_ba_en alone. A write without the byte 0 strobe keeps
+       both bits.
+   * - Counting
+     - Overlapping bursts of 3, 5, 6 and 2 events on evt_a_ct_good,
+       evt_a_ct_null, evt_b_ct_good and evt_b_ct_null give exactly those
+       counts, each in its own register, and leave A_NULLIFIED and
+       B_NULLIFIED at 0.
+   * - Clear on read
+     - A read returns the count and leaves 0. A read in the cycle of an event
+       returns the old value, and the counter then holds 1.
+   * - Saturation
+     - A counter preloaded to 0xFFFFFFFE stops at 0xFFFFFFFF. A saturated
+       counter read in its event cycle returns 0xFFFFFFFF and then holds 1.
+   * - Writes to counters
+     - A write to any of the four counters over APB gets PSLVERR and keeps
+       the count. A write to A_CT_GOOD over sideband B gets error = 1 in
+       REG_CPL.
+   * - Sidebands
+     - CT_CTRL written over sideband A reads back over sideband B, and a
+       write over sideband B reads back over APB. A sideband read of
+       A_CT_NULL or B_CT_GOOD returns the count and clears it.
+
+tb_csr drives the event inputs itself. That port B gets AB_EN, port A gets
+BA_EN and a port's events reach its own counters is left to the tb_fwd runs of
+cut-through mode.
+
+Cut-through at the ports
+------------------------
+
+With CT_CTRL set, a transmit port may start a flit that is still arriving on
+the other port and nullify it at its last beat. The tb_fwd port check accepts
+a nullified flit from the retimer only toward a neighbor whose last
+TRN_DETECT carried NULL_OK = 1, and only while the enable bit of that
+direction is set or was cleared less than 64 cycles before the flit's first
+beat, because a flit on the wire ends in the mode it started in. The
+testbench recomputes its RS parity and the complement of the CRC of bytes 0
+to 243 on its own. The flit must carry the next new sequence number of the
+hop, and the next good new flit must carry the same one. Any other nullified
+flit from the retimer fails the run, as it did before. The neighbor takes
+the ACK, NAK and credit fields of a nullified flit and delivers nothing from
+it, so the reference model checks that the good flits reach each neighbor
+once and in order per stack, as in store-and-forward mode.
+
+The ports do not show whether a good flit was cut through, so we tell by its
+latency. A good first transmission counts as a cut-through flit when it
+leaves within the cut-through goal of the specification (18 cycles at 16
+lanes, 20 at 8 lanes), counted from the first arrival of the flit. That
+holds while the store-and-forward path stays slower than the goal, and every
+cut-through run checks this on its own flits: a flit within the goal while
+its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
+run. A corrected flit within the goal fails as well, because a corrected
+flit is never sent good as a cut-through flit. x_CT_GOOD must lie between
+the flits counted this way and, in ct_flow at low load, that count plus the
+flits over the goal that met a skip set, or else the number of first
+transmissions. x_CT_NULL must equal the nullified flits seen on port x. A
+retrain can cut a flit on the wire, so in ct_retrain each retrain of the hop
+adds one to the upper bound. FLITS_TX counts a good cut-through flit, and a
+nullified one only when it goes out again from its queue, so it must equal
+the first transmissions seen on the port. The counters are read only when
+both neighbors are idle, so every flit they count has reached the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - ct_flow, ct_flow_width8
+     - Latency goal, counting
+     - Light traffic (25 flits per 1,000 slots per stack, 9 NOP slots after
+       each) first runs in store-and-forward mode, where no flit may meet
+       the goal and both counters stay 0. CT_CTRL reads 0 after reset and 3
+       after it is written. Then CT_CTRL = 3 with the same
+       traffic: every clean flit within 18 cycles (20 at 8 lanes) at each of
+       the 4 slot phases, with at least 20 flits per phase and port, and a
+       flit meeting a skip set within 28. Saturating traffic follows. Nothing
+       is nullified on these clean hops, the neighbors see no failed flit, gap
+       or NAK, x_NULLIFIED, CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT
+       stay 0. Both receive clocks run at +300 ppm, and ct_flow_width8 runs
+       both hops at 8 lanes.
+   * - ct_errors, ct_errors_width8
+     - CT-1, CT-3
+     - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways. Every
+       300 to 1,500 cycles one neighbor sends a burst of 1 to 4 flits with a
+       CRC error (one bit of the CRC field flipped before the RS parity) or 1
+       to 3 flits with 1 or 2 symbol errors per codeword behind the tag. Each
+       port must send at least one nullified copy of a flit that arrived with
+       a CRC error and one of a corrected flit. In ct_errors the neighbors
+       also nullify 3 % of their payload flits, and each port must send a
+       nullified copy carrying the tag of such a flit. x_NULLIFIED must
+       equal the nullified flits that reached port x intact or corrected,
+       since a burst can hit a nullified flit too. Every flit is
+       delivered once and in order after the upstream replay, the neighbors
+       see no failed flit, gap or NAK, and x_CT_NULL equals the nullified
+       flits seen. ct_errors_width8 runs both hops at 8 lanes, hop A at the
+       largest skew.
+   * - ct_null_ok_off
+     - NULL_OK = 0
+     - Neighbor B sends NULL_OK = 0, with CT_CTRL = 3 and bursts of CRC
+       errors or symbol errors from both neighbors. Port B must send no
+       nullified flit and no flit within the goal, B_CT_GOOD and B_CT_NULL
+       read 0 and neighbor B sends no NAK, while flits to A are cut
+       through. B then offers NULL_OK = 1 at a retrain it starts
+       itself, B_STATUS.NULL_OK reads 1, and flits to B must be cut through.
+   * - ct_toggle
+     - Mode changes
+     - CT_CTRL takes a new random value every 100 to 1,500 cycles under
+       traffic both ways, with a CRC error burst after about one write in
+       three, at least 10 writes and each direction turned on at least 3
+       times. Delivery and the port check as above, x_CT_NULL equal to the
+       nullified flits seen. Receive clocks at -300 and +300 ppm.
+   * - ct_nak
+     - NAK during a cut-through flit
+     - In 128 rounds neighbors A and B in turn drop one flit of the retimer
+       and NAK it, with CT_CTRL = 3 and 80 flits per 1,000 slots per stack
+       both ways. Once the flit is dropped, the other neighbor stops its own
+       traffic and sends one flit, queued 2 slots before the NAK is due to
+       leave plus 0 to 15 cycles swept over the rounds, so that its copy can
+       be on the wire when the NAK comes. Each dropped flit must be
+       replayed within the bound of 26 cycles from the NAK flit and no
+       replay timer may expire. At each port at least one NAK must meet a
+       cut-through flit on the wire, which shows as a nullified flit. The
+       receive clocks run at +300 and -300 ppm, so that the slot phase of
+       one neighbor drifts against the other's.
+   * - ct_retrain
+     - Retrain during cut-through
+     - Each hop is retrained twice by CTRL.x_RETRAIN and twice by its
+       neighbor, with CT_CTRL = 3 and traffic both ways. Both hops keep
+       their state, every flit is delivered once and in order, flits to both
+       ports are cut through, and x_CT_NULL lies between the nullified flits
+       seen and that number plus the retrains of the hop.
+   * - ct_credit
+     - CT-2
+     - Neighbor B grants 1 or 2 entries per stack and frees them 2 to 30
+       slots after the commit, with a round trip of 4 flit times on hop B,
+       while A sends 60 flits per 1,000 slots per stack and now and then a
+       CRC error. Flits to B often take the last
+       credit of their stack while cut through and must still be delivered
+       exactly once, with flits to B cut through.
+
+Cases from the protocol models
+------------------------------
+
+The protocol models found nine cases for nullified flits and cut-through,
+each by failing a copy of a model with one rule taken out (``doc/models.rst``,
+in the same order below). Cases 1 to 3 are receive rules, and the others need
+the transmit start of cut-through. Where a case hangs on a timing that the
+ports cannot set, the run sweeps an offset over its rounds and fails if the
+case is never reached. The ranges of ct_nak_copy and ct_lp_copy, and the
+timed flit of ct_nak, were set on a trial merge of the transmit start with
+CT_CTRL and its counters, where each run reached its case in 2 to 6 rounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Model case
+     - Run
+     - Checks
+   * - 1. NAK in a nullified flit
+     - tb_fwd null_nak, null_nak_b, ct_nak_in_null
+     - null_nak and null_nak_b send the neighbor's NAK to port A or B in a
+       nullified flit (table above). In ct_nak_in_null the retimer is the
+       sender. CT_CTRL = 3, and over 64 rounds each neighbor in turn sends
+       a flit with a CRC error to its own port, and the other neighbor a
+       flit with a CRC error 0 to 31 cycles later, whose copy that port must
+       nullify. Each bad flit must get exactly one NAK and be replayed
+       without the neighbor's replay timer. At each port at least one NAK
+       must arrive in a nullified flit.
+   * - 2. Nullified flit toward a neighbor without NULL_OK
+     - tb_fwd null_then_crc, ct_null_ok_off
+     - In null_then_crc a neighbor nullifies a payload flit and sends it
+       again at once with a CRC error, on an idle hop, 8 rounds over both
+       ports. The port must count 1 in x_NULLIFIED, 1 in CRC_FAIL and 1 in
+       NAK_SENT, and the neighbor gets one NAK and replays without its
+       timer. A port that took the nullified flit for a CRC error would
+       count 2 CRC_FAIL, and its NAK state would swallow the NAK for the
+       real error. ct_null_ok_off covers the transmit rule (table above).
+   * - 3. Nullified flit and the expected sequence number
+     - tb_lrx null_seq, tb_fwd null_seq
+     - tb_lrx null_seq sends payload flits 0 and 1, a nullified payload
+       flit with seq 2, a NOP with seq 2 and payload flit 2, then the same
+       at seq 3 with the nullified flit corrected first. Its reference
+       expects 4 commits, 2 nullified flits and no NAK, NOP behind E or
+       duplicate. tb_fwd null_seq does the same at the ports, 8 rounds
+       over both ports: payload flit n, a nullified copy with seq n + 1, one
+       NOP and payload flit n + 1. x_NULLIFIED must read 1 per round, and
+       CRC_FAIL, NAK_SENT, PROTO_ERR, DUPLICATES and ERRLOG_CODE 0, with no
+       NAK or replay timeout at the neighbor.
+   * - 4. Nullified flit cut through (CT-1)
+     - tb_fwd ct_null_upstream, ct_errors
+     - In ct_null_upstream, CT_CTRL = 3 and idle hops, neighbors A and B in
+       turn nullify one payload flit and send it again, 16 rounds. The far
+       neighbor must receive exactly one nullified copy carrying the flit's
+       tag, x_NULLIFIED of the near port and x_CT_NULL of the far port
+       read 1, x_CT_GOOD at most 1, and the flit sent again is delivered
+       once. ct_errors meets the case at random and needs at least one such
+       copy per port.
+   * - 5. NAK while a cut-through flit is on the wire
+     - tb_fwd ct_nak_copy
+     - AB_EN set, 60 rounds. Port B streams one copy at a time, so n + 1
+       must arrive after n has left port B. In even rounds A sends a flit
+       with n right behind it, so n leaves from its queue, and in odd rounds
+       n alone, so it is cut through. A sends n + 1 after 5, 6 or 7 NOP
+       slots, and B drops the first arrival of n and NAKs it with no ACK
+       delay. When the copy of n + 1 went out nullified, n + 1 must follow
+       good with the seq of n plus 1. A good n + 1 that starts 16 cycles or
+       more after the NAK flit began to arrive and before the replay of n
+       fails the run. At least one round must nullify n + 1 with n sent from
+       its queue (over the cut-through goal). TIMEOUTS of port B stays 0 and
+       B_CT_NULL equals the nullified flits seen. The receive clocks run at
+       +300 and -300 ppm, so that the phase of the NAK against the copy
+       drifts over the rounds.
+   * - 6. Duplicate cut through at the low-power check
+     - tb_fwd ct_lp_copy
+     - The retimer may start a duplicate but never does, so the run uses
+       the other flit that leaves nothing held behind its copy, a nullified
+       one. AB_EN set, 21 rounds. B asks for low power and then A, both
+       confirm, and A then sends one nullified payload flit 40 down to 0
+       cycles, in steps of 2, before the last LP_CONFIRM has crossed the
+       sideband. Both neighbors must receive the same answer, a round that
+       ends in LP_CANCEL must have a nullified copy of the flit on port B,
+       and no port may go to electrical idle in the middle of a payload
+       flit. At least one round must end in LP_CANCEL with the copy, which
+       the retimer sends only if it counts the copy as a flit held. The flit
+       sent again afterwards is delivered once.
+   * - 7. New flit chosen during a cut-through flit
+     - tb_fwd ct_hold
+     - AB_EN set, stack 1 of neighbor B stalled with one entry, 64 rounds. A
+       stack 1 flit (f2) waits at port B for credit, B's grant is released
+       0 to 31 cycles before A sends a stack 0 flit (f1). Whenever f1 leaves
+       first, f2 must follow with the seq of f1 plus 1, and nothing may be
+       nullified. At least 3 rounds must have f1 cut through and f2 within
+       12 cycles of its first beat.
+   * - 8. NAK during a cut-through flit at the unit
+     - tb_fwd ct_nak_copy
+     - The rounds of case 5 in which n itself was cut through good (the odd
+       rounds). At least one must nullify n + 1. tb_txs has no run for this, because
+       the unit ports of the cut-through beat source are not defined yet.
+   * - 9. Cut-through start with the ring full
+     - tb_fwd ct_ring_full (RPLY_DEPTH 32)
+     - AB_EN set, 3 rounds. Neighbor B holds its ACK, and port B sends 32
+       flits and stops. A then sends one clean flit, which must not leave
+       port B for 1,000 cycles, and once B's ACK moves again it must go out
+       over the cut-through goal. B_CT_GOOD and B_CT_NULL read 0 from the
+       full ring to the end of the round, and neighbor B commits no flit
+       past the ring.
+
 Proved properties
 -----------------
 
@@ -639,6 +1075,17 @@ induction invariants and have no checker twin.
      - mrt_lrx_chk a_nak_once, which also lets a too-early closing beat
        start a new NAK state in the cycle a decision clears the old one (the
        proof drives no such beat)
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - A nullified flit, clean or corrected, is decided but never kept,
+       raises no NAK, leaves the NAK state and E alone, and is neither an
+       error nor a duplicate.
+     - mrt_lrx_chk a_null_not_kept, a_null_no_nak, a_null_expected_holds,
+       a_null_no_error
+   * - mrt_lrx seq8, seq3, ack8, ack3
+     - The ACK and NAK fields of a nullified payload flit or NOP go to the
+       replay ring as from a NOP, and a nullified flit of a reserved type
+       gives no ACK, NAK or credit.
+     - mrt_lrx_chk a_null_fields
    * - mrt_lrx ack8, ack3
      - A kept flit that finds no copy waiting is named by the ACK at most 6
        cycles after its decision.
@@ -696,10 +1143,13 @@ rules of mrt_fdec (result 8 cycles after a fixable verdict, at most four
 distinct positions, zero count for an uncorrectable flit). The CRC of the
 flit and the correction check mrt_lrx_fix are cut, so their CRC results are
 free, and the harness gives mrt_lrx_fix its port timing (the patched header
-and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Its sfb stub writes kept
-flits in order, in tasks ack8 and ack3 no later than the sfb copy engine
-does: 5 cycles after the decision or 4 cycles after the previous write,
-whichever is later. The 17-cycle bound is the 11-cycle decision of a
+and an RS pass for a non-zero count, one cycle after fdec_fix_valid). Because
+the CRC results are free, any flit may come out nullified, clean or
+corrected. The harness keeps the results it saw for each flit and works out
+on its own which decision is a nullified one, so the unit's queue must carry
+them correctly. Its sfb stub writes kept flits in order, in tasks ack8 and
+ack3 no later than the sfb copy engine does: 5 cycles after the decision or 4
+cycles after the previous write, whichever is later. The 17-cycle bound is the 11-cycle decision of a
 corrected flit plus that copy time and one cycle to the ACK, and it holds for
 every flit behind a correction because closing beats are at least four
 cycles apart. The copy time itself is not proved. It is checked end to end by
@@ -713,9 +1163,11 @@ has corrections live and reaches a commit at E = 2 with two writes pending, a
 corrected flit committed with three flits waiting behind it, and a clean flit
 committed from behind a correction with two writes pending. Two writes
 pending need commits in consecutive cycles, and only the flits released by a
-correction give that, so these covers are in cover_fix. cover_ack reaches a
-kept flit still unacknowledged 16 cycles after its closing beat, the last
-cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
+correction give that, so these covers are in cover_fix. cover_seq also
+reaches a nullified flit with its NAK bit set that arrives in NAK state with
+the sequence number E, and cover_fix a nullified flit of a known type after
+correction. cover_ack reaches a kept flit still unacknowledged 16 cycles
+after its closing beat, the last cycle within the 17-cycle bound, at step 22. It skips the checks of steps 0
 to 17 (sby option ``skip``), because the first closing beat comes at step 5
 and no flit can be that old earlier. It is the longest task of ``make
 formal``, at about 380 s of process time.

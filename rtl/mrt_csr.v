@@ -47,15 +47,19 @@ module mrt_csr #(
     cfg_a_retrain,
     cfg_b_retrain,
     cfg_wake,
+    cfg_ct_ab_en,
+    cfg_ct_ba_en,
     sts_a_state,
     sts_a_width8,
     sts_a_kept,
+    sts_a_null_ok,
     sts_a_eb_fill,
     sts_a_rx_lanes,
     sts_a_tx_lanes,
     sts_b_state,
     sts_b_width8,
     sts_b_kept,
+    sts_b_null_ok,
     sts_b_eb_fill,
     sts_b_rx_lanes,
     sts_b_tx_lanes,
@@ -66,12 +70,18 @@ module mrt_csr #(
     evt_a_lane_add,
     evt_a_lane_errors,
     evt_a_dropped_both,
+    evt_a_nullified,
+    evt_a_ct_good,
+    evt_a_ct_null,
     evt_b,
     evt_b_corrected,
     evt_b_lane,
     evt_b_lane_add,
     evt_b_lane_errors,
     evt_b_dropped_both,
+    evt_b_nullified,
+    evt_b_ct_good,
+    evt_b_ct_null,
     irq_evt,
     err_a_valid,
     err_a_code,
@@ -165,17 +175,21 @@ module mrt_csr #(
   output reg cfg_a_retrain;
   output reg cfg_b_retrain;
   output reg cfg_wake;
+  output wire cfg_ct_ab_en;
+  output wire cfg_ct_ba_en;
 
   // status
   input wire [MRT_STATUS_STATE_W-1:0] sts_a_state;
   input wire sts_a_width8;
   input wire sts_a_kept;
+  input wire sts_a_null_ok;
   input wire [MRT_STATUS_EB_FILL_W-1:0] sts_a_eb_fill;
   input wire [MRT_LANE_MASK_W-1:0] sts_a_rx_lanes;
   input wire [MRT_LANE_MASK_W-1:0] sts_a_tx_lanes;
   input wire [MRT_STATUS_STATE_W-1:0] sts_b_state;
   input wire sts_b_width8;
   input wire sts_b_kept;
+  input wire sts_b_null_ok;
   input wire [MRT_STATUS_EB_FILL_W-1:0] sts_b_eb_fill;
   input wire [MRT_LANE_MASK_W-1:0] sts_b_rx_lanes;
   input wire [MRT_LANE_MASK_W-1:0] sts_b_tx_lanes;
@@ -191,11 +205,17 @@ module mrt_csr #(
   input wire evt_a_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_a_lane_errors;
   input wire evt_a_dropped_both;
+  input wire evt_a_nullified;
+  input wire evt_a_ct_good;
+  input wire evt_a_ct_null;
   input wire [MRT_CORRECTED_W-1:0] evt_b_corrected;
   input wire [MRT_LANE_COUNTERS-1:0] evt_b_lane;
   input wire evt_b_lane_add;
   input wire [CSR_LANE_ERR_BUS_W-1:0] evt_b_lane_errors;
   input wire evt_b_dropped_both;
+  input wire evt_b_nullified;
+  input wire evt_b_ct_good;
+  input wire evt_b_ct_null;
 
   // interrupt events and error log
   input wire [MRT_IRQ_W-1:0] irq_evt;
@@ -262,6 +282,7 @@ module mrt_csr #(
   wire csr_we_quantum;
   wire csr_we_pool;
   wire csr_we_lp_cfg;
+  wire csr_we_ct_ctrl;
   wire csr_we_irq_status;
   wire csr_we_irq_enable;
   wire csr_we_irq_dest;
@@ -274,6 +295,7 @@ module mrt_csr #(
   assign csr_we_quantum    = csr_acc_wr & (csr_acc_addr == MRT_REG_DRR_QUANTUM);
   assign csr_we_pool       = csr_acc_wr & (csr_acc_addr == MRT_REG_POOL_CAP);
   assign csr_we_lp_cfg     = csr_acc_wr & (csr_acc_addr == MRT_REG_LP_CFG);
+  assign csr_we_ct_ctrl    = csr_acc_wr & (csr_acc_addr == MRT_REG_CT_CTRL);
   assign csr_we_irq_status = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_STATUS);
   assign csr_we_irq_enable = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_ENABLE);
   assign csr_we_irq_dest   = csr_acc_wr & (csr_acc_addr == MRT_REG_IRQ_DEST);
@@ -289,6 +311,8 @@ module mrt_csr #(
   reg [           MRT_REG_W-1:0] csr_quantum_q;
   reg [           MRT_REG_W-1:0] csr_pool_q;
   reg [    MRT_LP_TIMEOUT_W-1:0] csr_lp_cfg_q;
+  reg                            csr_ct_ab_en_q;
+  reg                            csr_ct_ba_en_q;
   reg [           MRT_IRQ_W-1:0] csr_irq_status_q;
   reg [           MRT_IRQ_W-1:0] csr_irq_enable_q;
   reg [      MRT_IRQ_DEST_W-1:0] csr_irq_dest_q;
@@ -302,6 +326,7 @@ module mrt_csr #(
   reg [           MRT_REG_W-1:0] csr_skip_view;
   reg [           MRT_REG_W-1:0] csr_timeout_view;
   reg [           MRT_REG_W-1:0] csr_lp_cfg_view;
+  reg [           MRT_REG_W-1:0] csr_ct_ctrl_view;
   reg [           MRT_REG_W-1:0] csr_irq_status_view;
   reg [           MRT_REG_W-1:0] csr_irq_enable_view;
   reg [           MRT_REG_W-1:0] csr_irq_dest_view;
@@ -324,6 +349,10 @@ module mrt_csr #(
     csr_lp_cfg_view                                                 = {MRT_REG_W{1'b0}};
     csr_lp_cfg_view[MRT_LP_TIMEOUT_W-1:0]                           = csr_lp_cfg_q;
 
+    csr_ct_ctrl_view                                                = {MRT_REG_W{1'b0}};
+    csr_ct_ctrl_view[MRT_CT_CTRL_AB_EN_BIT]                         = csr_ct_ab_en_q;
+    csr_ct_ctrl_view[MRT_CT_CTRL_BA_EN_BIT]                         = csr_ct_ba_en_q;
+
     csr_irq_status_view                                             = {MRT_REG_W{1'b0}};
     csr_irq_status_view[MRT_IRQ_W-1:0]                              = csr_irq_status_q;
 
@@ -342,12 +371,14 @@ module mrt_csr #(
     csr_a_status_view[MRT_STATUS_STATE_LSB+:MRT_STATUS_STATE_W]     = sts_a_state;
     csr_a_status_view[MRT_STATUS_WIDTH8_BIT]                        = sts_a_width8;
     csr_a_status_view[MRT_STATUS_KEPT_BIT]                          = sts_a_kept;
+    csr_a_status_view[MRT_STATUS_NULL_OK_BIT]                       = sts_a_null_ok;
     csr_a_status_view[MRT_STATUS_EB_FILL_LSB+:MRT_STATUS_EB_FILL_W] = sts_a_eb_fill;
 
     csr_b_status_view                                               = {MRT_REG_W{1'b0}};
     csr_b_status_view[MRT_STATUS_STATE_LSB+:MRT_STATUS_STATE_W]     = sts_b_state;
     csr_b_status_view[MRT_STATUS_WIDTH8_BIT]                        = sts_b_width8;
     csr_b_status_view[MRT_STATUS_KEPT_BIT]                          = sts_b_kept;
+    csr_b_status_view[MRT_STATUS_NULL_OK_BIT]                       = sts_b_null_ok;
     csr_b_status_view[MRT_STATUS_EB_FILL_LSB+:MRT_STATUS_EB_FILL_W] = sts_b_eb_fill;
   end
 
@@ -360,12 +391,14 @@ module mrt_csr #(
   wire [MRT_REG_W-1:0] csr_quantum_new;
   wire [MRT_REG_W-1:0] csr_pool_new;
   wire [MRT_LP_TIMEOUT_W-1:0] csr_lp_cfg_new;
+  wire [MRT_REG_W-1:0] csr_ct_ctrl_new;
   wire [MRT_IRQ_W-1:0] csr_irq_enable_new;
   wire [MRT_IRQ_DEST_W-1:0] csr_irq_dest_new;
 
   assign csr_write_ones = csr_acc_wdata & csr_acc_wmask;
   assign csr_ctrl_new = (csr_ctrl_view & ~csr_acc_wmask) | csr_write_ones;
   assign csr_skip_new = (csr_skip_view & ~csr_acc_wmask) | csr_write_ones;
+  assign csr_ct_ctrl_new = (csr_ct_ctrl_view & ~csr_acc_wmask) | csr_write_ones;
   assign csr_timeout_new = (csr_timeout_q & ~csr_acc_wmask[MRT_REPLAY_TIMEOUT_W-1:0]) |
                            csr_write_ones[MRT_REPLAY_TIMEOUT_W-1:0];
   assign csr_retrain_new = (csr_retrain_q & ~csr_acc_wmask) | csr_write_ones;
@@ -391,15 +424,17 @@ module mrt_csr #(
   // configuration registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_a_en_q    <= MRT_RST_CTRL[MRT_CTRL_A_EN_BIT];
-      csr_b_en_q    <= MRT_RST_CTRL[MRT_CTRL_B_EN_BIT];
-      csr_lp_en_q   <= MRT_RST_CTRL[MRT_CTRL_LP_EN_BIT];
-      csr_skip_q    <= MRT_RST_SKIP_INTERVAL[MRT_SKIP_INTERVAL_W-1:0];
-      csr_timeout_q <= MRT_RST_REPLAY_TIMEOUT[MRT_REPLAY_TIMEOUT_W-1:0];
-      csr_retrain_q <= MRT_RST_RETRAIN_CFG;
-      csr_quantum_q <= MRT_RST_DRR_QUANTUM;
-      csr_pool_q    <= {CSR_STACKS_MAX{CSR_POOL_CAP_RST}};
-      csr_lp_cfg_q  <= MRT_RST_LP_CFG[MRT_LP_TIMEOUT_W-1:0];
+      csr_a_en_q     <= MRT_RST_CTRL[MRT_CTRL_A_EN_BIT];
+      csr_b_en_q     <= MRT_RST_CTRL[MRT_CTRL_B_EN_BIT];
+      csr_lp_en_q    <= MRT_RST_CTRL[MRT_CTRL_LP_EN_BIT];
+      csr_skip_q     <= MRT_RST_SKIP_INTERVAL[MRT_SKIP_INTERVAL_W-1:0];
+      csr_timeout_q  <= MRT_RST_REPLAY_TIMEOUT[MRT_REPLAY_TIMEOUT_W-1:0];
+      csr_retrain_q  <= MRT_RST_RETRAIN_CFG;
+      csr_quantum_q  <= MRT_RST_DRR_QUANTUM;
+      csr_pool_q     <= {CSR_STACKS_MAX{CSR_POOL_CAP_RST}};
+      csr_lp_cfg_q   <= MRT_RST_LP_CFG[MRT_LP_TIMEOUT_W-1:0];
+      csr_ct_ab_en_q <= MRT_RST_CT_CTRL[MRT_CT_CTRL_AB_EN_BIT];
+      csr_ct_ba_en_q <= MRT_RST_CT_CTRL[MRT_CT_CTRL_BA_EN_BIT];
     end else begin
       if (csr_we_ctrl) begin
         csr_a_en_q  <= csr_ctrl_new[MRT_CTRL_A_EN_BIT];
@@ -423,6 +458,10 @@ module mrt_csr #(
       end
       if (csr_we_lp_cfg) begin
         csr_lp_cfg_q <= csr_lp_cfg_new;
+      end
+      if (csr_we_ct_ctrl) begin
+        csr_ct_ab_en_q <= csr_ct_ctrl_new[MRT_CT_CTRL_AB_EN_BIT];
+        csr_ct_ba_en_q <= csr_ct_ctrl_new[MRT_CT_CTRL_BA_EN_BIT];
       end
     end
   end
@@ -618,6 +657,96 @@ module mrt_csr #(
     end
   endgenerate
 
+  // nullified flit counters
+  wire                 csr_null_clear_a;
+  wire                 csr_null_clear_b;
+  wire [MRT_CNT_W-1:0] csr_null_a_value;
+  wire [MRT_CNT_W-1:0] csr_null_b_value;
+
+  assign csr_null_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_NULLIFIED);
+  assign csr_null_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_NULLIFIED);
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_null_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_null_clear_a),
+      .cnt_inc    (evt_a_nullified),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_null_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_null_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_null_clear_b),
+      .cnt_inc    (evt_b_nullified),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_null_b_value)
+  );
+
+  // cut-through counters
+  wire                 csr_ct_good_clear_a;
+  wire                 csr_ct_null_clear_a;
+  wire                 csr_ct_good_clear_b;
+  wire                 csr_ct_null_clear_b;
+  wire [MRT_CNT_W-1:0] csr_ct_good_a_value;
+  wire [MRT_CNT_W-1:0] csr_ct_null_a_value;
+  wire [MRT_CNT_W-1:0] csr_ct_good_b_value;
+  wire [MRT_CNT_W-1:0] csr_ct_null_b_value;
+
+  assign csr_ct_good_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_CT_GOOD);
+  assign csr_ct_null_clear_a = csr_acc_rd & (csr_acc_addr == MRT_REG_A_CT_NULL);
+  assign csr_ct_good_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_CT_GOOD);
+  assign csr_ct_null_clear_b = csr_acc_rd & (csr_acc_addr == MRT_REG_B_CT_NULL);
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_good_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_good_clear_a),
+      .cnt_inc    (evt_a_ct_good),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_good_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_null_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_null_clear_a),
+      .cnt_inc    (evt_a_ct_null),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_null_a_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_good_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_good_clear_b),
+      .cnt_inc    (evt_b_ct_good),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_good_b_value)
+  );
+
+  mrt_csr_cnt #(
+      .INC_W(1)
+  ) u_ct_null_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cnt_clear  (csr_ct_null_clear_b),
+      .cnt_inc    (evt_b_ct_null),
+      .cnt_inc_one(1'b0),
+      .cnt_value  (csr_ct_null_b_value)
+  );
+
   // read data and decode
   reg [MRT_REG_W-1:0] csr_rdata;
   reg                 csr_hit;
@@ -650,6 +779,7 @@ module mrt_csr #(
         MRT_REG_DRR_QUANTUM:    csr_rdata = csr_quantum_q;
         MRT_REG_POOL_CAP:       csr_rdata = csr_pool_q;
         MRT_REG_LP_CFG:         csr_rdata = csr_lp_cfg_view;
+        MRT_REG_CT_CTRL:        csr_rdata = csr_ct_ctrl_view;
         MRT_REG_A_STATUS: begin
           csr_rdata     = csr_a_status_view;
           csr_read_only = 1'b1;
@@ -684,6 +814,30 @@ module mrt_csr #(
         MRT_REG_ERRLOG_CODE:    csr_rdata = csr_log_view;
         MRT_REG_ERRLOG_DETAIL: begin
           csr_rdata     = csr_log_detail_q;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_NULLIFIED: begin
+          csr_rdata     = csr_null_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_NULLIFIED: begin
+          csr_rdata     = csr_null_b_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_CT_GOOD: begin
+          csr_rdata     = csr_ct_good_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_A_CT_NULL: begin
+          csr_rdata     = csr_ct_null_a_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_CT_GOOD: begin
+          csr_rdata     = csr_ct_good_b_value;
+          csr_read_only = 1'b1;
+        end
+        MRT_REG_B_CT_NULL: begin
+          csr_rdata     = csr_ct_null_b_value;
           csr_read_only = 1'b1;
         end
         default:                csr_hit = 1'b0;
@@ -768,6 +922,8 @@ module mrt_csr #(
   assign cfg_retrain_limit = csr_retrain_q[MRT_RETRAIN_LIMIT_LSB+:MRT_RETRAIN_LIMIT_W];
   assign cfg_idle_limit = csr_retrain_q[MRT_IDLE_LIMIT_LSB+:MRT_IDLE_LIMIT_W];
   assign cfg_lp_timeout = csr_lp_cfg_q;
+  assign cfg_ct_ab_en = csr_ct_ab_en_q;
+  assign cfg_ct_ba_en = csr_ct_ba_en_q;
 
   genvar stack_index;
   generate

@@ -49,6 +49,13 @@ module mrt_port #(
     txbuf_rd_valid,
     txbuf_rd_idx,
     txbuf_rd_data,
+    txbuf_ct_valid,
+    txbuf_ct_first,
+    txbuf_ct_decided,
+    txbuf_ct_clean,
+    txbuf_ct_entry,
+    txs_ct_want,
+    txs_ct_good,
     txbuf_dropped,
     rply_free_valid,
     rply_free_entry,
@@ -80,9 +87,11 @@ module mrt_port #(
     cfg_replay_timeout,
     cfg_skip_interval,
     cfg_drr_quantum,
+    cfg_ct_en,
     sts_state,
     sts_width8,
     sts_kept,
+    sts_null_ok,
     sts_eb_fill,
     sts_rx_lanes,
     sts_tx_lanes,
@@ -92,6 +101,9 @@ module mrt_port #(
     evt_lane_add,
     evt_lane_errors,
     evt_dropped_both,
+    evt_nullified,
+    evt_ct_good,
+    evt_ct_null,
     evt_irq,
     err_valid,
     err_code,
@@ -147,6 +159,13 @@ module mrt_port #(
   input wire txbuf_rd_valid;
   input wire [MRT_BEAT_IDX_W-1:0] txbuf_rd_idx;
   input wire [MRT_BEAT_W-1:0] txbuf_rd_data;
+  input wire txbuf_ct_valid;
+  input wire txbuf_ct_first;
+  input wire txbuf_ct_decided;
+  input wire txbuf_ct_clean;
+  input wire [ENTRY_W-1:0] txbuf_ct_entry;
+  output wire txs_ct_want;
+  output wire txs_ct_good;
   input wire txbuf_dropped;
   output wire rply_free_valid;
   output wire [ENTRY_W-1:0] rply_free_entry;
@@ -181,9 +200,11 @@ module mrt_port #(
   input wire [MRT_REPLAY_TIMEOUT_W-1:0] cfg_replay_timeout;
   input wire [MRT_SKIP_INTERVAL_W-1:0] cfg_skip_interval;
   input wire [NUM_STACKS*MRT_STACK_FIELD_W-1:0] cfg_drr_quantum;
+  input wire cfg_ct_en;
   output wire [MRT_LSTATE_W-1:0] sts_state;
   output wire sts_width8;
   output wire sts_kept;
+  output wire sts_null_ok;
   output wire [MRT_STATUS_EB_FILL_W-1:0] sts_eb_fill;
   output wire [MRT_PHYS_LANES-1:0] sts_rx_lanes;
   output wire [MRT_PHYS_LANES-1:0] sts_tx_lanes;
@@ -193,6 +214,9 @@ module mrt_port #(
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire evt_dropped_both;
+  output wire evt_nullified;
+  output wire evt_ct_good;
+  output wire evt_ct_null;
   output wire [MRT_PORT_IRQ_W-1:0] evt_irq;
   output wire err_valid;
   output wire [MRT_ERRLOG_CODE_W-1:0] err_code;
@@ -420,6 +444,7 @@ module mrt_port #(
       .lrx_err_nop_seq      (lrx_err_nop_seq),
       .lrx_err_framing      (lrx_err_framing),
       .lrx_duplicate        (lrx_duplicate),
+      .lrx_nullified        (evt_nullified),
       .lrx_err_hdr          (lrx_err_hdr),
       .lrx_corrected_count  (evt_corrected),
       .lrx_fix_lane_valid   (lrx_fix_lane_valid),
@@ -495,6 +520,8 @@ module mrt_port #(
   wire                      txs_ev_nop;
   wire                      txs_ev_replay;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                      txs_ev_ct_good;
+  wire                      txs_ev_ct_null;
 
   mrt_txs #(
       .NUM_STACKS(NUM_STACKS),
@@ -517,6 +544,8 @@ module mrt_port #(
       .lrx_rxack_nak    (lrx_rxack_nak),
       .lrx_timeout      (lrx_timeout),
       .txs_cr_count     (rxbuf_cr_count),
+      .cfg_ct_en        (cfg_ct_en),
+      .trn_nbr_null_ok  (sts_null_ok),
       .lrx_hold_valid   (txbuf_hold_valid),
       .lrx_hold_stack   (txbuf_hold_stack),
       .sfb_q_valid      (txbuf_q_valid),
@@ -529,6 +558,13 @@ module mrt_port #(
       .sfb_rd_valid     (txbuf_rd_valid),
       .sfb_rd_idx       (txbuf_rd_idx),
       .sfb_rd_data      (txbuf_rd_data),
+      .txs_ct_want      (txs_ct_want),
+      .txs_ct_good      (txs_ct_good),
+      .sfb_ct_valid     (txbuf_ct_valid),
+      .sfb_ct_first     (txbuf_ct_first),
+      .sfb_ct_decided   (txbuf_ct_decided),
+      .sfb_ct_clean     (txbuf_ct_clean),
+      .sfb_ct_entry     (txbuf_ct_entry),
       .txs_push_valid   (txs_push_valid),
       .txs_push_entry   (txs_push_entry),
       .txs_push_stack   (txs_push_stack),
@@ -547,7 +583,9 @@ module mrt_port #(
       .txs_beat_data    (txs_beat_data),
       .txs_ev_flit      (txs_ev_flit),
       .txs_ev_nop       (txs_ev_nop),
-      .txs_ev_replay    (txs_ev_replay)
+      .txs_ev_replay    (txs_ev_replay),
+      .txs_ev_ct_good   (txs_ev_ct_good),
+      .txs_ev_ct_null   (txs_ev_ct_null)
   );
 
   // transmit back end
@@ -629,6 +667,7 @@ module mrt_port #(
       .trn_active           (trn_active),
       .trn_width8           (trn_width8),
       .trn_kept             (sts_kept),
+      .trn_nbr_null_ok      (sts_null_ok),
       .trn_rx_lanes         (sts_rx_lanes),
       .trn_hop_clear        (trn_hop_clear),
       .trn_retrain_start    (trn_retrain_start),
@@ -737,6 +776,9 @@ module mrt_port #(
 
   assign evt_lane_add = rxln_test_done;
   assign evt_lane_errors = rxln_lane_errors;
+
+  assign evt_ct_good = txs_ev_ct_good;
+  assign evt_ct_null = txs_ev_ct_null;
 
   // corrected symbol to its physical receive lane
   // At 8 lanes beat lanes L and L + 8 share logical lane L.

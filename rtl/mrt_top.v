@@ -127,6 +127,8 @@ module mrt_top #(
   wire                            cfg_a_retrain;
   wire                            cfg_b_retrain;
   wire                            cfg_wake;
+  wire                            cfg_ct_ab_en;
+  wire                            cfg_ct_ba_en;
 
   // low-power coordination
   wire                            lpc_sleep;
@@ -160,6 +162,13 @@ module mrt_top #(
   wire                            a_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] a_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] a_txbuf_rd_data;
+  wire                            a_txbuf_ct_valid;
+  wire                            a_txbuf_ct_first;
+  wire                            a_txbuf_ct_decided;
+  wire                            a_txbuf_ct_clean;
+  wire [             ENTRY_W-1:0] a_txbuf_ct_entry;
+  wire                            a_txs_ct_want;
+  wire                            a_txs_ct_good;
   wire                            a_txbuf_dropped;
   wire                            a_rply_free_valid;
   wire [             ENTRY_W-1:0] a_rply_free_entry;
@@ -181,6 +190,10 @@ module mrt_top #(
   wire [        MRT_LSTATE_W-1:0] a_sts_state;
   wire                            a_sts_width8;
   wire                            a_sts_kept;
+  wire                            a_sts_null_ok;
+  wire                            a_evt_nullified;
+  wire                            a_evt_ct_good;
+  wire                            a_evt_ct_null;
   wire [MRT_STATUS_EB_FILL_W-1:0] a_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] a_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] a_sts_tx_lanes;
@@ -222,6 +235,13 @@ module mrt_top #(
   wire                            b_txbuf_rd_valid;
   wire [      MRT_BEAT_IDX_W-1:0] b_txbuf_rd_idx;
   wire [          MRT_BEAT_W-1:0] b_txbuf_rd_data;
+  wire                            b_txbuf_ct_valid;
+  wire                            b_txbuf_ct_first;
+  wire                            b_txbuf_ct_decided;
+  wire                            b_txbuf_ct_clean;
+  wire [             ENTRY_W-1:0] b_txbuf_ct_entry;
+  wire                            b_txs_ct_want;
+  wire                            b_txs_ct_good;
   wire                            b_txbuf_dropped;
   wire                            b_rply_free_valid;
   wire [             ENTRY_W-1:0] b_rply_free_entry;
@@ -243,6 +263,10 @@ module mrt_top #(
   wire [        MRT_LSTATE_W-1:0] b_sts_state;
   wire                            b_sts_width8;
   wire                            b_sts_kept;
+  wire                            b_sts_null_ok;
+  wire                            b_evt_nullified;
+  wire                            b_evt_ct_good;
+  wire                            b_evt_ct_null;
   wire [MRT_STATUS_EB_FILL_W-1:0] b_sts_eb_fill;
   wire [      MRT_PHYS_LANES-1:0] b_sts_rx_lanes;
   wire [      MRT_PHYS_LANES-1:0] b_sts_tx_lanes;
@@ -304,6 +328,13 @@ module mrt_top #(
       .txbuf_rd_valid       (a_txbuf_rd_valid),
       .txbuf_rd_idx         (a_txbuf_rd_idx),
       .txbuf_rd_data        (a_txbuf_rd_data),
+      .txbuf_ct_valid       (a_txbuf_ct_valid),
+      .txbuf_ct_first       (a_txbuf_ct_first),
+      .txbuf_ct_decided     (a_txbuf_ct_decided),
+      .txbuf_ct_clean       (a_txbuf_ct_clean),
+      .txbuf_ct_entry       (a_txbuf_ct_entry),
+      .txs_ct_want          (a_txs_ct_want),
+      .txs_ct_good          (a_txs_ct_good),
       .txbuf_dropped        (a_txbuf_dropped),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -327,6 +358,7 @@ module mrt_top #(
       .sts_state            (a_sts_state),
       .sts_width8           (a_sts_width8),
       .sts_kept             (a_sts_kept),
+      .sts_null_ok          (a_sts_null_ok),
       .sts_eb_fill          (a_sts_eb_fill),
       .sts_rx_lanes         (a_sts_rx_lanes),
       .sts_tx_lanes         (a_sts_tx_lanes),
@@ -336,6 +368,9 @@ module mrt_top #(
       .evt_lane_add         (a_evt_lane_add),
       .evt_lane_errors      (a_evt_lane_errors),
       .evt_dropped_both     (a_evt_dropped_both),
+      .evt_nullified        (a_evt_nullified),
+      .evt_ct_good          (a_evt_ct_good),
+      .evt_ct_null          (a_evt_ct_null),
       .evt_irq              (a_evt_irq),
       .err_valid            (a_err_valid),
       .err_code             (a_err_code),
@@ -350,7 +385,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ba_en)
   );
 
   mrt_port #(
@@ -399,6 +435,13 @@ module mrt_top #(
       .txbuf_rd_valid       (b_txbuf_rd_valid),
       .txbuf_rd_idx         (b_txbuf_rd_idx),
       .txbuf_rd_data        (b_txbuf_rd_data),
+      .txbuf_ct_valid       (b_txbuf_ct_valid),
+      .txbuf_ct_first       (b_txbuf_ct_first),
+      .txbuf_ct_decided     (b_txbuf_ct_decided),
+      .txbuf_ct_clean       (b_txbuf_ct_clean),
+      .txbuf_ct_entry       (b_txbuf_ct_entry),
+      .txs_ct_want          (b_txs_ct_want),
+      .txs_ct_good          (b_txs_ct_good),
       .txbuf_dropped        (b_txbuf_dropped),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -422,6 +465,7 @@ module mrt_top #(
       .sts_state            (b_sts_state),
       .sts_width8           (b_sts_width8),
       .sts_kept             (b_sts_kept),
+      .sts_null_ok          (b_sts_null_ok),
       .sts_eb_fill          (b_sts_eb_fill),
       .sts_rx_lanes         (b_sts_rx_lanes),
       .sts_tx_lanes         (b_sts_tx_lanes),
@@ -431,6 +475,9 @@ module mrt_top #(
       .evt_lane_add         (b_evt_lane_add),
       .evt_lane_errors      (b_evt_lane_errors),
       .evt_dropped_both     (b_evt_dropped_both),
+      .evt_nullified        (b_evt_nullified),
+      .evt_ct_good          (b_evt_ct_good),
+      .evt_ct_null          (b_evt_ct_null),
       .evt_irq              (b_evt_irq),
       .err_valid            (b_err_valid),
       .err_code             (b_err_code),
@@ -445,7 +492,8 @@ module mrt_top #(
       .cfg_idle_limit       (cfg_idle_limit),
       .cfg_replay_timeout   (cfg_replay_timeout),
       .cfg_skip_interval    (cfg_skip_interval),
-      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0])
+      .cfg_drr_quantum      (cfg_drr_quantum[QUANTUM_W-1:0]),
+      .cfg_ct_en            (cfg_ct_ab_en)
   );
 
   // store-and-forward buffers, A to B and B to A
@@ -480,6 +528,13 @@ module mrt_top #(
       .sfb_rd_valid         (b_txbuf_rd_valid),
       .sfb_rd_idx           (b_txbuf_rd_idx),
       .sfb_rd_data          (b_txbuf_rd_data),
+      .txs_ct_want          (b_txs_ct_want),
+      .txs_ct_good          (b_txs_ct_good),
+      .sfb_ct_valid         (b_txbuf_ct_valid),
+      .sfb_ct_first         (b_txbuf_ct_first),
+      .sfb_ct_decided       (b_txbuf_ct_decided),
+      .sfb_ct_clean         (b_txbuf_ct_clean),
+      .sfb_ct_entry         (b_txbuf_ct_entry),
       .sfb_cr_count         (a_rxbuf_cr_count),
       .rply_free_valid      (b_rply_free_valid),
       .rply_free_entry      (b_rply_free_entry),
@@ -518,6 +573,13 @@ module mrt_top #(
       .sfb_rd_valid         (a_txbuf_rd_valid),
       .sfb_rd_idx           (a_txbuf_rd_idx),
       .sfb_rd_data          (a_txbuf_rd_data),
+      .txs_ct_want          (a_txs_ct_want),
+      .txs_ct_good          (a_txs_ct_good),
+      .sfb_ct_valid         (a_txbuf_ct_valid),
+      .sfb_ct_first         (a_txbuf_ct_first),
+      .sfb_ct_decided       (a_txbuf_ct_decided),
+      .sfb_ct_clean         (a_txbuf_ct_clean),
+      .sfb_ct_entry         (a_txbuf_ct_entry),
       .sfb_cr_count         (b_rxbuf_cr_count),
       .rply_free_valid      (a_rply_free_valid),
       .rply_free_entry      (a_rply_free_entry),
@@ -623,15 +685,19 @@ module mrt_top #(
       .cfg_a_retrain     (cfg_a_retrain),
       .cfg_b_retrain     (cfg_b_retrain),
       .cfg_wake          (cfg_wake),
+      .cfg_ct_ab_en      (cfg_ct_ab_en),
+      .cfg_ct_ba_en      (cfg_ct_ba_en),
       .sts_a_state       (a_sts_state),
       .sts_a_width8      (a_sts_width8),
       .sts_a_kept        (a_sts_kept),
+      .sts_a_null_ok     (a_sts_null_ok),
       .sts_a_eb_fill     (a_sts_eb_fill),
       .sts_a_rx_lanes    (a_sts_rx_lanes),
       .sts_a_tx_lanes    (a_sts_tx_lanes),
       .sts_b_state       (b_sts_state),
       .sts_b_width8      (b_sts_width8),
       .sts_b_kept        (b_sts_kept),
+      .sts_b_null_ok     (b_sts_null_ok),
       .sts_b_eb_fill     (b_sts_eb_fill),
       .sts_b_rx_lanes    (b_sts_rx_lanes),
       .sts_b_tx_lanes    (b_sts_tx_lanes),
@@ -642,12 +708,18 @@ module mrt_top #(
       .evt_a_lane_add    (a_evt_lane_add),
       .evt_a_lane_errors (a_evt_lane_errors),
       .evt_a_dropped_both(a_evt_dropped_both),
+      .evt_a_nullified   (a_evt_nullified),
+      .evt_a_ct_good     (a_evt_ct_good),
+      .evt_a_ct_null     (a_evt_ct_null),
       .evt_b             (b_evt_hop),
       .evt_b_corrected   (b_evt_corrected),
       .evt_b_lane        (b_evt_lane_fix),
       .evt_b_lane_add    (b_evt_lane_add),
       .evt_b_lane_errors (b_evt_lane_errors),
       .evt_b_dropped_both(b_evt_dropped_both),
+      .evt_b_nullified   (b_evt_nullified),
+      .evt_b_ct_good     (b_evt_ct_good),
+      .evt_b_ct_null     (b_evt_ct_null),
       .irq_evt           (irq_evt),
       .err_a_valid       (a_err_valid),
       .err_a_code        (a_err_code),

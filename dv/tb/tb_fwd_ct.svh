@@ -1,0 +1,1241 @@
+// Cut-through mode tests of tb_fwd
+
+// registers
+localparam bit [11:0] CT_CTRL = 12'h024;
+localparam bit [11:0] CT_RETRAIN_CTRL = 12'h008;
+localparam bit [11:0] CT_GOOD[2] = '{12'h184, 12'h194};
+localparam bit [11:0] CT_NULL[2] = '{12'h188, 12'h198};
+localparam bit [11:0] CT_NULLIFIED[2] = '{12'h180, 12'h190};
+localparam bit [31:0] CT_RETRAIN[2] = '{32'h0000_0103, 32'h0000_0203};
+localparam int CT_CNT_TIMEOUTS = 6;
+localparam int CT_CNT_FLITS_TX = 11;
+
+// cut-through latency goal by width
+localparam int CT_LIMIT_16 = 18;
+localparam int CT_LIMIT_8 = 20;
+
+// A cleared enable still covers a flit whose first beat leaves up to this many cycles after
+// the write, because the flit may have started before it.
+localparam int CT_GRACE = 64;
+
+// waits in cycles
+localparam int CT_REPLAY_WAIT = 4000;
+localparam int CT_SETTLE = 400;
+localparam int CT_RING_WAIT = 1000;
+
+// cases from the protocol models: rounds, offsets swept in cycles, and what counts as reached
+localparam int CT_ROUNDS = 16;
+localparam int CT_OFFSETS = 32;
+localparam int CT_RING_ROUNDS = 3;
+localparam int CT_HOLD_NEAR = 12;
+localparam int CT_HOLD_HITS = 3;
+
+// NAK against a timed copy: rounds, offsets, lead in slots before the NAK leaves, traffic rate
+localparam int CT_NAK_ROUNDS = 128;
+localparam int CT_NAK_OFFSETS = 16;
+localparam int CT_NAK_LEAD = 2;
+localparam int CT_NAK_RATE = 80;
+
+// n + 1 behind n: rounds and NOP slots between the two
+localparam int CT_COPY_ROUNDS = 60;
+localparam int CT_COPY_GAP_LOW = 5;
+localparam int CT_COPY_GAPS = 3;
+
+// copy at the low-power check: rounds and the lead ahead of the last LP_CONFIRM in cycles
+localparam int CT_LP_ROUNDS = 21;
+localparam int CT_LP_LEAD = 40;
+localparam int CT_LP_STEP = 2;
+
+// A NAK whose flit began to arrive this many cycles ago has been taken by the replay ring
+// (decision within 11 cycles of the closing beat, which comes 3 cycles after beat 0 at 16 lanes).
+localparam int CT_NAK_TAKEN = 16;
+localparam bit [11:0] CT_REPLAY_TIMEOUT = 12'h010;
+localparam int CT_LONG_TIMEOUT = 20000;
+
+// ------------------------------------------------------------------------------------------
+// what the ports show of cut-through
+// ------------------------------------------------------------------------------------------
+// Enables by transmit port: port A sends direction B to A (BA_EN, bit 1) and port B direction
+// A to B (AB_EN, bit 0). Each interval runs from the write that set the bit to the write that
+// cleared it, or is still open (end below zero).
+bit ct_watch = 1'b0;
+bit [1:0] ct_value = 2'b00;
+real ct_on_since[2][$];
+real ct_off_since[2][$];
+
+// first arrival of each payload flit, good or corrected, by tag
+real ct_arrive[longint];
+bit ct_arrive_skip[longint];
+bit ct_arrive_fixed[longint];
+bit ct_crc_tags[longint];
+bit ct_null_tags[longint];
+
+// counts per transmit port since the last counter read
+longint ct_nulls[2];
+longint ct_nulls_crc[2];
+longint ct_nulls_fixed[2];
+longint ct_nulls_null[2];
+longint ct_first[2];
+longint ct_fast[2];
+longint ct_slow_skip[2];
+longint ct_saf_fast[2];
+longint ct_fixed_fast[2];
+longint ct_bad_null[2];
+longint ct_bad_seq[2];
+
+// totals of the run, and nullified flits that reached each port intact or corrected
+longint ct_null_in[2];
+longint ct_nulls_total[2];
+longint ct_nulls_crc_total[2];
+longint ct_nulls_fixed_total[2];
+longint ct_nulls_null_total[2];
+
+// by tag: when a nullified copy and the first good transmission left the retimer, the latter's
+// seq, and whether it met the cut-through goal
+real ct_null_time[longint];
+real ct_first_time[longint];
+real ct_again_time[longint];
+real ct_nak_at[2];
+bit [7:0] ct_first_seq[longint];
+bit ct_first_fast[longint];
+
+// A port that goes to electrical idle in the middle of a payload flit. A NOP may be cut, since
+// every flit in flight is dropped at low-power entry.
+bit ct_watch_cut = 1'b0;
+int ct_cut_faults = 0;
+bit [17:0] ct_idle_before[2];
+
+// next new sequence number each port must send
+bit [7:0] ct_next_seq[2];
+bit ct_next_valid[2];
+int ct_clears_seen[2];
+
+initial begin
+  for (int p = 0; p < 2; p++) begin
+    ct_nulls[p] = 0;
+    ct_nulls_crc[p] = 0;
+    ct_nulls_fixed[p] = 0;
+    ct_nulls_null[p] = 0;
+    ct_first[p] = 0;
+    ct_fast[p] = 0;
+    ct_slow_skip[p] = 0;
+    ct_saf_fast[p] = 0;
+    ct_fixed_fast[p] = 0;
+    ct_bad_null[p] = 0;
+    ct_bad_seq[p] = 0;
+    ct_null_in[p] = 0;
+    ct_nulls_total[p] = 0;
+    ct_nulls_crc_total[p] = 0;
+    ct_nulls_fixed_total[p] = 0;
+    ct_nulls_null_total[p] = 0;
+    ct_next_valid[p] = 1'b0;
+    ct_clears_seen[p] = 0;
+    ct_nak_at[p] = -1.0;
+  end
+  #(1ns);
+  if (test.substr(0, 2) == "ct_") ct_watch = 1'b1;
+end
+
+function automatic int ct_enable_bit(input int port);
+  return (port == 0) ? 1 : 0;
+endfunction
+
+function automatic int ct_limit(input int port);
+  return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
+endfunction
+
+function automatic bit ct_enabled_at(input int port, input real at);
+  foreach (ct_on_since[port][k])
+  if (ct_on_since[port][k] < at &&
+      (ct_off_since[port][k] < 0.0 || at <= ct_off_since[port][k] + real'(CT_GRACE) * PERIOD))
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+// A nullified flit, and a flit within the cut-through goal, may leave a port only toward a
+// neighbor that sent NULL_OK 1 and with the direction enabled.
+function automatic bit ct_allowed(input int port, input real at);
+  return links[port].null_ok && ct_enabled_at(port, at);
+endfunction
+
+function automatic string ct_state(input int port);
+  return $sformatf("CT_CTRL 0x%0h, NULL_OK %0d from neighbor %s", ct_value, links[port].null_ok,
+                   port_name(port));
+endfunction
+
+// A nullified flit takes no sequence number, so it carries the next new one, and the next good
+// new flit carries the same. Replays go back, and a fresh link-up starts again at 0.
+function automatic void ct_check_seq(input int port, input bit [7:0] seq, input bit nullified,
+                                     input bit [31:0] header);
+  bit [7:0] ahead;
+  if (links[port].clears != ct_clears_seen[port]) begin
+    ct_clears_seen[port] = links[port].clears;
+    ct_next_valid[port]  = 1'b0;
+  end
+  if (!ct_next_valid[port]) begin
+    if (nullified) return;
+    ct_next_seq[port]   = seq + 8'd1;
+    ct_next_valid[port] = 1'b1;
+    return;
+  end
+  ahead = seq - ct_next_seq[port];
+  if (!nullified && ahead >= 8'd128) return;
+  if (ahead != 0) begin
+    ct_bad_seq[port]++;
+    if (ct_bad_seq[port] <= 4)
+      check(1'b0, $sformatf(
+            "port %s sent %s flit with seq %0d while %0d was the next new one (header %h)",
+            port_name(port), nullified ? "a nullified" : "a new", seq, ct_next_seq[port], header));
+  end
+  if (!nullified) ct_next_seq[port] = seq + 8'd1;
+endfunction
+
+// arrivals at the retimer that it must not send good as cut-through flits, and the first
+// arrival of every payload flit
+function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t rec, input bit good);
+  bit [2047:0] change;
+  bit [2047:0] fixed;
+  int symbols;
+  longint key;
+  if ((good || (rs_clean(rec.flit) && flit_nullified(rec.flit))) && rec.flit[20])
+    ct_nak_at[port] = rec.time_first;
+  if (good) begin
+    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+    key = tag_key(rec.flit);
+    if (ct_arrive.exists(key)) return;
+    ct_arrive[key] = rec.time_first;
+    ct_arrive_skip[key] = rec.skip_near;
+    ct_arrive_fixed[key] = 1'b0;
+    return;
+  end
+  if (rs_clean(rec.flit)) begin
+    if (flit_nullified(rec.flit)) ct_null_in[port]++;
+    if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+    if (flit_nullified(rec.flit)) ct_null_tags[tag_key(rec.flit)] = 1'b1;
+    else ct_crc_tags[tag_key(rec.flit)] = 1'b1;
+    return;
+  end
+  if (flit_decode(rec.flit, change, symbols) != RS_FIXED) return;
+  fixed = rec.flit ^ change;
+  if (flit_nullified(fixed)) ct_null_in[port]++;
+  if (!flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
+  key = tag_key(fixed);
+  if (ct_arrive.exists(key)) return;
+  ct_arrive[key] = rec.time_first;
+  ct_arrive_skip[key] = rec.skip_near;
+  ct_arrive_fixed[key] = 1'b1;
+endfunction
+
+function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec_t rec);
+  longint key;
+  ct_nulls[port]++;
+  ct_nulls_total[port]++;
+  if (!ct_allowed(port, rec.time_first)) begin
+    ct_bad_null[port]++;
+    if (ct_bad_null[port] <= 4)
+      check(1'b0, $sformatf(
+            "port %s sent a nullified flit (header %h) with %s", port_name(port), rec.flit[31:0],
+            ct_state(port)));
+  end
+  if (rec.flit[1:0] == TYPE_PAYLOAD) ct_check_seq(port, rec.flit[11:4], 1'b1, rec.flit[31:0]);
+  key = tag_key(rec.flit);
+  if (rec.flit[1:0] == TYPE_PAYLOAD && !ct_null_time.exists(key)) ct_null_time[key] = rec.time_first;
+  if (ct_crc_tags.exists(key)) begin
+    ct_nulls_crc[port]++;
+    ct_nulls_crc_total[port]++;
+  end
+  if (ct_arrive.exists(key) && ct_arrive_fixed[key]) begin
+    ct_nulls_fixed[port]++;
+    ct_nulls_fixed_total[port]++;
+  end
+  if (ct_null_tags.exists(key)) begin
+    ct_nulls_null[port]++;
+    ct_nulls_null_total[port]++;
+  end
+endfunction
+
+// First good transmission of a payload flit. The store-and-forward path can't reach the
+// cut-through goal, so a flit within it was cut through, and that must be allowed and must not
+// be a corrected flit. A cut-through flit that met a skip set may take longer, so those are
+// counted apart.
+function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
+  longint key;
+  int latency;
+  bit skip;
+  key = tag_key(rec.flit);
+  ct_first[port]++;
+  ct_first_time[key] = rec.time_first;
+  ct_first_seq[key] = rec.flit[11:4];
+  ct_first_fast[key] = 1'b0;
+  if (!ct_arrive.exists(key)) return;
+  latency = cycles_between(ct_arrive[key], rec.time_first);
+  ct_first_fast[key] = latency <= ct_limit(port) && !ct_arrive_fixed[key];
+  skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
+  if (latency <= ct_limit(port)) begin
+    if (ct_arrive_fixed[key]) begin
+      ct_fixed_fast[port]++;
+      if (ct_fixed_fast[port] <= 4)
+        check(1'b0, $sformatf(
+              "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
+              port_name(port), latency, rec.flit[31:0]));
+    end else if (ct_allowed(port, rec.time_first)) begin
+      ct_fast[port]++;
+    end else begin
+      ct_saf_fast[port]++;
+      if (ct_saf_fast[port] <= 4)
+        check(1'b0, $sformatf(
+              "port %s sent a flit %0d cycles after its arrival with %s, within the cut-through goal of %0d (header %h)",
+              port_name(port), latency, ct_state(port), ct_limit(port), rec.flit[31:0]));
+    end
+  end else if (skip && ct_allowed(port, rec.time_first)) begin
+    ct_slow_skip[port]++;
+  end
+  ct_arrive.delete(key);
+  ct_arrive_skip.delete(key);
+  ct_arrive_fixed.delete(key);
+endfunction
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  bit [17:0] idle_now[2];
+  idle_now = '{a_tx_idle, b_tx_idle};
+  for (int p = 0; p < 2; p++) begin
+    if (ct_watch_cut && mon_out[p] != null && idle_now[p] == '1 && ct_idle_before[p] != '1 &&
+        mon_out[p].beat_index != 0 && mon_out[p].flit[1:0] == TYPE_PAYLOAD) begin
+      ct_cut_faults++;
+      if (ct_cut_faults <= 4)
+        check(1'b0, $sformatf("port %s went to electrical idle in the middle of a payload flit",
+                              port_name(p)));
+    end
+    ct_idle_before[p] = idle_now[p];
+  end
+end
+/* verilator lint_on BLKSEQ */
+
+function automatic longint ct_tag(input int port, input int stack, input longint index);
+  return tb_refmodel::tag_key(port, stack, int'(index));
+endfunction
+
+// ------------------------------------------------------------------------------------------
+// tests
+// ------------------------------------------------------------------------------------------
+class ct_tests;
+  static task automatic ct_write(input bit [1:0] value);
+    bit on;
+    ct_watch = 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      on = value[ct_enable_bit(p)];
+      if (on && !ct_value[ct_enable_bit(p)]) begin
+        ct_on_since[p].push_back($realtime);
+        ct_off_since[p].push_back(-1.0);
+      end
+    end
+    $display("%0t CT_CTRL 0x%0h", $realtime, value);
+    apb_write(CT_CTRL, {30'd0, value});
+    for (int p = 0; p < 2; p++) begin
+      on = value[ct_enable_bit(p)];
+      if (!on && ct_value[ct_enable_bit(p)]) ct_off_since[p][ct_off_since[p].size()-1] = $realtime;
+    end
+    ct_value = value;
+  endtask
+
+  static task automatic ct_rates(input int rate_a, input int rate_b);
+    for (int s = 0; s < 4; s++) begin
+      la.send_limit[s] = -1;
+      lb.send_limit[s] = -1;
+    end
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      la.rate[s] = rate_a;
+      lb.rate[s] = rate_b;
+    end
+  endtask
+
+  // Everything delivered and acknowledged, so every flit counted in the registers has been
+  // seen at the ports.
+  static task automatic ct_quiet();
+    drain();
+    ct_rates(0, 0);
+  endtask
+
+  // Reads CT_GOOD, CT_NULL and FLITS_TX of both ports (cleared on read) and compares them with
+  // the ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
+  // retrain cut on the wire. CT_GOOD lies between the flits seen within the cut-through goal and
+  // either those plus the ones over it that met a skip set (tight) or every first transmission.
+  // FLITS_TX counts a good cut-through flit, and a nullified one only when it goes out again
+  // from its queue, so it equals the first transmissions seen.
+  static task automatic ct_read_counters(input string when, input int null_slack[2],
+                                         input bit tight);
+    for (int p = 0; p < 2; p++) ct_read_port(p, when, null_slack[p], tight);
+  endtask
+
+  static task automatic ct_read_port(input int p, input string when, input int null_slack,
+                                     input bit tight);
+    bit [31:0] good;
+    bit [31:0] nulled;
+    bit [31:0] sent;
+    longint upper;
+    apb_read(CT_GOOD[p], good);
+    apb_read(CT_NULL[p], nulled);
+    read_counter(p, CT_CNT_FLITS_TX, sent);
+    upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
+    $display(
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
+        ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
+    check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
+          $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
+                    nulled, port_name(p), ct_nulls[p],
+                    (null_slack > 0) ? $sformatf(" and had %0d retrains", null_slack) : ""));
+    check(longint'(sent) == ct_first[p], $sformatf(
+          "%s: FLITS_TX of port %s %0d, %0d first transmissions seen", when, port_name(p), sent,
+          ct_first[p]));
+    check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
+          when, port_name(p), good, port_name(p), ct_fast[p], upper));
+    ct_nulls[p] = 0;
+    ct_nulls_crc[p] = 0;
+    ct_nulls_fixed[p] = 0;
+    ct_nulls_null[p] = 0;
+    ct_first[p] = 0;
+    ct_fast[p] = 0;
+    ct_slow_skip[p] = 0;
+  endtask
+
+  static task automatic ct_no_slack(output int slack[2]);
+    slack = '{0, 0};
+  endtask
+
+  // The neighbors saw nothing wrong from the retimer: no failed flit, no gap, no NAK.
+  static task automatic ct_check_neighbors(input string when);
+    for (int p = 0; p < 2; p++)
+      check(links[p].rx_bad == 0 && links[p].gaps == 0 && links[p].naks_sent == 0, $sformatf(
+            "%s: neighbor %s received %0d failing flits and %0d gaps and sent %0d NAKs", when,
+            port_name(p), links[p].rx_bad, links[p].gaps, links[p].naks_sent));
+  endtask
+
+  // A burst meant for a payload flit can land on a nullified one, which then arrives as a CRC
+  // failure, so the count is that of the nullified flits seen at the receive port.
+  static task automatic ct_check_nullified_in();
+    bit [31:0] word;
+    for (int p = 0; p < 2; p++) begin
+      apb_read(CT_NULLIFIED[p], word);
+      check(longint'(word) == ct_null_in[p], $sformatf(
+            "%s_NULLIFIED %0d, %0d nullified flits reached port %s (neighbor %s sent %0d)",
+            port_name(p), word, ct_null_in[p], port_name(p), port_name(p), links[p].sent_null));
+    end
+  endtask
+
+  // A CRC error the code can't see, on one payload flit and the flits after it
+  static task automatic ct_crc_burst(input int port, input int count);
+    bit [2047:0] mask;
+    mask = '0;
+    mask[8*CRC_BYTE+:8] = 8'(1 << prng_below(rng, 8));
+    if (port == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, count, mask, '0);
+    else u_nbr_b.inject(u_nbr_b.MATCH_PAYLOAD, 0, count, mask, '0);
+  endtask
+
+  // One or two symbol errors per codeword in the payload bytes behind the tag, on one payload
+  // flit and the flits after it. Every one is corrected.
+  static task automatic ct_symbol_burst(input int port, input int count);
+    bit [2047:0] mask;
+    int per_word;
+    per_word = 1 + prng_below(rng, 2);
+    mask = symbol_errors(0, per_word, tb_refmodel::FILL_BYTE, CRC_BYTE - 1) |
+        symbol_errors(1, per_word, tb_refmodel::FILL_BYTE, CRC_BYTE - 1);
+    if (port == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, count, '0, mask);
+    else u_nbr_b.inject(u_nbr_b.MATCH_PAYLOAD, 0, count, '0, mask);
+  endtask
+
+  static task automatic ct_retrain(input int port, input bit from_retimer);
+    int ups;
+    longint since;
+    ups = (port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups;
+    since = cycles;
+    $display("%0t retrain of hop %s from the %s", $realtime, port_name(port),
+             from_retimer ? "retimer" : "neighbor");
+    if (from_retimer) apb_write(CT_RETRAIN_CTRL, CT_RETRAIN[port]);
+    else if (port == 0) u_nbr_a.retrain();
+    else u_nbr_b.retrain();
+    while (((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) == ups &&
+           cycles - since < NL_RETRAIN_WAIT)
+      @(posedge clk);
+    check(((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) > ups, $sformatf(
+          "hop %s did not come back from its retrain", port_name(port)));
+    wait_active();
+    repeat (CT_SETTLE) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // steady traffic with both directions cut through
+  // ------------------------------------------------------------------------------------------
+  // Light traffic first in store-and-forward mode, which must show no flit within the
+  // cut-through goal, then the same with CT_CTRL = 3, where every clean flit must meet the goal
+  // at each slot phase, then saturating traffic. No flit may be nullified, because nothing
+  // goes wrong on either hop.
+  static task automatic run_ct_flow();
+    int slack[2];
+    int lat_over_start;
+    bit [31:0] value;
+    ct_no_slack(slack);
+    null_tests::nl_check_offer("link-up");
+    check(mon_out[0].width == mon_out[1].width, "ct_flow needs both hops at one width");
+    apb_read(CT_CTRL, value);
+    check(value == 0, $sformatf("CT_CTRL reads 0x%08h after reset", value));
+    repeat (1000) @(posedge clk);
+    gap_skips_on(1'b1);
+    la.min_gap = 9;
+    lb.min_gap = 9;
+    ct_rates(25, 25);
+    wait_delivered(flits / 4);
+    ct_quiet();
+    ct_read_counters("store-and-forward", slack, 1'b1);
+
+    // cut-through at low load
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < LAND_PHASES; k++) begin
+        land_count[p][k] = 0;
+        land_min[p][k] = 0;
+        land_max[p][k] = 0;
+      end
+      land_skip_count[p] = 0;
+      land_skip_min[p] = 0;
+      land_skip_max[p] = 0;
+    end
+    ct_write(2'b11);
+    apb_read(CT_CTRL, value);
+    check(value == 32'h3, $sformatf("CT_CTRL reads 0x%08h after a write of 3", value));
+    clean_limit = ct_limit(0);
+    lat_over_start = lat_over;
+    land_over = 0;
+    check_latency = 1'b1;
+    land_check_latency = 1'b1;
+    ct_rates(25, 25);
+    wait_delivered(int'(sb.delivered_all()) + flits);
+    ct_quiet();
+    check_latency = 1'b0;
+    land_check_latency = 1'b0;
+    report_land_latency();
+    check(lat_over == lat_over_start && land_over == 0, $sformatf(
+          "%0d flits over the cut-through goal of %0d cycles", land_over, clean_limit));
+    for (int p = 0; p < 2; p++)
+      for (int k = 0; k < LAND_PHASES; k++)
+        check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
+              "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
+              port_name(p)));
+    ct_read_counters("cut-through at low load", slack, 1'b1);
+    for (int p = 0; p < 2; p++)
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+
+    // under load
+    la.min_gap = 0;
+    lb.min_gap = 0;
+    gap_skips_on(1'b0);
+    set_saturate(1'b1);
+    wait_delivered(int'(sb.delivered_all()) + flits / 2);
+    drain();
+    ct_read_counters("cut-through under load", slack, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+      foreach (QUIET_INDEX[i]) begin
+        read_counter(p, QUIET_INDEX[i], value);
+        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+      end
+    end
+    ct_check_neighbors("ct_flow");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // bursts of CRC errors and of corrected flits from both neighbors
+  // ------------------------------------------------------------------------------------------
+  // The retimer must nullify the cut-through copy of every flit it drops or corrects, and send
+  // the kept flit good later, from its queue or after the neighbor's replay. The neighbors also
+  // nullify a share of their payload flits (plusargs), and a copy of one of those must go out
+  // nullified as well.
+  static task automatic run_ct_errors();
+    int slack[2];
+    int bursts[2][2];
+    int port;
+    int kind;
+    ct_no_slack(slack);
+    bursts = '{'{0, 0}, '{0, 0}};
+    null_tests::nl_check_offer("link-up");
+    ct_write(2'b11);
+    la.min_gap = 3;
+    lb.min_gap = 3;
+    ct_rates(60, 60);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (300 + prng_below(rng, 1200)) @(posedge clk);
+      port = prng_below(rng, 2);
+      kind = prng_below(rng, 2);
+      bursts[port][kind]++;
+      if (kind == 0) ct_crc_burst(port, 1 + prng_below(rng, 4));
+      else ct_symbol_burst(port, 1 + prng_below(rng, 3));
+    end
+    drain();
+    ct_read_counters("ct_errors", slack, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      $display("neighbor %s: %0d bursts of CRC errors and %0d of symbol errors", port_name(p),
+               bursts[p][0], bursts[p][1]);
+      check(ct_nulls_crc_total[1-p] > 0, $sformatf(
+            "no cut-through copy of a flit with a CRC error from neighbor %s was seen nullified",
+            port_name(p)));
+      check(ct_nulls_fixed_total[1-p] > 0, $sformatf(
+            "no cut-through copy of a corrected flit from neighbor %s was seen nullified",
+            port_name(p)));
+      if (links[p].nullify_percent > 0)
+        check(ct_nulls_null_total[1-p] > 0, $sformatf(
+              "no cut-through copy of a nullified flit from neighbor %s was seen nullified",
+              port_name(p)));
+    end
+    ct_check_neighbors("ct_errors");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // neighbor B sends NULL_OK 0, then 1 after a retrain
+  // ------------------------------------------------------------------------------------------
+  // With CT_CTRL = 3 and CRC errors and corrected flits from A, nothing toward B may be cut
+  // through or nullified while B's last TRN_DETECT carried NULL_OK 0, and B must never NAK. B
+  // then offers 1 at a retrain and cut-through toward B starts.
+  static task automatic run_ct_null_ok_off();
+    int slack[2];
+    ct_no_slack(slack);
+    check(!links[1].null_ok, "ct_null_ok_off needs +nbr_b_null_ok=0");
+    repeat (CT_SETTLE) @(posedge clk);
+    null_tests::nl_check_status(1, "link-up");
+    ct_write(2'b11);
+    la.min_gap = 3;
+    lb.min_gap = 3;
+    ct_rates(40, 40);
+    while (sb.delivered_all() < longint'(flits / 2)) begin
+      repeat (500 + prng_below(rng, 1000)) @(posedge clk);
+      if (prng_below(rng, 2) == 0) ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+      else ct_symbol_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+    end
+    ct_quiet();
+    check(lb.naks_sent == 0, $sformatf("neighbor B sent %0d NAKs with NULL_OK 0", lb.naks_sent));
+    check(ct_fast[0] > 0, "nothing was cut through toward A");
+    ct_read_port(0, "NULL_OK 0 from B", 0, 1'b0);
+
+    // B_CT_GOOD and B_CT_NULL must read 0, which the tight bounds give with nothing allowed
+    ct_read_port(1, "NULL_OK 0 from B", 0, 1'b1);
+
+    u_nbr_b.set_null_ok(1'b1);
+    ct_retrain(1, 1'b0);
+    null_tests::nl_check_status(1, "retrain with NULL_OK 1");
+    ct_rates(40, 40);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (500 + prng_below(rng, 1000)) @(posedge clk);
+      ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 3));
+    end
+    drain();
+    check(ct_fast[1] > 0, "nothing was cut through toward B after it sent NULL_OK 1");
+    ct_read_counters("NULL_OK 1 from B", slack, 1'b0);
+    ct_check_neighbors("ct_null_ok_off");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // CT_CTRL changed at random in mid-traffic
+  // ------------------------------------------------------------------------------------------
+  static task automatic run_ct_toggle();
+    int slack[2];
+    int writes;
+    bit [1:0] value;
+    ct_no_slack(slack);
+    writes = 0;
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(50, 50);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (100 + prng_below(rng, 1400)) @(posedge clk);
+      do value = 2'(prng_below(rng, 4)); while (value == ct_value);
+      ct_write(value);
+      writes++;
+      if (prng_below(rng, 3) == 0) ct_crc_burst(prng_below(rng, 2), 1 + prng_below(rng, 2));
+    end
+    drain();
+    $display("ct_toggle: %0d writes of CT_CTRL", writes);
+    check(writes >= 10, $sformatf("only %0d writes of CT_CTRL", writes));
+    for (int p = 0; p < 2; p++) check(ct_on_since[p].size() >= 3, $sformatf(
+          "cut-through toward %s was turned on only %0d times", port_name(p), ct_on_since[p].size()));
+    ct_read_counters("ct_toggle", slack, 1'b0);
+    ct_check_neighbors("ct_toggle");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // NAKs from the downstream neighbor while flits are cut through toward it
+  // ------------------------------------------------------------------------------------------
+  // In each round one neighbor drops a flit of the retimer and NAKs it. A NAK that comes while
+  // a cut-through flit is on the wire must nullify that flit, and the replay follows within
+  // the bound checked at the ports. Under random traffic a NAK meets a copy too seldom, so the
+  // other neighbor also sends one flit timed against the NAK. It is queued CT_NAK_LEAD slots
+  // before the NAK is due to leave the dropping neighbor, plus an offset of 0 to 15 cycles
+  // swept over the rounds. Over the run each port must send at least one nullified flit.
+  static task automatic run_ct_nak();
+    int slack[2];
+    int port;
+    int stack;
+    int offset;
+    longint seq;
+    longint since;
+    longint slot_at;
+    longint key;
+    real nak_at;
+    bit [31:0] value;
+    tb_nbr_link link;
+    tb_nbr_link other;
+    ct_no_slack(slack);
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(CT_NAK_RATE, CT_NAK_RATE);
+    repeat (2000) @(posedge clk);
+    for (int round = 0; round < CT_NAK_ROUNDS; round++) begin
+      port = round % 2;
+      link = links[port];
+      other = links[1-port];
+      stack = prng_below(rng, NUM_STACKS);
+      offset = (round / 2) % CT_NAK_OFFSETS;
+      seq = link.expect_seq + 2 + prng_below(rng, 6);
+      link.drop_arrival_of(seq, 1);
+      since = cycles;
+      while (!link.arrivals.exists(seq) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+
+      // The other neighbor stops its own traffic, so that the timed flit leaves on time and
+      // the NAKed port has nothing queued ahead of it.
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        other.rate[s] = 0;
+        other.pending[s] = 0;
+      end
+      slot_at = link.slot;
+      while (link.slot < slot_at + link.ack_delay - CT_NAK_LEAD && cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      repeat (offset) @(posedge clk);
+      key = ct_tag(1 - port, stack, other.tag_index[stack]);
+      other.add_payloads(stack, 1);
+      for (int s = 0; s < NUM_STACKS; s++) other.rate[s] = CT_NAK_RATE;
+
+      while (!(link.arrivals.exists(seq) && link.arrivals[seq] >= 2) &&
+             cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(link.arrivals.exists(seq) && link.arrivals[seq] >= 2, $sformatf(
+            "round %0d: seq %0d not replayed to neighbor %s within %0d cycles", round, seq,
+            port_name(port), CT_REPLAY_WAIT));
+      nak_at = ct_nak_at[port];
+      repeat (50 + prng_below(rng, 300)) @(posedge clk);
+      if (ct_null_time.exists(key))
+        $display("%0t round %0d: offset %0d, the timed flit nullified on port %s %0d cycles after the NAK flit",
+                 $realtime, round, offset, port_name(port), cycles_between(nak_at, ct_null_time[key]));
+      else if (ct_first_time.exists(key))
+        $display("%0t round %0d: offset %0d, the timed flit sent good on port %s %0d cycles after the NAK flit",
+                 $realtime, round, offset, port_name(port), cycles_between(nak_at, ct_first_time[key]));
+    end
+    drain();
+    $display("ct_nak: %0d rounds, %0d and %0d replays timed at ports A and B", CT_NAK_ROUNDS,
+             replay_checked[0], replay_checked[1]);
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_total[p] > 0, $sformatf(
+            "no NAK from neighbor %s met a cut-through flit on the wire in %0d rounds",
+            port_name(p), CT_NAK_ROUNDS / 2));
+      check(replay_checked[p] > 0, $sformatf("no replay timed at port %s", port_name(p)));
+      read_counter(p, CT_CNT_TIMEOUTS, value);
+      check(value == 0, $sformatf("port %s: TIMEOUTS %0d", port_name(p), value));
+      check(links[p].rx_bad == 0, $sformatf(
+            "neighbor %s received %0d failing flits", port_name(p), links[p].rx_bad));
+    end
+    ct_read_counters("ct_nak", slack, 1'b0);
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // retrains of either hop while flits are cut through
+  // ------------------------------------------------------------------------------------------
+  // Each hop is retrained by the retimer (CTRL.x_RETRAIN) and by its neighbor, twice over. A
+  // flit cut through toward the retraining hop may be cut on the wire, so CT_NULL may count it
+  // without the port showing it. A flit cut through from the retraining hop must be nullified.
+  static task automatic run_ct_retrain();
+    int slack[2];
+    int port;
+    ct_no_slack(slack);
+    ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_rates(80, 80);
+    for (int round = 0; round < 8; round++) begin
+      repeat (500 + prng_below(rng, 1500)) @(posedge clk);
+      port = (round / 2) % 2;
+      ct_retrain(port, round % 2 == 0);
+      slack[port]++;
+      check(la.clears == 1 && lb.clears == 1, $sformatf(
+            "round %0d: a hop lost its link-layer state in the retrain", round));
+    end
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++)
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    ct_read_counters("ct_retrain", slack, 1'b0);
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // cut-through toward a neighbor that grants little credit
+  // ------------------------------------------------------------------------------------------
+  // Neighbor B grants 1 or 2 entries per stack and frees them slowly, so flits toward B often
+  // wait for credit and a cut-through flit often takes the last one. The run sets a short
+  // round trip on hop B, so credit comes back about as fast as A sends. A flit held out of its
+  // queue while it is cut through must still go out exactly once.
+  static task automatic run_ct_credit();
+    int slack[2];
+    ct_no_slack(slack);
+    for (int s = 0; s < NUM_STACKS; s++) lb.buffer_size[s] = 1 + prng_below(rng, 2);
+    lb.drain_delay = 12;
+    ct_write(2'b11);
+    la.min_gap = 1;
+    ct_rates(60, 20);
+    while (sb.delivered_all() < longint'(flits)) begin
+      repeat (500 + prng_below(rng, 1500)) @(posedge clk);
+      lb.drain_delay = 2 + prng_below(rng, 30);
+      if (prng_below(rng, 4) == 0) ct_crc_burst(0, 1);
+    end
+    drain();
+    check(ct_fast[1] > 0, "nothing was cut through toward B");
+    ct_read_counters("ct_credit", slack, 1'b0);
+    ct_check_neighbors("ct_credit");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // cases from the protocol models
+  // ------------------------------------------------------------------------------------------
+  // waits until both neighbors have nothing queued or unacknowledged
+  static task automatic ct_wait_idle(input string when);
+    longint since;
+    since = cycles;
+    while (!(la.idle() && lb.idle()) && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+    check(la.idle() && lb.idle(), $sformatf("%s: flits still unacknowledged after %0d cycles",
+                                            when, CT_REPLAY_WAIT));
+    repeat (CT_SETTLE) @(posedge clk);
+  endtask
+
+  // A NAK of the retimer that rides in a nullified cut-through flit. In each round neighbor X
+  // sends a flit with a CRC error to port X, and neighbor Y one with a CRC error that port X cuts
+  // through and must nullify. The second leaves 0 to 31 cycles after the first over the rounds,
+  // so that the NAK of port X is due just as the copy starts. Neighbor X must see exactly one
+  // NAK and replay without its timer, and at each port at least one NAK must come in a
+  // nullified flit.
+  static task automatic run_ct_nak_in_null();
+    int port;
+    int hits[2];
+    longint naks_at;
+    longint timeouts_at;
+    longint null_naks_at;
+    tb_nbr_link link;
+    tb_nbr_link other;
+    hits = '{0, 0};
+    ct_write(2'b11);
+    for (int round = 0; round < 2 * CT_OFFSETS; round++) begin
+      port = round % 2;
+      link = links[port];
+      other = links[1-port];
+      repeat (CT_SETTLE) @(posedge clk);
+      naks_at = link.naks_received;
+      timeouts_at = link.timeouts;
+      null_naks_at = link.rx_null_naks;
+      link.bad_payloads = 1;
+      link.add_payloads(0, 1);
+      repeat (round / 2) @(posedge clk);
+      other.bad_payloads = 1;
+      other.add_payloads(1 % NUM_STACKS, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(link.naks_received == naks_at + 1, $sformatf(
+            "round %0d: neighbor %s received %0d NAKs for one bad flit", round, port_name(port),
+            link.naks_received - naks_at));
+      check(link.timeouts == timeouts_at, $sformatf(
+            "round %0d: neighbor %s replayed on its timer", round, port_name(port)));
+      if (link.rx_null_naks > null_naks_at) hits[port]++;
+    end
+    for (int p = 0; p < 2; p++) begin
+      $display("port %s: %0d of %0d NAKs went out in a nullified flit", port_name(p), hits[p],
+               CT_OFFSETS);
+      check(hits[p] > 0, $sformatf("no NAK of port %s rode in a nullified flit", port_name(p)));
+    end
+    ct_read_counters("ct_nak_in_null", '{0, 0}, 1'b0);
+  endtask
+
+  // A nullified flit from the upstream neighbor, cut through on an idle port. Neighbor A and B
+  // in turn nullify one payload flit and send it again. The copy must reach the far neighbor
+  // nullified and count 1 in x_NULLIFIED and 1 in CT_NULL of the far port, and the flit sent
+  // again is delivered once.
+  static task automatic run_ct_null_upstream();
+    bit [31:0] word;
+    bit [31:0] nullified;
+    bit [31:0] nulled;
+    bit [31:0] good;
+    int port;
+    int stack;
+    longint key;
+    longint seen_at;
+    tb_nbr_link link;
+    ct_write(2'b11);
+    for (int p = 0; p < 2; p++) begin
+      apb_read(CT_NULLIFIED[p], word);
+      apb_read(CT_NULL[p], word);
+      apb_read(CT_GOOD[p], word);
+    end
+    for (int round = 0; round < CT_ROUNDS; round++) begin
+      port = round % 2;
+      link = links[port];
+      stack = (round / 2) % NUM_STACKS;
+      repeat (CT_SETTLE) @(posedge clk);
+      key = ct_tag(port, stack, link.tag_index[stack]);
+      seen_at = longint'(links[1-port].rx_nullified);
+      link.null_payloads = 1;
+      link.add_payloads(stack, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      apb_read(CT_NULLIFIED[port], nullified);
+      apb_read(CT_NULL[1-port], nulled);
+      apb_read(CT_GOOD[1-port], good);
+      $display("%0t round %0d: %s_NULLIFIED %0d, %s_CT_NULL %0d, %s_CT_GOOD %0d", $realtime,
+               round, port_name(port), nullified, port_name(1 - port), nulled, port_name(1 - port),
+               good);
+      check(link.null_payloads == 0, $sformatf(
+            "round %0d: neighbor %s nullified nothing", round, port_name(port)));
+      check(nullified == 1 && nulled == 1 && good <= 1, $sformatf(
+            "round %0d: %s_NULLIFIED %0d and %s_CT_NULL %0d, expected 1 each, %s_CT_GOOD %0d",
+            round, port_name(port), nullified, port_name(1 - port), nulled, port_name(1 - port),
+            good));
+      check(ct_null_time.exists(key), $sformatf(
+            "round %0d: no nullified copy of the flit reached neighbor %s", round,
+            port_name(1 - port)));
+      check(longint'(links[1-port].rx_nullified) == seen_at + 1, $sformatf(
+            "round %0d: neighbor %s received %0d nullified flits, expected 1", round,
+            port_name(1 - port), longint'(links[1-port].rx_nullified) - seen_at));
+    end
+    ct_check_neighbors("ct_null_upstream");
+  endtask
+
+  // A NAK from neighbor B while a cut-through flit is on port B. Port B streams one copy at a
+  // time, so n + 1 must reach port A after port B has sent n. Neighbor B drops the first
+  // arrival of n and NAKs it, and A sends n + 1 a number of NOP slots after n, swept over the
+  // rounds, so that in some rounds the NAK comes while the copy of n + 1 is on the wire. That
+  // copy must then go out nullified, n is replayed, and n + 1 follows good with seq n + 1. In
+  // even rounds n goes right behind another flit, so it leaves from its queue, and in odd
+  // rounds it comes alone and is cut through. Both kinds must meet the NAK at least once.
+  static task automatic run_ct_nak_copy();
+    int behind;
+    int gap;
+    int hits_queue;
+    int hits_cut;
+    longint first;
+    longint dropped;
+    longint key_n;
+    longint key_next;
+    longint since;
+    longint sent_at;
+    longint slot_at;
+    real nak_at;
+    bit [31:0] value;
+    hits_queue = 0;
+    hits_cut = 0;
+    la.min_gap = 0;
+    lb.ack_delay = 0;
+    ct_write(2'b01);
+    for (int round = 0; round < CT_COPY_ROUNDS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      behind = (round % 2 == 0) ? 1 : 0;
+      gap = CT_COPY_GAP_LOW + (round / 2) % CT_COPY_GAPS;
+      first = la.tag_index[0];
+      key_n = ct_tag(0, 0, first + behind);
+      key_next = ct_tag(0, 0, first + behind + 1);
+      dropped = lb.expect_seq + behind;
+      lb.drop_arrival_of(dropped, 1);
+
+      // n, alone or behind another flit, then n + 1 after gap NOP slots
+      sent_at = la.sent_new;
+      la.add_payloads(0, 1 + behind);
+      since = cycles;
+      while (la.sent_new < sent_at + 1 + behind && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      slot_at = la.slot;
+      while (la.slot < slot_at + gap && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      la.add_payloads(0, 1);
+
+      while (!(lb.arrivals.exists(dropped) && lb.arrivals[dropped] >= 2) &&
+             cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(lb.arrivals.exists(dropped) && lb.arrivals[dropped] >= 2, $sformatf(
+            "round %0d: seq %0d not replayed to neighbor B", round, dropped));
+      nak_at = ct_nak_at[1];
+      ct_wait_idle($sformatf("round %0d", round));
+      if (!ct_first_time.exists(key_n) || !ct_first_time.exists(key_next)) begin
+        check(1'b0, $sformatf("round %0d: n or n + 1 was never sent good", round));
+        continue;
+      end
+      $display("%0t round %0d: %0d NOP slots, n %s, NAK flit %0d cycles after n, n + 1 %s %0d cycles after the NAK flit",
+               $realtime, round, gap, ct_first_fast[key_n] ? "cut through" : "from its queue",
+               cycles_between(ct_first_time[key_n], nak_at),
+               ct_null_time.exists(key_next) ? "nullified" : "good",
+               ct_null_time.exists(key_next) ? cycles_between(nak_at, ct_null_time[key_next]) :
+               cycles_between(nak_at, ct_first_time[key_next]));
+      if (ct_again_time.exists(key_n) && nak_at > 0.0 &&
+          ct_first_time[key_next] >= nak_at + CT_NAK_TAKEN * PERIOD)
+        check(ct_first_time[key_next] > ct_again_time[key_n], $sformatf(
+              "round %0d: n + 1 went out good %0d cycles after the NAK flit reached port B, ahead of the replay of n",
+              round, cycles_between(nak_at, ct_first_time[key_next])));
+      if (!ct_null_time.exists(key_next)) continue;
+      check(ct_first_time[key_next] > ct_null_time[key_next], $sformatf(
+            "round %0d: the nullified copy of n + 1 came after its good transmission", round));
+      check(ct_first_seq[key_next] == ct_first_seq[key_n] + 8'd1, $sformatf(
+            "round %0d: n + 1 went out good with seq %0d after n with seq %0d", round,
+            ct_first_seq[key_next], ct_first_seq[key_n]));
+      if (ct_first_fast[key_n]) hits_cut++;
+      else hits_queue++;
+    end
+    $display("ct_nak_copy: n + 1 nullified by the NAK in %0d rounds with n from its queue and %0d with n cut through",
+             hits_queue, hits_cut);
+    check(hits_queue > 0, "the NAK never met n + 1 on the wire with n sent from its queue");
+    check(hits_cut > 0, "the NAK never met n + 1 on the wire with n cut through");
+    read_counter(1, CT_CNT_TIMEOUTS, value);
+    check(value == 0, $sformatf("port B: TIMEOUTS %0d", value));
+    check(lb.rx_bad == 0, $sformatf("neighbor B received %0d failing flits", lb.rx_bad));
+    ct_read_counters("ct_nak_copy", '{0, 0}, 1'b0);
+  endtask
+
+  // No new flit is chosen while a cut-through flit is on the wire. Stack 1 of neighbor B is
+  // stalled with one entry, so a stack 1 flit (f2) waits at port B for credit, and a stack 0
+  // flit (f1) is cut through. B's grant for stack 1 is released 0 to 31 cycles before A sends
+  // f1, so in some rounds it reaches port B while f1 is on the wire. f1 must go out good with
+  // seq n and f2 after it with seq n + 1, and nothing may be nullified. A round counts when f1
+  // was cut through and f2 followed within CT_HOLD_NEAR cycles of its first beat.
+  static task automatic run_ct_hold();
+    int hits;
+    longint key_f1;
+    longint key_f2;
+    longint spare;
+    longint nulls_at;
+    longint since;
+    int apart;
+    hits = 0;
+    lb.ack_delay = 2;
+    lb.buffer_size[1] = 1;
+    ct_write(2'b01);
+    for (int round = 0; round < 2 * CT_OFFSETS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      nulls_at = ct_nulls_total[1];
+
+      // use up the stack 1 credit, then queue f2 without one
+      lb.stall[1] = 1'b1;
+      repeat (CT_SETTLE) @(posedge clk);
+      spare = lb.granted[1] - lb.committed[1];
+      la.add_payloads(1, spare);
+      since = cycles;
+      while (lb.committed[1] < lb.granted[1] && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(lb.committed[1] == lb.granted[1], $sformatf(
+            "round %0d: stack 1 of neighbor B still has %0d credits", round,
+            lb.granted[1] - lb.committed[1]));
+      key_f2 = ct_tag(0, 1, la.tag_index[1]);
+      la.add_payloads(1, 1);
+      since = cycles;
+      while (!la.idle() && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      repeat (20) @(posedge clk);
+      check(!ct_first_time.exists(key_f2), $sformatf(
+            "round %0d: f2 left port B without a credit", round));
+
+      key_f1 = ct_tag(0, 0, la.tag_index[0]);
+      lb.stall[1] = 1'b0;
+      repeat (round % CT_OFFSETS) @(posedge clk);
+      la.add_payloads(0, 1);
+      ct_wait_idle($sformatf("round %0d", round));
+      check(ct_nulls_total[1] == nulls_at, $sformatf(
+            "round %0d: port B nullified %0d flits", round, ct_nulls_total[1] - nulls_at));
+      if (!ct_first_time.exists(key_f1) || !ct_first_time.exists(key_f2)) begin
+        check(1'b0, $sformatf("round %0d: f1 or f2 not sent", round));
+        continue;
+      end
+      if (ct_first_time[key_f1] > ct_first_time[key_f2]) continue;
+      check(ct_first_seq[key_f2] == ct_first_seq[key_f1] + 8'd1, $sformatf(
+            "round %0d: f2 went out with seq %0d after f1 with seq %0d", round,
+            ct_first_seq[key_f2], ct_first_seq[key_f1]));
+      apart = cycles_between(ct_first_time[key_f1], ct_first_time[key_f2]);
+      if (ct_first_fast[key_f1] && apart <= CT_HOLD_NEAR) hits++;
+    end
+    $display("ct_hold: f2 right behind a cut-through f1 in %0d rounds", hits);
+    check(hits >= CT_HOLD_HITS, $sformatf(
+          "f2 followed a cut-through f1 within %0d cycles in %0d rounds, fewer than %0d",
+          CT_HOLD_NEAR, hits, CT_HOLD_HITS));
+    ct_check_neighbors("ct_hold");
+    ct_read_counters("ct_hold", '{0, 0}, 1'b0);
+  endtask
+
+  // No cut-through start with the replay ring full. Neighbor B holds its ACK, so port B sends
+  // RPLY_DEPTH flits and stops. A then sends one clean flit, which must not leave port B until
+  // B's ACK moves again, and then only from its queue. B_CT_GOOD and B_CT_NULL stay 0 from the
+  // time the ring is full.
+  static task automatic run_ct_ring_full();
+    bit [31:0] word;
+    bit [31:0] good;
+    bit [31:0] nulled;
+    longint committed;
+    longint firsts_at;
+    longint nulls_at;
+    longint key;
+    longint since;
+    apb_write(CT_REPLAY_TIMEOUT, CT_LONG_TIMEOUT);
+    ct_write(2'b01);
+    for (int round = 0; round < CT_RING_ROUNDS; round++) begin
+      repeat (CT_SETTLE) @(posedge clk);
+      lb.ack_freeze = 1'b1;
+      committed = lb.committed_total;
+      for (int s = 0; s < NUM_STACKS; s++) la.add_payloads(s, RPLY_DEPTH / NUM_STACKS);
+      since = cycles;
+      while (lb.committed_total < committed + RPLY_DEPTH && cycles - since < CT_REPLAY_WAIT)
+        @(posedge clk);
+      check(lb.committed_total == committed + RPLY_DEPTH, $sformatf(
+            "round %0d: neighbor B committed %0d flits, expected %0d", round,
+            lb.committed_total - committed, RPLY_DEPTH));
+      while (!la.idle() && cycles - since < CT_REPLAY_WAIT) @(posedge clk);
+      repeat (CT_SETTLE) @(posedge clk);
+      apb_read(CT_GOOD[1], word);
+      apb_read(CT_NULL[1], word);
+
+      firsts_at = ct_first[1];
+      nulls_at = ct_nulls_total[1];
+      key = ct_tag(0, 0, la.tag_index[0]);
+      la.add_payloads(0, 1);
+      repeat (CT_RING_WAIT) @(posedge clk);
+      check(ct_first[1] == firsts_at && ct_nulls_total[1] == nulls_at, $sformatf(
+            "round %0d: port B sent %0d flits and %0d nullified ones with its replay ring full",
+            round, ct_first[1] - firsts_at, ct_nulls_total[1] - nulls_at));
+      check(lb.committed_total == committed + RPLY_DEPTH, $sformatf(
+            "round %0d: neighbor B committed a flit past a full replay ring", round));
+
+      lb.ack_freeze = 1'b0;
+      ct_wait_idle($sformatf("round %0d", round));
+      check(ct_first_time.exists(key) && !ct_first_fast[key], $sformatf(
+            "round %0d: the flit %s", round, ct_first_time.exists(key) ? "was cut through" :
+            "never left port B"));
+      apb_read(CT_GOOD[1], good);
+      apb_read(CT_NULL[1], nulled);
+      check(good == 0 && nulled == 0, $sformatf(
+            "round %0d: B_CT_GOOD %0d and B_CT_NULL %0d from a full replay ring on", round, good,
+            nulled));
+    end
+    ct_check_neighbors("ct_ring_full");
+  endtask
+
+  // A cut-through copy at the second low-power check. The retimer never cuts through a
+  // duplicate, so we use the other flit that leaves nothing held behind its copy, a nullified
+  // one. B asks first and A second, both confirm, and then A sends one nullified payload flit
+  // so that it leaves 40 down to 0 cycles before the last LP_CONFIRM has crossed the
+  // sideband. A nullified flit delivers nothing, so A may send it while held for low power.
+  // A copy on port B at the check counts as a flit held, so the retimer must cancel, and the
+  // lanes never go idle in the middle of a payload flit. At least one round must end in
+  // LP_CANCEL with a copy seen.
+  static task automatic run_ct_lp_copy();
+    int hits;
+    int lead;
+    longint key;
+    longint since;
+    realtime confirmed[2];
+    realtime last;
+    realtime answer;
+    bit cancelled;
+    bit copy;
+    hits = 0;
+    apb_write(LP_REG_CTRL, LP_CTRL_ENABLED);
+    ct_write(2'b01);
+    ct_watch_cut = 1'b1;
+    for (int round = 0; round < CT_LP_ROUNDS; round++) begin
+      lead = CT_LP_LEAD - CT_LP_STEP * round;
+      repeat (CT_SETTLE) @(posedge clk);
+      lp_tests::lp_mark_counts();
+      for (int p = 0; p < 2; p++) confirmed[p] = lp_tests::lp_sent_at(p, SB_LP, LP_CONFIRM);
+
+      lp_tests::lp_ask(1);
+      lp_tests::lp_wait_status(LP_B_PENDING, "with B pending");
+      lp_tests::lp_ask(0);
+      since = cycles;
+      while ((lp_tests::lp_sent_at(0, SB_LP, LP_CONFIRM) == confirmed[0] ||
+              lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM) == confirmed[1]) &&
+             cycles - since < LP_ANSWER_WAIT)
+        @(posedge clk);
+      last = lp_tests::lp_sent_at(0, SB_LP, LP_CONFIRM);
+      if (lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM) > last)
+        last = lp_tests::lp_sent_at(1, SB_LP, LP_CONFIRM);
+      while ($realtime < last + (SB_MESSAGE_CYCLES - lead) * PERIOD) @(posedge clk);
+
+      // the nullified flit, sent again as usual once A may send payload
+      key = ct_tag(0, 0, la.tag_index[0]);
+      la.null_held = 1'b1;
+      la.null_payloads = 1;
+      la.add_payloads(0, 1);
+      since = cycles;
+      while (lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 0 ||
+             lp_tests::lp_new(1, LP_CANCEL) + lp_tests::lp_new(1, LP_ENTER) == 0)
+      begin
+        if (cycles - since >= LP_ANSWER_WAIT) break;
+        @(posedge clk);
+      end
+      la.null_held = 1'b0;
+      check(la.null_payloads == 0, $sformatf("round %0d: neighbor A sent no nullified flit",
+                                             round));
+      cancelled = lp_tests::lp_new(0, LP_CANCEL) > 0 || lp_tests::lp_new(1, LP_CANCEL) > 0;
+      copy = ct_null_time.exists(key);
+      answer = lp_tests::lp_received_at(1, cancelled ? LP_CANCEL : LP_ENTER);
+      $display("%0t round %0d: nullified flit %0d cycles ahead of the last LP_CONFIRM, %s at B %0d cycles after that confirm ended, %s",
+               $realtime, round, lead, cancelled ? "LP_CANCEL" : "LP_ENTER",
+               cycles_between(last + SB_MESSAGE_CYCLES * PERIOD, answer),
+               copy ? $sformatf("copy on port B %0d cycles after it", cycles_between(
+               last + SB_MESSAGE_CYCLES * PERIOD, ct_null_time[key])) : "no copy on port B");
+      check(lp_tests::lp_new(0, LP_CANCEL) == lp_tests::lp_new(1, LP_CANCEL) &&
+            lp_tests::lp_new(0, LP_ENTER) == lp_tests::lp_new(1, LP_ENTER) &&
+            lp_tests::lp_new(0, LP_CANCEL) + lp_tests::lp_new(0, LP_ENTER) == 1, $sformatf(
+            "round %0d: LP_CANCEL %0d and %0d, LP_ENTER %0d and %0d at A and B", round,
+            lp_tests::lp_new(0, LP_CANCEL), lp_tests::lp_new(1, LP_CANCEL),
+            lp_tests::lp_new(0, LP_ENTER), lp_tests::lp_new(1, LP_ENTER)));
+      check(!cancelled || copy, $sformatf(
+            "round %0d: LP_CANCEL with nothing held and no copy on port B", round));
+      if (cancelled && copy) hits++;
+      if (!cancelled) begin
+        lp_tests::lp_wake(2);
+        lp_watch_idle = 1'b0;
+      end else begin
+        lp_tests::lp_wait_status(0, "after the cancel");
+      end
+      ct_null_time.delete(key);
+      ct_wait_idle($sformatf("round %0d", round));
+    end
+    ct_watch_cut = 1'b0;
+    $display("ct_lp_copy: %0d rounds cancelled for a copy on port B", hits);
+    check(hits > 0, "no round met the second low-power check with a copy on port B");
+    ct_check_neighbors("ct_lp_copy");
+    ct_read_counters("ct_lp_copy", '{0, 0}, 1'b0);
+  endtask
+
+  static task automatic run_ct_group(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "ct_flow": run_ct_flow();
+      "ct_errors": run_ct_errors();
+      "ct_null_ok_off": run_ct_null_ok_off();
+      "ct_toggle": run_ct_toggle();
+      "ct_nak": run_ct_nak();
+      "ct_retrain": run_ct_retrain();
+      "ct_credit": run_ct_credit();
+      "ct_nak_in_null": run_ct_nak_in_null();
+      "ct_null_upstream": run_ct_null_upstream();
+      "ct_nak_copy": run_ct_nak_copy();
+      "ct_hold": run_ct_hold();
+      "ct_ring_full": run_ct_ring_full();
+      "ct_lp_copy": run_ct_lp_copy();
+      default: found = 1'b0;
+    endcase
+  endtask
+endclass

@@ -79,6 +79,16 @@ widths.
 
 doc/known_issues.rst lists missed targets, weaknesses and failing tests.
 
+### Cut-through mode (not in release 1.0)
+
+A later version adds nullified flits and a cut-through mode. A port drops a
+nullified flit from its neighbor without a NAK and counts it, and with
+CT_CTRL set per direction a transmit port starts a flit that is still
+arriving on the other port and nullifies it at its last beat if the retimer
+does not keep it clean. The mode is off after reset. Its RTL and tests are
+in the tree, but its latency, timing and layout figures are not measured
+yet, so nothing under Measured results covers it (doc/known_issues.rst).
+
 ## Layout
 
 | Folder | Contents |
@@ -211,12 +221,14 @@ column.
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs and mrt_rply routed with 0 DRC and no negative slack, the other 8 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
-`make model` passes six runs: the protocol models in four configurations,
-the transmit pipeline model, and a trace check that replays random traces of
-mrt_txs and mrt_rply in the pipeline model cycle by cycle. Each takes under
-a minute and a half. The transmit pipeline model gives a worst replay of 10
-cycles at 16 lanes and 11 at 8 lanes from the NAK's acceptance, as do tb_txs
-replay_worst16_busy and replay_worst8.
+`make model` passes twelve runs: the hop protocol model in nine
+configurations (five with nullified flits, four of those with cut-through),
+the transmit pipeline model with and without the tentative flit of
+cut-through, and a trace check that replays random traces of mrt_txs and
+mrt_rply in the pipeline model cycle by cycle. Each check takes under two
+and a half minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
+a worst replay of 10 cycles at 16 lanes and 11 at 8 lanes from the NAK's
+acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
 `FORMAL_JOBS` at a time (the core count by default), and fails unless each
