@@ -17,9 +17,11 @@ credits, so each neighbor sees an ordinary link partner.
 
 ## Release 1.0
 
-Release 1.0 is the RTL of commit 30716e6. The commits after it on main
-change documents, testbenches, checkers, the fault table, the mutant script
-and the layout settings of mrt_rxln, and no file under rtl/.
+Release 1.0 is the RTL of commit 30716e6. Main has since gained the
+cut-through mode, which is not part of the release (see Cut-through mode
+below). It changes mrt_txs, mrt_sfb, mrt_lrx, mrt_trn, mrt_csr, mrt_port and
+mrt_top and adds constants to two include files, and the mode is off after
+reset.
 
 The release misses the layout target. make pnr from the release RTL routed
 mrt_sb, mrt_lpc, mrt_txs and mrt_rply with no DRC violation and no negative
@@ -218,8 +220,8 @@ column.
 | Line and branch coverage of the RTL over the make test runs (every unit at least 98.3 % of lines and 96.4 % of branches) | 90 % | 99.7 % of lines, 99.4 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth | yes |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs and mrt_rply routed with 0 DRC and no negative slack, the other 8 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs and mrt_rply routed with 0 DRC and no negative slack, the other 8 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` passes twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -322,7 +324,7 @@ and prints the cells and area of every unit instance (helper modules count
 with the unit that holds them) and the worst slack per clock. It fails on a
 missing report or section and on any line it cannot parse.
 
-The table below is the output of make synth on the present RTL. The
+The table below is the output of make synth on the release RTL. The
 instances are named from mrt_top, so u_port_a holds the units of port A and
 u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
 port wrapper mrt_port fall below the flow's keep size and are flattened into
@@ -445,7 +447,9 @@ of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports and fails like the synthesis table.
 
 Every row below is a fresh make pnr of the release RTL, from synthesis on,
-with the syn/config.mk and syn/constraints.sdc of the release. The runs
+with the syn/config.mk and syn/constraints.sdc of the release. The rows of
+mrt_txs, mrt_lrx, mrt_trn, mrt_csr and mrt_sfb are therefore not of the present
+RTL, which has the cut-through mode. The runs
 shared the machine with each other, a make synth, a make gate and test
 builds. The detailed router took 8 to 17 GB per unit, so detailed routes
 were paused while memory ran short and several were stopped to let make gate
