@@ -67,14 +67,14 @@ failing.
    * - Layout of most units not routed
      - The release asks for every unit up to about 60,000 cells routed with
        no DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
-       mrt_txs and mrt_rply, and took every other unit through global route
+       mrt_txs, mrt_rply and mrt_lrx, and took every other unit through global route
        with no negative slack (README, Place and route). The detailed router
        needs far more memory than the rest of the flow on this machine of
-       24 GB: 8.3 GB for mrt_txs, 11.5 GB for mrt_ftx and 17.3 GB for
+       24 GB: 8.7 GB for mrt_txs, 12.1 GB for mrt_ftx and 17.3 GB for
        mrt_rxln, so only one or two routes could run at a time beside make
-       synth and make gate, and the session ended first. The routes of
-       mrt_lrx and mrt_rxeb were stopped in their first pass to let make gate
-       build, and those of mrt_csr, mrt_trn and mrt_fdec were not run. A
+       synth and make gate, and the session ended first. The route of
+       mrt_rxeb was stopped in its first pass to let make gate build, that
+       of mrt_csr as it started, and that of mrt_trn was not run. A
        route takes 20 to 30 minutes a pass for units of 25,000 cells with 3
        to 5 threads, and mrt_trn took 2 hours 41 minutes in an earlier
        session.
@@ -500,7 +500,7 @@ failing.
        is never cut through, so its copy is never on the wire, and a copy
        cut off by a retrain or link down of its hop counts in neither
        CT_GOOD nor CT_NULL.
-   * - Runs of the model cases that hang on a timing
+   * - Runs of the model cases that depend on a timing window
      - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
        by sweeping an offset, and ct_nak times one flit against each NAK.
        The ranges of ct_nak, ct_nak_copy and ct_lp_copy were set on a trial

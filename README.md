@@ -24,8 +24,8 @@ mrt_top and adds constants to two include files, and the mode is off after
 reset.
 
 The release misses the layout target. make pnr from the release RTL routed
-mrt_sb, mrt_lpc, mrt_txs and mrt_rply with no DRC violation and no negative
-slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_lrx, mrt_csr, mrt_trn and mrt_fdec
+mrt_sb, mrt_lpc, mrt_txs, mrt_rply and mrt_lrx with no DRC violation and no
+negative slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_csr, mrt_trn and mrt_fdec
 were taken through global route with no negative slack, but their detailed
 routes were stopped or not started, because on a machine of 24 GB the router
 took 8 to 17 GB per unit and the session ran out of time. mrt_sfb reached
@@ -88,8 +88,10 @@ nullified flit from its neighbor without a NAK and counts it, and with
 CT_CTRL set per direction a transmit port starts a flit that is still
 arriving on the other port and nullifies it at its last beat if the retimer
 does not keep it clean. The mode is off after reset. Its RTL and tests are
-in the tree, but its latency, timing and layout figures are not measured
-yet, so nothing under Measured results covers it (doc/known_issues.rst).
+in the tree, and make test checks its latency goal of 18 cycles at 16 lanes
+and 20 at 8 lanes for a clean flit with empty queues (tb_fwd ct_flow and
+ct_flow_width8). Its timing and layout are not measured yet, and Measured
+results covers the store-and-forward mode only (doc/known_issues.rst).
 
 ## Layout
 
@@ -130,10 +132,10 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores beside two layout runs, took 974 s and 3,984
-CPU-s: make lint 20 s (57 CPU-s), make test 626 s (2,793), make elab 17 s
-(65), make coverage 3 s (3), make formal 220 s (724) and make mutants 88 s
-(342).
+with an empty HOME on 8 cores beside two layout runs, took 1,129 s and 4,603
+CPU-s: make lint 18 s (57 CPU-s), make test 748 s (3,203), make elab 27 s
+(87), make coverage 4 s (4), make formal 266 s (949) and make mutants 66 s
+(303).
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -181,11 +183,12 @@ limits for 16 lanes, and the testbench applies the same limits at 8 lanes.
 
 The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
-needs `LONG=1` as well. The make test figures are those of the last
-`.ci/run`, on the present RTL. The make test-long runs were made on the RTL
-just before the flop-driven deletion select of mrt_rxeb, which tb_rxeb shows
-to give the same port values in every cycle, and are marked "no" in the last
-column.
+needs `LONG=1` as well. The make test figures are those of the last `.ci/run`,
+on the present RTL with the cut-through mode off, and the release RTL gave the
+same latency histograms in the run before. The make test-long runs were made
+on the RTL just before the flop-driven deletion select of mrt_rxeb, which
+tb_rxeb shows to give the same port values in every cycle, and are marked "no"
+in the last column.
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
 |---|---|---|---|---|---|
@@ -217,11 +220,11 @@ column.
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held, no flag in 36 runs | tb_rxeb/d*_ppm*_int256, d*_ppm*_int1024 | make test | yes |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
-| Line and branch coverage of the RTL over the make test runs (every unit at least 98.3 % of lines and 96.4 % of branches) | 90 % | 99.7 % of lines, 99.4 % of branches | every make test run | make test, then make coverage | yes |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs and mrt_rply routed with 0 DRC and no negative slack, the other 8 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply and mrt_lrx routed with 0 DRC and no negative slack, the other 7 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` passes twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -247,7 +250,7 @@ mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
 in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in
-220 s and 724 CPU-s, on 8 cores beside two layout runs.
+266 s and 949 CPU-s, on 8 cores beside two layout runs.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
@@ -466,10 +469,10 @@ it, as scripts/pnr_table.py reads them from the flow's reports.
 | mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
 | mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | not run |
 | mrt_fdec | global route | 16,992 | 2,169 | 40 % | +955 | 0 | +26 | not routed | not run |
-| mrt_lrx | global route | 23,932 | 3,189 | 40 % | +131 | 0 | +32 | not routed | stopped in its first pass at 40 % with 1,392 violations, 6.2 GB |
+| mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
 | mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | stopped in its first pass at 20 %, 7.6 GB |
 | mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped as it started |
-| mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 11.5 GB |
+| mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 12.1 GB |
 | mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
 | mrt_sfb | global route | 66,841 (8 macros) | 25,492 | 43 % | +1 | 0 | +12 | not routed | not tried |
 
