@@ -65,19 +65,19 @@ failing.
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.
    * - Layout of most units not routed
-     - The release asks for every unit up to about 60,000 cells routed with
-       no DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
-       mrt_txs, mrt_rply and mrt_lrx, and took every other unit through global route
-       with no negative slack (README, Place and route). The detailed router
-       needs far more memory than the rest of the flow on this machine of
-       24 GB: 8.7 GB for mrt_txs, 12.1 GB for mrt_ftx and 17.3 GB for
-       mrt_rxln, so only one or two routes could run at a time beside make
-       synth and make gate, and the session ended first. The route of
-       mrt_rxeb was stopped in its first pass to let make gate build, that
-       of mrt_csr as it started, and that of mrt_trn was not run. A
-       route takes 20 to 30 minutes a pass for units of 25,000 cells with 3
-       to 5 threads, and mrt_trn took 2 hours 41 minutes in an earlier
-       session.
+     - The release asks for every unit up to about 60,000 cells routed with no
+       DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
+       mrt_txs, mrt_rply, mrt_lrx and mrt_fdec, and took every other unit
+       through global route with no negative slack (README, Place and route).
+       The detailed router needs far more memory than the rest of the flow on
+       this machine of 24 GB: 8.7 GB for mrt_txs, 12.1 GB for mrt_ftx and 17.3
+       GB for mrt_rxln, so only one or two routes could run at a time beside
+       make synth and make gate, and the time set aside for the layout ran
+       out. The route of mrt_rxeb was stopped in its first pass to let make
+       gate build, and the routes of mrt_csr and mrt_trn were started last and
+       stopped unfinished. A route takes 20 to 30 minutes a pass for units of
+       25,000 cells with 3 to 5 threads, and mrt_trn took 2 hours 41 minutes
+       in an earlier run.
    * - Detailed route of mrt_ftx
      - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
        after 2 hours 20 minutes with 7,048 violations left. Its global route

@@ -24,14 +24,14 @@ mrt_top and adds constants to two include files, and the mode is off after
 reset.
 
 The release misses the layout target. make pnr from the release RTL routed
-mrt_sb, mrt_lpc, mrt_txs, mrt_rply and mrt_lrx with no DRC violation and no
-negative slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_csr, mrt_trn and mrt_fdec
-were taken through global route with no negative slack, but their detailed
-routes were stopped or not started, because on a machine of 24 GB the router
-took 8 to 17 GB per unit and the session ran out of time. mrt_sfb reached
-global route, and its detailed route was not tried. The figures and the state
-of every unit are under Place and route, and doc/known_issues.rst gives the
-reasons.
+mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec with no DRC violation
+and no negative slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_csr and mrt_trn were
+taken through global route with no negative slack, but their detailed routes
+were stopped unfinished or not started, because on a machine of 24 GB the
+router took 6 to 17 GB per unit and the time set aside for the layout ran out.
+mrt_sfb reached global route, and its detailed route was not tried. The
+figures and the state of every unit are under Place and route, and
+doc/known_issues.rst gives the reasons.
 
 At 8 lanes clean flits now take at most 24 cycles, the limit, at every
 transmit slot phase and elastic buffer depth, with no margin at the largest
@@ -224,7 +224,7 @@ in the last column.
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply and mrt_lrx routed with 0 DRC and no negative slack, the other 7 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` passes twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -468,7 +468,7 @@ it, as scripts/pnr_table.py reads them from the flow's reports.
 | mrt_txs | routed | 25,378 | 3,766 | 41 % | +75 | 0 | +33 | 0 | 4 passes, 8.7 GB |
 | mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
 | mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | not run |
-| mrt_fdec | global route | 16,992 | 2,169 | 40 % | +955 | 0 | +26 | not routed | not run |
+| mrt_fdec | routed | 16,992 | 2,169 | 40 % | +961 | 0 | +26 | 0 | 4 passes, 6.0 GB |
 | mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
 | mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | stopped in its first pass at 20 %, 7.6 GB |
 | mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped as it started |
