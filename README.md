@@ -28,7 +28,7 @@ mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec with no DRC violation
 and no negative slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_csr and mrt_trn were
 taken through global route with no negative slack, but their detailed routes
 were stopped unfinished or not started, because on a machine of 24 GB the
-router took 6 to 17 GB per unit and the time set aside for the layout ran out.
+router took up to 17 GB per unit and the time set aside for the layout ran out.
 mrt_sfb reached global route, and its detailed route was not tried. The
 figures and the state of every unit are under Place and route, and
 doc/known_issues.rst gives the reasons.
@@ -454,7 +454,7 @@ with the syn/config.mk and syn/constraints.sdc of the release. The rows of
 mrt_txs, mrt_lrx, mrt_trn, mrt_csr and mrt_sfb are therefore not of the present
 RTL, which has the cut-through mode. The runs
 shared the machine with each other, a make synth, a make gate and test
-builds. The detailed router took 8 to 17 GB per unit, so detailed routes
+builds. The detailed router took up to 17 GB per unit, so detailed routes
 were paused while memory ran short and several were stopped to let make gate
 finish. A route that was paused or restarted from its own global route result
 is still one run. The figures of a routed unit are after extraction, and
