@@ -467,11 +467,11 @@ it, as scripts/pnr_table.py reads them from the flow's reports.
 | mrt_lpc | routed | 499 | 61 | 47 % | +1,101 | 0 | +38 | 0 | 3 passes, 1.2 GB |
 | mrt_txs | routed | 25,378 | 3,766 | 41 % | +75 | 0 | +33 | 0 | 4 passes, 8.7 GB |
 | mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
-| mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | not run |
+| mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | stopped in its first pass at 50 % with 4,212 violations |
 | mrt_fdec | routed | 16,992 | 2,169 | 40 % | +961 | 0 | +26 | 0 | 4 passes, 6.0 GB |
 | mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
 | mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | stopped in its first pass at 20 %, 7.6 GB |
-| mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped as it started |
+| mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped in its first pass at 50 % with 4,438 violations |
 | mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 12.1 GB |
 | mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
 | mrt_sfb | global route | 66,841 (8 macros) | 25,492 | 43 % | +1 | 0 | +12 | not routed | not tried |
