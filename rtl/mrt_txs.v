@@ -880,8 +880,7 @@ module mrt_txs (
   assign txs_ct_other = |(sfb_q_valid & txs_credit_ok);
   assign txs_ct_stop = ~txs_enable | txs_clear;
 
-  assign txs_ct_arm = cfg_ct_en & trn_nbr_null_ok & ~txs_ct_stop & ~(|txs_buf_valid_q) &
-      ~txs_pick_valid & ~rply_replay_valid & ~rply_replay_start & ~rply_full;
+  assign txs_ct_arm = cfg_ct_en & trn_nbr_null_ok & ~txs_ct_stop & txs_slot_free & ~rply_full;
 
   // Before the decision the far receiver's hold tells us the flit is a
   // payload flit at its E with upstream credit. After it, the sfb does.
