@@ -51,6 +51,7 @@ module tb_txs;
   bit ct_mode = 0;
   int ct_bad_pct = 0;
   int ct_min = 20;
+  int ct_retrain_pct = 0;
 
   // clock and reset
   logic clk;
@@ -737,6 +738,7 @@ module tb_txs;
   int ct_ev_null = 0;
   int ct_lat_best = 1000;
   int ct_lat_worst = 0;
+  int ct_retrains = 0;
   int ct_kind_null[4];
   bit ct_on_wire = 0;
   int ct_wire_kind = 0;
@@ -1526,16 +1528,14 @@ module tb_txs;
     if (down == 0 && cyc > 100 && retrain_every > 0 && below(
             retrain_every
         ) == 0 && !produce_stop) begin
-      down = 1;
-      down_until = cyc + 40 + below(60);
-      txs_enable <= 1'b0;
-      ftx_beat_ready <= 1'b0;
-      data_mode = 0;
-      exp_idx   = 0;
-      ct_on_wire = 0;
-      wire_q.delete();
-      ret_q.delete();
-      replay_wait = 0;
+      start_retrain();
+    end else if (down == 0 && ct_retrain_pct > 0 && ct_on_wire && (exp_idx == 1 || exp_idx == 2) &&
+                 !produce_stop && chance(
+            ct_retrain_pct
+        )) begin
+      // cut only after beat 0 or 1, while the copy still waits for its verdict
+      ct_retrains++;
+      start_retrain();
     end else if (down == 0 && flush_at > 0 && cyc == flush_at) begin
       down = 2;
       down_until = cyc + 300;
@@ -1600,6 +1600,19 @@ module tb_txs;
     end else if (down == 0 && txs_enable && data_mode == 0) begin
       data_mode = 1;
     end
+  endtask
+
+  task automatic start_retrain();
+    down = 1;
+    down_until = cyc + 40 + below(60);
+    txs_enable <= 1'b0;
+    ftx_beat_ready <= 1'b0;
+    data_mode = 0;
+    exp_idx   = 0;
+    ct_on_wire = 0;
+    wire_q.delete();
+    ret_q.delete();
+    replay_wait = 0;
   endtask
 
   task automatic fresh_link();
@@ -1746,6 +1759,7 @@ module tb_txs;
     void'($value$plusargs("ct=%d", ct_mode));
     void'($value$plusargs("ct_bad_pct=%d", ct_bad_pct));
     void'($value$plusargs("ct_min=%d", ct_min));
+    void'($value$plusargs("ct_retrain_pct=%d", ct_retrain_pct));
     cfg_ct_en = ct_mode;
     trn_nbr_null_ok = ct_mode;
     sfb_ct_first = 1'b1;
@@ -1916,6 +1930,10 @@ module tb_txs;
         fail($sformatf("%0d nullified copies on the wire, %0d CT_NULL events", ct_wire_null,
                        ct_ev_null));
       if (ct_wire_good < ct_min) fail("too few good cut-through copies");
+      if (ct_retrain_pct > 0) begin
+        $display("cut-through: %0d retrains with a copy on the wire", ct_retrains);
+        if (ct_retrains < 20) fail("too few retrains with a cut-through copy on the wire");
+      end
       if (ct_bad_pct > 0 && ct_min > 0 && (ct_kind_null[LAND_FIXED] == 0 ||
                                            ct_kind_null[LAND_FAILED] == 0 ||
                                            ct_kind_null[LAND_LOST] == 0))
