@@ -322,9 +322,10 @@ failing.
        list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
-       their test column names one of those runs. No row is waived.
+       their test column names one of those runs. Only M046 is waived (the
+       cut-through rows below).
    * - Mutant rows of the NOP hold and the transmit start phase
-     - The table holds 36 rows. M035 to M040 were drawn two per file from
+     - M035 to M040 were drawn two per file from
        the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
        commit 571b776, with the --since option of scripts/mutants.py, and
        M041 (ACK news of mrt_txs) and M042 (sequence number compare of the
@@ -354,6 +355,35 @@ failing.
        route_rand, ppm_mixed and rx_reset_a and tb_fwd fix_latency, errors,
        random1, fix_miscorrect and land_phase_width8_skew0. The other tb_top
        and tb_fwd runs have not been run with it.
+   * - Mutant rows of the cut-through mode
+     - The table holds 40 rows. M043 to M046 were drawn with one draw of
+       scripts/mutants.py (seed 20261223) from the lines of the mrt_txs,
+       mrt_sfb, mrt_lrx, mrt_csr and mrt_trn files that changed since
+       30716e6, and the table was committed before any of them ran. Each row
+       names one run, and the unmutated runs came from scripts/run_tests.sh
+       just before. M043 (a stream of mrt_sfb closed after beat 1) and M044
+       (the tail of a stack queue not moved on a push) fail tb_sfb
+       ct_d64s4_s30, on missing stream beats and on a_pop_queued. M045 stops
+       a cut-through copy only at a clear, so after a retrain the copy stays
+       in its send state and the port never chooses a flit again. It
+       survived ct_faults16, whose retrains never fell on a copy. The new run
+       tb_txs ct_retrain16 retrains during copies and fails the row when the
+       traffic does not drain, and ct_retrain8 does the same at 8 lanes (not
+       run against the row). On the unmutated RTL they pass with 203 and 232
+       retrains during a copy, and all 49 tb_txs runs pass with the changed
+       testbench. M046 sets txs_ct_sent_q to all ones instead of zeros when a
+       stream enters and survived ct16. It is equivalent. The register is
+       read only for the pass verdict, which counts only at a copy's last
+       beat, and for the CRC beats, which take it only for a beat already
+       loaded, and a copy reaches its last beat only after its beats 0 to 2
+       were loaded since its stream entered. dv/formal/mrt_txs_m046.sby
+       proves this with every input of mrt_txs free, so M046 stays in the
+       table and is waived in dv/tests/mutants_waived.txt, the first of the
+       two waivers allowed. M043 to M046 and the 17 other rows of mrt_txs,
+       mrt_rply and mrt_sfb were run with scripts/mutants.py run after the
+       tb_txs change, against unmutated tb_txs and tb_sfb runs from just
+       before, and all but the waived row were killed. The rows of the other
+       units were not run again here.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
@@ -487,9 +517,7 @@ failing.
        the trace check
        of the transmit pipeline model with the tentative flit (it still runs
        with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
-       low), mutant rows for the cut-through and nullified-flit lines (none
-       drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
-       and the latency figures of both modes in the README.
+       low) and the latency figures of both modes in the README.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

@@ -678,6 +678,17 @@ phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
 other run keeps holds back to back long enough for the NOP owed after a
 dropped flit to matter.
 
+M043 to M046 cover the cut-through mode and nullified flits. They were drawn
+from the lines of the mrt_txs, mrt_sfb, mrt_lrx, mrt_csr and mrt_trn files
+that changed since the release commit 30716e6. M045 makes a retrain leave a
+cut-through copy on the wire, so the transmit side waits for a last beat
+that never comes. No earlier run retrains during a copy, and the runs tb_txs
+ct_retrain16 and ct_retrain8 were added for it. In every cycle after beat 0
+or beat 1 of a copy was taken they start a retrain with a chance of 10 %
+(``+ct_retrain_pct``), so the copy is cut before its verdict, and they fail
+with fewer than 20 such retrains. M046 is equivalent to the unit and waived
+(Proved properties).
+
 Nullified flits at the ports
 ----------------------------
 
@@ -1136,6 +1147,10 @@ induction invariants and have no checker twin.
    * - mrt_sfb bmc (bounded)
      - Each stack queue gives its entries back in commit order.
      - mrt_sfb_chk a_queue_order, a_queue_count
+   * - mrt_txs_m046 ns4, ns1
+     - Mutant row M046 gives every cut-through copy the same verdict at its
+       last beat and the same CRC as the unit.
+     - none, because the harness only ties the row's register to the unit
 
 The mrt_lrx harness feeds back-to-back flits with a free header and CRC
 field, free clean and fixable verdicts and free correction results within the
@@ -1182,3 +1197,15 @@ this depth reaches a full buffer, stack 0 at its reserve and a cap of 1 with
 the pool exhausted while stack 1 holds credit, and a flush drain with both
 queues holding flits. A k-induction over the same invariants did not decide
 within 40 minutes at SFB_DEPTH 10 or 16.
+
+The mrt_txs_m046 harness leaves every input of mrt_txs free after a reset in
+the first cycle, at NUM_STACKS 4 with SFB_DEPTH 64 (ns4) and at NUM_STACKS 1
+with SFB_DEPTH 16 (ns1). Row M046 sets txs_ct_sent_q to all ones instead of
+zeros when a stream enters. The harness keeps that register and a copy of
+the unit's own, checks the copy against txs_ct_sent_q, and checks that the
+two reads of the register give the same result with either. These are the
+pass verdict, which counts only at a copy's last beat, and the beats that
+go into its CRC, which read the register only for a beat already loaded.
+The row changes nothing else, so the unit and the row stay in step for
+every input, which makes the row equivalent. abc pdr proves both tasks in
+about 6 s of process time each.

@@ -221,7 +221,7 @@ in the last column.
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
-| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
+| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 39 of 40 killed, M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
