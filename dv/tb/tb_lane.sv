@@ -277,7 +277,7 @@ module tb_lane;
     end
     case (case_name)
       "identity", "rxreset": ;
-      "tolerant": begin
+      "tolerant", "from_idle": begin
         shuffle_perm();
         for (int lane = 0; lane < PHYS; lane++) delay_bits[lane] = $urandom_range(40);
       end
@@ -298,7 +298,7 @@ module tb_lane;
           delay_bits[lane] = $urandom_range(31);
         end
       end
-      "width8", "leave8": begin
+      "width8", "leave8", "from_idle8": begin
         shuffle_perm();
         for (int killed = 0; killed < 7;) begin
           int lane = $urandom_range(PHYS - 1);
@@ -443,6 +443,18 @@ module tb_lane;
     end
   end
 
+  // At 8 lanes every beat is taken in an even cycle of the RAM phase, so all
+  // of them in cycles of one parity.
+  int ready_parity = -1;
+
+  always @(negedge clk) begin
+    if (reset_applied && ftx_beat_ready === 1'b1 && trn_tx_width8) begin
+      if (ready_parity < 0) ready_parity = int'(cycles % 2);
+      else if (int'(cycles % 2) != ready_parity)
+        fail("8-lane beat taken in the other RAM phase than the first one");
+    end
+  end
+
   // ---------------------------------------------------------------------
   // receive beat monitor
   // ---------------------------------------------------------------------
@@ -516,6 +528,10 @@ module tb_lane;
   int                 wire_flit_beats = 0;
   int                 wire_sds_seen = 0;
   int                 tx_latency = -1;
+  bit                 wire_was_idle = 1'b0;
+  int                 wire_starts = 0;
+  int                 wire_sds_from_idle = 0;
+  int                 start_parity = -1;
 
   function automatic logic [31:0] ts_expected(int pos, int lane);
     if (pos == 1) return {16'hC35A, ~8'(lane), 8'(lane)};
@@ -530,6 +546,21 @@ module tb_lane;
   endfunction
 
   always @(negedge clk) begin
+    automatic bit from_idle = wire_was_idle;
+
+    // The lanes leave idle only in odd cycles of the RAM phase, which runs
+    // free from the core reset, so every start out of idle reaches the wire
+    // in cycles of one parity. The first start sets that parity.
+    if (reset_applied && rst_n) begin
+      if (from_idle && tx_idle !== '1) begin
+        wire_starts++;
+        if (start_parity < 0) start_parity = int'(cycles % 2);
+        else if (int'(cycles % 2) != start_parity)
+          fail("tx lanes leave idle in the other RAM phase than the first start");
+      end
+      wire_was_idle = (tx_idle === '1);
+    end
+
     // idle lanes
     for (int lane = 0; lane < PHYS; lane++) begin
       if (tx_idle[lane] && tx_data[WORD*lane+:WORD] !== '0)
@@ -555,10 +586,12 @@ module tb_lane;
       automatic bit set_end = 1'b0;
       if (trn_tx_mode == 2'd2 && mapped_all(SDS_WORD)) begin
         for (int logical = 0; logical < width; logical++) begin
-          if (ts_pos[tx_lane_of[logical]] != 0)
+          automatic int pos = ts_pos[tx_lane_of[logical]];
+          if (pos != 0 && !(from_idle && pos < 0))
             fail($sformatf("SDS on tx lane %0d inside a training set", tx_lane_of[logical]));
         end
         wire_sds_seen++;
+        if (from_idle) wire_sds_from_idle++;
         for (int logical = 0; logical < LANES; logical++) wire_lfsr[logical] = SEEDS[logical];
         wire_state = (width == 8) ? WIRE_SDS2 : WIRE_DATA;
         wire_half  = 1'b0;
@@ -770,6 +803,7 @@ module tb_lane;
 
   bit [PHYS-1:0] live_rx = '0;
   int            link_ups = 0;
+  bit            sds_from_idle = 1'b0;
 
   // training as mrt_trn would run it, from the receiver's own results
   task automatic link_up();
@@ -844,6 +878,14 @@ module tb_lane;
     wait_for("rxln_deskewed", rxln_deskewed, STEP_TIMEOUT);
     if (rxln_align_lost) fail("rxln_align_lost set while deskewing");
     repeat ($urandom_range(30)) @(negedge clk);
+    if (sds_from_idle) begin
+      // The training sets stop and the SDS starts from idle. Link-ups take
+      // turns in the cycle parity of the change, so that one of them changes
+      // the mode in an even cycle of the RAM phase.
+      trn_tx_mode = 2'd0;
+      repeat (4 + $urandom_range(20)) @(negedge clk);
+      if (cycles % 2 != longint'(link_ups % 2)) @(negedge clk);
+    end
     source_on   = 1'b1;
     trn_tx_mode = 2'd2;
     wait_for("ftx_data_active", ftx_data_active, STEP_TIMEOUT);
@@ -930,6 +972,20 @@ module tb_lane;
     retrain_with_new_traffic();
   endtask
 
+  // Both sides go back to mode 0 after the traffic, then the hop trains again.
+  // The receiver stops first, so the skip sets it still writes are expected.
+  task automatic idle_and_retrain();
+    trn_rx_mode = 2'd0;
+    repeat (40) @(negedge rx_clk);
+    if (rxln_active || rxln_deskewed) fail("receiver still active outside data mode");
+    trn_tx_mode = 2'd0;
+    wire_state  = WIRE_QUIET;
+    repeat (10) @(negedge clk);
+    source_on = 1'b0;
+    if (wire_state != WIRE_OFF) fail("transmitter not idle in mode 0");
+    retrain_with_new_traffic();
+  endtask
+
   // rxln_align_lost must rise once 16,384 beats have passed without a skip set
   int beats_since_skip = 0;
   bit lost_checked = 1'b0;
@@ -961,6 +1017,7 @@ module tb_lane;
     check_seed_table();
     setup_case();
     corrupt_patterns = (case_name == "tolerant" || case_name == "tolerant8");
+    sds_from_idle = (case_name == "from_idle" || case_name == "from_idle8");
 
     for (int tx_lane = 0; tx_lane < PHYS; tx_lane++) begin
       ts_pos[tx_lane] = -1;
@@ -1003,10 +1060,15 @@ module tb_lane;
       if (case_name == "rxreset") rx_reset_and_retrain();
       if (case_name == "leave8")
         for (int offset = 0; offset < 8; offset++) leave_and_retrain(offset);
+      if (sds_from_idle) repeat (3) idle_and_retrain();
     end
     if (corrupt_patterns && patterns_corrupted < 50)
       fail($sformatf("only %0d skip sets and SDS corrupted", patterns_corrupted));
     if (wire_sds_seen != link_ups) fail($sformatf("%0d SDS seen on the wire", wire_sds_seen));
+    if (sds_from_idle && wire_sds_from_idle != link_ups)
+      fail($sformatf("%0d of %0d SDS started from idle", wire_sds_from_idle, link_ups));
+    $display("%0d starts out of idle on the wire, %0d of them an SDS", wire_starts,
+             wire_sds_from_idle);
 
     if (errors == 0) begin
       automatic string rx_text = (rx_latency < 0) ? "not measured" : $sformatf("%0d", rx_latency);
