@@ -10,9 +10,12 @@ mode prove
 abc pdr
 
 [script]
-ns4: read_slang -DFORMAL -I . mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_m037_fv.sv --top mrt_lrx_m037_fv
-ns1: read_slang -DFORMAL -I . -G NUM_STACKS=1 -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_m037_fv.sv --top mrt_lrx_m037_fv
+ns4: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_m037_fv.sv --top mrt_lrx_m037_fv
+ns1: read_slang -DFORMAL -I . --blackboxed-module mrt_lrx_crc --blackboxed-module mrt_lrx_fix -G NUM_STACKS=1 -G SEQ_W=3 mrt_lrx_crc.v mrt_lrx_fix.v mrt_lrx.v mrt_lrx_m037_fv.sv --top mrt_lrx_m037_fv
 prep -flatten -top mrt_lrx_m037_fv
+# The CRC and correction checks are cut and their results become free, which
+# only adds behaviours and saves about two minutes of synthesis per task.
+delete t:*mrt_lrx_crc* t:*mrt_lrx_fix*
 async2sync
 setundef -undriven -anyseq
 opt -fast
