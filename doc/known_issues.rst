@@ -322,8 +322,10 @@ failing.
        list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
-       their test column names one of those runs. Only M046 is waived (the
-       cut-through rows below).
+       their test column names one of those runs. The table holds 42 rows.
+       M037 and M046 are waived as equivalent, which uses both waivers
+       allowed, and the other 40 were killed by the run they name when they
+       were last run (rows below).
    * - Mutant rows of the NOP hold and the transmit start phase
      - M035 to M040 were drawn two per file from
        the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
@@ -342,21 +344,55 @@ failing.
        left a cycle for a NOP and the credit counts gave news nearly every
        cycle. The new run hold_drops8 (20-cycle holds back to back at 8
        lanes, 90 % dropped, credit counts held with +credit_step_pct=0)
-       fails both on a_hold_ack_news and M036 on a_hold_no_nop. M037 and
-       M039 were dropped as equivalent. M037 takes the stack of a hold from
-       lrx_hdr_held instead of lrx_hdr_s1 in the cycle after a closing beat,
-       when the two are equal, because lrx_hdr_held loads only on a beat 0.
-       M039 lets mrt_ftx leave idle for data mode in an even cycle, but
-       mrt_trn never moves the transmit mode from off to data without
-       training first (nor does tb_lane), so that branch is never taken. The
+       fails both on a_hold_ack_news and M036 on a_hold_no_nop. The
        six rows took 42 CPU-s in scripts/mutants.py run with their three
        unmutated runs and a warm object cache. The tightened
        a_hold_ends_at_decision passed all tb_lrx runs, tb_top linkup,
        route_rand, ppm_mixed and rx_reset_a and tb_fwd fix_latency, errors,
        random1, fix_miscorrect and land_phase_width8_skew0. The other tb_top
        and tb_fwd runs have not been run with it.
+   * - Mutant rows M037 and M039
+     - M037 and M039 survived every run of their unit when they were drawn
+       and were first left out of the table as equivalent. A row leaves the
+       table only when its line is gone or it does not build, so both are
+       back in their places. We repeated the three recorded draws on the
+       tree they were drawn from (2ac0ec3). They gave M035, M036, M038 and
+       M040 exactly as in the table, and M037 and M039 as they now stand.
+       Both lines are still in the RTL, at mrt_lrx.v line 832 and mrt_ftx.v
+       line 199. On the present RTL M037 survived all 42 tb_lrx runs and
+       M039 all 15 tb_lane runs of that time.
+       M037 drops the s1 branch of the stack select of the hold, so a flit
+       held at s1 gives the stack of lrx_hdr_held instead of lrx_hdr_s1.
+       That branch is taken only in the cycle after a closing beat, and
+       lrx_hdr_s1 was loaded from lrx_hdr_held at that beat. lrx_hdr_held
+       loads only at a beat 0, so the two are still equal. The proof
+       dv/formal/mrt_lrx_m037.sby shows the row's select equal to the
+       unit's in every reachable state, with every input of mrt_lrx free
+       (and the CRC and correction checks cut, which only adds behaviours).
+       M037 is waived in dv/tests/mutants_waived.txt, the second of the two
+       waivers allowed.
+       M039 lets mrt_ftx leave idle for data mode in an even cycle of the
+       RAM phase. mrt_trn always sends training sets before data, so no
+       run of mrt_top reaches that branch. The port of mrt_ftx does allow a
+       change from 0 straight to 2, though, and the architecture makes that
+       start fall in an odd cycle like any other. The new tb_lane runs
+       from_idle (16 lanes) and from_idle8 (8 lanes) train the receiver,
+       stop the training sets and then start the SDS from idle, with the
+       mode change in even and odd cycles in turn over four link-ups.
+       tb_lane now checks in every run that each start out of idle reaches
+       the wire in cycles of one parity, and that each 8-lane beat is taken
+       in cycles of one parity. M039 fails both runs, from_idle on the
+       start parity and from_idle8 on both checks, so it is killed and not
+       waived, and its test column names from_idle. All 17 tb_lane runs
+       pass on the unmutated RTL.
+       The rows of mrt_lrx and mrt_ftx (M010, M015, M017, M024, M032, M037,
+       M038, M039, M040 and M042) were then run with scripts/mutants.py run
+       at 2 jobs, against unmutated tb_lrx and tb_lane runs from just
+       before. The nine that are not waived were killed in 50 s of wall
+       time, and M037, named on its own, survived all 42 tb_lrx runs. The
+       rows of the other units were not run again here.
    * - Mutant rows of the cut-through mode
-     - The table holds 40 rows. M043 to M046 were drawn with one draw of
+     - M043 to M046 were drawn with one draw of
        scripts/mutants.py (seed 20261223) from the lines of the mrt_txs,
        mrt_sfb, mrt_lrx, mrt_csr and mrt_trn files that changed since
        30716e6, and the table was committed before any of them ran. Each row
