@@ -678,6 +678,20 @@ phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
 other run keeps holds back to back long enough for the NOP owed after a
 dropped flit to matter.
 
+M039 lets mrt_ftx leave idle for data mode in an even cycle of the RAM
+phase. mrt_trn never changes the transmit mode from 0 straight to 2, but the
+port of mrt_ftx allows it, and the start must then come in an odd cycle like
+any other. The tb_lane runs from_idle and from_idle8 were added for it. They
+train the receiver with training sets, put the transmitter back to mode 0
+for 4 to 24 cycles and then change it to 2, so the SDS starts from idle. Over
+their four link-ups the change falls in even and odd cycles in turn. Every
+tb_lane run checks two rules of the RAM phase without knowing its value.
+Each start out of idle, of training sets or of an SDS, must reach the wire
+in a cycle of the same parity as the first one, and at 8 lanes every
+``ftx_beat_ready`` must come in a cycle of the same parity as the first
+one. M039 breaks the first rule at 16 lanes and both at 8 lanes. M037 is
+equivalent to the unit and waived (Proved properties).
+
 M043 to M046 cover the cut-through mode and nullified flits. They were drawn
 from the lines of the mrt_txs, mrt_sfb, mrt_lrx, mrt_csr and mrt_trn files
 that changed since the release commit 30716e6. M045 makes a retrain leave a
@@ -1151,6 +1165,10 @@ induction invariants and have no checker twin.
      - Mutant row M046 gives every cut-through copy the same verdict at its
        last beat and the same CRC as the unit.
      - none, because the harness only ties the row's register to the unit
+   * - mrt_lrx_m037 ns4, ns1
+     - Mutant row M037 gives every hold the same stack as the unit.
+     - none, because the harness only compares the row's stack select with
+       the unit's
 
 The mrt_lrx harness feeds back-to-back flits with a free header and CRC
 field, free clean and fixable verdicts and free correction results within the
@@ -1209,3 +1227,16 @@ go into its CRC, which read the register only for a beat already loaded.
 The row changes nothing else, so the unit and the row stay in step for
 every input, which makes the row equivalent. abc pdr proves both tasks in
 about 6 s of process time each.
+
+The mrt_lrx_m037 harness leaves every input of mrt_lrx free after a reset in
+the first cycle, at NUM_STACKS 4 with 8-bit sequence numbers (ns4) and at
+NUM_STACKS 1 with 3-bit ones (ns1). The CRC and correction checks are cut as
+in the mrt_lrx proof, so their results are free as well. Row M037 drops the
+s1 branch of the stack select of the hold, so a flit held at s1 takes the
+stack of lrx_hdr_held. The harness builds the unit's select and the row's
+from the same terms and checks both against lrx_hold_stack_next, the first
+so that a change to the unit's rule fails the proof. The select feeds only
+lrx_hold_stack, so the row and the unit stay in step for every input. abc
+pdr proves both tasks in about 2 s. By hand, outside make formal, a cover
+run reached the s1 branch with no older hold at step 5, and the proof failed
+with the row changed to take the stack of lrx_hdr_s2 there.
