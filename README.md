@@ -221,8 +221,8 @@ in the last column.
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
-| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 39 of 40 killed, M046 waived as equivalent | the run named in each row | make mutants | yes |
-| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
+| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 40 of 42 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
+| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 in the last full run, and the 4 tasks of the mutant proofs added since, run on their own | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
@@ -250,7 +250,11 @@ mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
 in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in
-266 s and 949 CPU-s, on 8 cores beside two layout runs.
+266 s and 949 CPU-s, on 8 cores beside two layout runs. The equivalence
+proofs of mutant rows M046 (mrt_txs_m046) and M037 (mrt_lrx_m037), two abc
+pdr tasks each, came after that run and are not in the table. `make formal`
+with `PROOFS` naming both passed their 4 tasks, in 13 to 16 s of wall time
+for mrt_txs_m046 and about 2 s for mrt_lrx_m037.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
