@@ -884,7 +884,7 @@ module tb_lane;
       // the mode in an even cycle of the RAM phase.
       trn_tx_mode = 2'd0;
       repeat (4 + $urandom_range(20)) @(negedge clk);
-      if (cycles % 2 != longint'(link_ups % 2)) @(negedge clk);
+      if (int'(cycles % 2) != link_ups % 2) @(negedge clk);
     end
     source_on   = 1'b1;
     trn_tx_mode = 2'd2;
