@@ -390,7 +390,9 @@ failing.
        at 2 jobs, against unmutated tb_lrx and tb_lane runs from just
        before. The nine that are not waived were killed in 50 s of wall
        time, and M037, named on its own, survived all 42 tb_lrx runs. The
-       rows of the other units were not run again here.
+       mrt_rxln rows M019 and M028, which name tb_lane runs as well, were
+       killed again after the tb_lane change. The rows of the other units
+       were not run again here.
    * - Mutant rows of the cut-through mode
      - M043 to M046 were drawn with one draw of
        scripts/mutants.py (seed 20261223) from the lines of the mrt_txs,
