@@ -334,12 +334,13 @@ failing.
        the hold) survived all tb_lrx runs, because a_hold_ends_at_decision
        accepted any beat read or verdict as the end of a hold, and the
        verdict of the flit itself comes in the very cycle the fault opens a
-       one-cycle gap. The check now accepts only a beat that breaks the
-       flit and a verdict other than fixable, and fails M038 in 11 tb_lrx
-       runs. M035 (no NOP owed after a drop) and M041 (news flag inverted)
-       survived all tb_txs runs, since the short holds of those runs always
-       left a cycle for a NOP and the credit counts gave news nearly every
-       cycle. The new run hold_drops8 (20-cycle holds back to back at 8
+       one-cycle gap. That check has since been replaced by the per-flit
+       hold checks of mrt_lrx_chk (test plan, Landing hold and transmit
+       start phase), whose a_hold_until_decision fails M038 in tb_lrx
+       default and corrected. M035 (no NOP owed after a drop) and M041
+       (news flag inverted) survived all tb_txs runs, since the short
+       holds of those runs always left a cycle for a NOP and the credit
+       counts gave news nearly every cycle. The new run hold_drops8 (20-cycle holds back to back at 8
        lanes, 90 % dropped, credit counts held with +credit_step_pct=0)
        fails both on a_hold_ack_news and M036 on a_hold_no_nop. M037 and
        M039 were dropped as equivalent. M037 takes the stack of a hold from
@@ -349,11 +350,41 @@ failing.
        mrt_trn never moves the transmit mode from off to data without
        training first (nor does tb_lane), so that branch is never taken. The
        six rows took 42 CPU-s in scripts/mutants.py run with their three
-       unmutated runs and a warm object cache. The tightened
-       a_hold_ends_at_decision passed all tb_lrx runs, tb_top linkup,
-       route_rand, ppm_mixed and rx_reset_a and tb_fwd fix_latency, errors,
-       random1, fix_miscorrect and land_phase_width8_skew0. The other tb_top
-       and tb_fwd runs have not been run with it.
+       unmutated runs and a warm object cache.
+   * - Hold cut by a nullified flit corrected into E
+     - mrt_lrx_chk a_hold_until_decision fails tb_lrx nullified_back_to_back,
+       nullified_outages and nullified_random, which are listed in
+       dv/tests/known_failing.txt. The RTL is at fault. mrt_lrx drops
+       lrx_hold_valid for the decision cycle of a nullified flit at E, so
+       that mrt_txs sees a hold end without a flit, and it tests "at E" on
+       the header of the decision, which for a corrected flit is the
+       corrected one. The specification judges a hold by the header as
+       received. In each of the three runs a nullified flit that arrived as a
+       NOP, a reserved type or another sequence number was corrected into a
+       payload header at E. It never held the port, yet its decision took
+       the hold away for one cycle from the flit at E behind it, and that
+       flit was kept. In nullified_back_to_back, for example, the flit
+       received as 0x266f2ba2 (reserved type, seq 186) and corrected to
+       0x476f2b35 (payload, stack 1, seq 179 = E) is decided at 3,125 ns,
+       the flit behind it, received as 0x3e2c4b35 (payload, stack 1, seq
+       179), loses the hold at 3,127 ns and is kept at 3,133 ns. mrt_txs may
+       start a NOP in such a cycle, and the flit can then wait up to one NOP
+       slot more. Nothing is lost or reordered. Testing the header as
+       received (the queue entry, or lrx_hdr_s2 for a flit decided at its
+       verdict) for the gap would remove the fault. The RTL was not changed.
+       Each of the three runs stops at the failure, so the rest of it goes
+       unchecked until then.
+   * - Stack of a hold with two queued flits at E
+     - Found by reading mrt_lrx, not in a run. The queue term of the hold
+       takes the stack of the lowest pending slot that holds, not of the
+       oldest entry. Once the pending queue has wrapped, with two entries
+       whose headers as received are at E, lrx_hold_stack can therefore name
+       the younger one, while the older one is decided first. That needs a
+       flit corrupted into E behind the flit at E while a correction holds
+       the queue, and mrt_txs would weigh the downstream credit of the
+       wrong stack until the older flit is decided. mrt_lrx_chk a_hold_stack
+       asks for the oldest flit and would fail on it. No run has reached the
+       case.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at

@@ -1,4 +1,4 @@
-// Commit order, credit use, ACK and NAK rules of mrt_lrx, nullified flits included.
+// Commit order, credit use, ACK, NAK and hold rules of mrt_lrx, nullified flits included.
 module mrt_lrx_chk #(
     parameter int NUM_STACKS = 4
 ) (
@@ -36,15 +36,9 @@ module mrt_lrx_chk #(
     input logic                  lrx_push_s2,
     input logic                  lrx_fix_accept,
     input logic [           2:0] lrx_lane_left,
+    input logic [          31:0] rxeb_rd_hdr,
     input logic                  lrx_hold_valid,
-    input logic                  lrx_hold_expired,
-    input logic [           1:0] lrx_frame_run,
-    input logic [          31:0] lrx_hdr_held,
-    input logic                  lrx_close_s1,
-    input logic [          31:0] lrx_hdr_s1,
-    input logic                  lrx_close_s2,
-    input logic [          31:0] lrx_hdr_s2,
-    input logic [          31:0] lrx_pend_hdr     [8]
+    input logic [           1:0] lrx_hold_stack
 );
 
   localparam int TAG_SKIP = 2;
@@ -516,64 +510,240 @@ module mrt_lrx_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       lrx_commit_valid && cov_cr_valid && (fix_hdr[2] || fix_hdr[3]));
 
-  // hold for the far port: only a payload flit at E that is still on its way
-  // holds, so a duplicate or a flit behind a gap never does
-  function automatic bit at_expected(logic [31:0] hdr);
-    return hdr[1:0] == 2'd1 && hdr[11:4] == lrx_expected;
+  // Hold for the far port. We follow every flit from its beat 0 to its
+  // decision and judge it by its header as received, against E and the
+  // credits of the cycle. The hold is registered, so the hold of cycle t + 1
+  // answers for the flits of cycle t, and we keep their list for one cycle.
+  // A flit still arriving counts for 12 cycles after its beat 0, so that
+  // the hold of a flit whose beats stop ends 13 cycles after it at the
+  // latest. The verdict comes two cycles after the closing beat.
+  localparam int HOLD_STALL = 12;
+  localparam int HOLD_VERDICT = 2;
+  localparam int HOLD_LIST = 12;
+
+  typedef struct packed {
+    logic        has_hdr;
+    logic [31:0] hdr;
+    logic        intact;
+    int unsigned close_at;
+    int unsigned serial;
+    logic        passed;
+  } landed_t;
+
+  // A flit at E is owed the hold (must) until its verdict. From the verdict
+  // on, the hold may leave it only if it is dropped (may_pass). A flit broken
+  // by its beats is dropped anyway and may have the hold or not.
+  typedef struct packed {
+    logic        must;
+    logic        may_pass;
+    logic [1:0]  hdr_stack;
+    int unsigned serial;
+  } at_e_t;
+
+  logic [3:0] hold_credit;
+
+  assign hold_credit = 4'(sfb_credit_ok);
+
+  function automatic bit holds_at_e(logic [31:0] hdr);
+    return hdr[1:0] == TYPE_PAYLOAD && 32'(hdr[3:2]) < NUM_STACKS && hdr[11:4] == lrx_expected &&
+        hold_credit[hdr[3:2]];
   endfunction
 
-  logic hold_flit_at_e;
-  logic hold_queued_at_e;
-  logic hold_frame_break;
-  logic hold_flit_at_e_q;
-  logic hold_may_end_q;
-  logic hold_may_end_q2;
-  logic [NUM_STACKS-1:0] hold_credit_q;
+  // flits closed and not decided, and the flit still arriving
+  landed_t     landed         [$];
+  int unsigned landed_serial;
+  logic        arriving;
+  logic [31:0] arriving_hdr;
+  int unsigned arriving_start;
+  logic [ 1:0] arriving_next;
+  logic        arriving_intact;
+  logic        arriving_first;
+  logic        arriving_in_order;
+  logic        arriving_breaks;
+  logic        arriving_fresh;
+
+  // Any beat other than the next one in order, a skip beat or a too-early
+  // closing beat ends the flit as a malformed one, and so does the end of the
+  // active period. Beat 0 has index 0, so it never counts as in order.
+  assign arriving_first = rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] && rxeb_rd_tag[1:0] == 2'd0;
+  assign arriving_in_order = rxeb_rd_valid && !rxeb_rd_tag[TAG_SKIP] &&
+      rxeb_rd_tag[1:0] == arriving_next;
+  assign arriving_breaks = (rxeb_rd_valid && !arriving_in_order) || !lrx_enable;
+  assign arriving_fresh = clock_count - arriving_start < HOLD_STALL;
+
+  // flits at E in this cycle, oldest first
+  at_e_t at_e_now       [HOLD_LIST];
+  int    at_e_count_now;
+  logic  hold_open_now;
+  logic  hold_gap_now;
+  logic  hold_full_now;
 
   always_comb begin
-    hold_queued_at_e = 1'b0;
-    for (int k = 0; k < 4'(lrx_pend_wr - lrx_pend_rd); k++) begin
-      if (at_expected(lrx_pend_hdr[3'(lrx_pend_rd + 4'(k))])) hold_queued_at_e = 1'b1;
+    at_e_count_now = 0;
+    hold_open_now = lrx_enable && !lrx_clear;
+    hold_gap_now = 1'b0;
+    hold_full_now = 1'b0;
+    for (int slot = 0; slot < HOLD_LIST; slot++) at_e_now[slot] = '0;
+    if (hold_open_now) begin
+      foreach (landed[index]) begin
+        if (index == 0 && lrx_commit_valid) begin
+          hold_gap_now = !lrx_commit_keep && landed[0].has_hdr && holds_at_e(landed[0].hdr);
+        end else if (landed[index].has_hdr && holds_at_e(landed[index].hdr)) begin
+          if (at_e_count_now < HOLD_LIST) begin
+            at_e_now[at_e_count_now].must = landed[index].intact &&
+                clock_count < landed[index].close_at + HOLD_VERDICT;
+            at_e_now[at_e_count_now].may_pass = landed[index].intact &&
+                clock_count >= landed[index].close_at + HOLD_VERDICT;
+            at_e_now[at_e_count_now].hdr_stack = landed[index].hdr[3:2];
+            at_e_now[at_e_count_now].serial = landed[index].serial;
+            at_e_count_now++;
+          end else begin
+            hold_full_now = 1'b1;
+          end
+        end
+      end
+      if (arriving && arriving_fresh && holds_at_e(arriving_hdr)) begin
+        if (at_e_count_now < HOLD_LIST) begin
+          at_e_now[at_e_count_now].must = arriving_intact && !arriving_breaks;
+          at_e_now[at_e_count_now].may_pass = 1'b0;
+          at_e_now[at_e_count_now].hdr_stack = arriving_hdr[3:2];
+          at_e_now[at_e_count_now].serial = 0;
+          at_e_count_now++;
+        end else begin
+          hold_full_now = 1'b1;
+        end
+      end
     end
   end
 
-  // a skip set, an early closing beat or a beat out of order inside a flit
-  assign hold_frame_break = rxeb_rd_valid && lrx_frame_run != 2'd0 &&
-      (rxeb_rd_tag[TAG_SKIP] || rxeb_rd_tag[1:0] != lrx_frame_run);
+  // the same list one cycle later, against the registered hold
+  at_e_t                at_e_q       [HOLD_LIST];
+  int                   at_e_count_q;
+  logic                 hold_open_q;
+  logic                 hold_gap_q;
+  logic                 hold_full_q;
+  logic                 hold_founded;
+  logic                 hold_named;
+  logic                 hold_owed;
+  logic                 hold_blocked;
+  logic [HOLD_LIST-1:0] hold_pass;
+  logic                 hold_head_passed;
 
-  assign hold_flit_at_e = (lrx_frame_run != 2'd0 && at_expected(lrx_hdr_held)) ||
-      (lrx_close_s1 && at_expected(lrx_hdr_s1)) || (lrx_close_s2 && at_expected(lrx_hdr_s2)) ||
-      hold_queued_at_e;
+  // Decisions come in arrival order, so the hold names the oldest flit it
+  // stands for. A dropped flit at E may take the hold down for the cycle
+  // after its decision even with another flit at E behind it, which lets
+  // mrt_txs see a hold end without a flit.
+  always_comb begin
+    hold_founded = hold_open_q && at_e_count_q != 0;
+    hold_named = 1'b0;
+    hold_owed = 1'b0;
+    hold_blocked = 1'b0;
+    hold_pass = '0;
+    if (lrx_hold_valid) begin
+      for (int slot = 0; slot < HOLD_LIST; slot++) begin
+        if (slot < at_e_count_q && !hold_named && !hold_blocked) begin
+          if (at_e_q[slot].hdr_stack == lrx_hold_stack) hold_named = 1'b1;
+          else if (at_e_q[slot].must) hold_blocked = 1'b1;
+          else hold_pass[slot] = at_e_q[slot].may_pass;
+        end
+      end
+      if (!hold_named) hold_pass = '0;
+    end else if (!hold_gap_q) begin
+      for (int slot = 0; slot < HOLD_LIST; slot++) begin
+        if (slot < at_e_count_q) begin
+          if (at_e_q[slot].must) hold_owed = 1'b1;
+          hold_pass[slot] = at_e_q[slot].may_pass;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hold_head_passed = 1'b0;
+    if (landed.size() != 0) begin
+      hold_head_passed = landed[0].passed;
+      for (int slot = 0; slot < HOLD_LIST; slot++) begin
+        if (hold_pass[slot] && at_e_q[slot].serial == landed[0].serial) hold_head_passed = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_flit_at_e_q <= 1'b0;
-      hold_may_end_q   <= 1'b0;
-      hold_may_end_q2  <= 1'b0;
-      hold_credit_q    <= '0;
+      landed.delete();
+      landed_serial   <= 1;
+      arriving        <= 1'b0;
+      arriving_hdr    <= '0;
+      arriving_start  <= 0;
+      arriving_next   <= 2'd1;
+      arriving_intact <= 1'b0;
+      at_e_q          <= '{default: '0};
+      at_e_count_q    <= 0;
+      hold_open_q     <= 1'b0;
+      hold_gap_q      <= 1'b0;
+      hold_full_q     <= 1'b0;
     end else begin
-      hold_flit_at_e_q <= hold_flit_at_e;
-      hold_credit_q    <= sfb_credit_ok;
-      hold_may_end_q2  <= hold_may_end_q;
-      hold_may_end_q <= lrx_commit_valid || (fdec_verdict_valid && !fdec_fixable) ||
-          hold_frame_break || !lrx_enable || lrx_clear || lrx_hold_expired ||
-          sfb_credit_ok != hold_credit_q;
+      foreach (landed[index]) begin
+        for (int slot = 0; slot < HOLD_LIST; slot++) begin
+          if (hold_pass[slot] && at_e_q[slot].serial == landed[index].serial) landed[index].passed = 1'b1;
+        end
+      end
+      if (lrx_commit_valid && landed.size() != 0) void'(landed.pop_front());
+      if (closing) begin
+        landed.push_back('{
+            has_hdr: arriving,
+            hdr: arriving_hdr,
+            intact: arriving_intact && arriving_in_order && lrx_enable && arriving_fresh,
+            close_at: clock_count,
+            serial: landed_serial,
+            passed: 1'b0
+        });
+        landed_serial <= landed_serial + 1;
+      end
+
+      if (arriving_first) begin
+        arriving        <= 1'b1;
+        arriving_hdr    <= rxeb_rd_hdr;
+        arriving_start  <= clock_count;
+        arriving_next   <= 2'd1;
+        arriving_intact <= lrx_enable;
+      end else if (closing) begin
+        arriving <= 1'b0;
+      end else if (arriving_breaks) begin
+        arriving_intact <= 1'b0;
+      end else if (rxeb_rd_valid) begin
+        arriving_next <= arriving_next + 2'd1;
+      end
+
+      at_e_q       <= at_e_now;
+      at_e_count_q <= at_e_count_now;
+      hold_open_q  <= hold_open_now;
+      hold_gap_q   <= hold_gap_now;
+      hold_full_q  <= hold_full_now;
     end
   end
 
-  a_hold_at_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid |-> hold_flit_at_e_q)
-  else $error("mrt_lrx: hold without a payload flit at the expected sequence number");
+  a_hold_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_full_q)
+  else $error("mrt_lrx_chk: more flits at E than the hold list keeps");
 
-  // A hold ends at a decision, a verdict other than fixable, a beat that
-  // breaks the flit, a changed credit, a stalled stream or the end of the
-  // active period, never on its own. A fixable flit stays held while it waits
-  // in the queue. A beat acts through the framing count, so it may lie two
-  // cycles back.
-  a_hold_ends_at_decision :
+  // A duplicate or a flit behind a gap is never at E, so it never holds.
+  a_hold_at_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid |-> hold_founded)
+  else $error("mrt_lrx: hold without an undecided payload flit at E with a credit");
+
+  a_hold_stack :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_hold_valid && hold_founded |-> hold_named)
+  else $error("mrt_lrx: hold names stack %0d, not the stack of the oldest flit at E", lrx_hold_stack);
+
+  a_hold_until_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) !lrx_hold_valid |-> !hold_owed)
+  else $error("mrt_lrx: hold fell while a flit at E waited for its verdict");
+
+  a_hold_until_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(lrx_hold_valid) |-> hold_may_end_q || hold_may_end_q2)
-  else $error("mrt_lrx: hold ended without a decision");
+      lrx_commit_valid && hold_head_passed |-> !lrx_commit_keep)
+  else $error("mrt_lrx: flit %0d kept after the hold had left it", lrx_seq_dec);
 
   cp_hold_clean :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -622,13 +792,7 @@ bind mrt_lrx mrt_lrx_chk #(
     .lrx_push_s2       (lrx_push_s2),
     .lrx_fix_accept    (lrx_fix_accept),
     .lrx_lane_left     (u_fix.lrx_lane_left),
+    .rxeb_rd_hdr       (rxeb_rd_data[31:0]),
     .lrx_hold_valid    (lrx_hold_valid),
-    .lrx_hold_expired  (lrx_hold_age == AGE_LIMIT),
-    .lrx_frame_run     (lrx_frame_run),
-    .lrx_hdr_held      (lrx_hdr_held),
-    .lrx_close_s1      (lrx_close_s1),
-    .lrx_hdr_s1        (lrx_hdr_s1),
-    .lrx_close_s2      (lrx_close_s2),
-    .lrx_hdr_s2        (lrx_hdr_s2),
-    .lrx_pend_hdr      (lrx_pend_hdr)
+    .lrx_hold_stack    (lrx_hold_stack)
 );
