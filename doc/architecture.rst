@@ -545,9 +545,11 @@ and 8-lane beats all take an even number of cycles, so at 8 lanes every beat
 is taken in an even cycle. A read returns its first beat to ``mrt_txs`` in an
 odd cycle and the beat is on offer from the even cycle after it, where
 ``ftx_beat_ready`` is high. The phase is set only on the way out of idle. A
-hop that goes from 16-lane data straight back into training sets keeps the
-phase its last beat left, so after a degrade to 8 lanes its flits can wait
-one more cycle for ``ftx_beat_ready``.
+hop that went from 16-lane data straight back into training sets would keep
+the phase its last beat left, and after a degrade to 8 lanes its flits could
+wait one more cycle for ``ftx_beat_ready``. ``mrt_trn`` never does so,
+because every retrain passes through DETECT with the transmit mode off, and
+``mrt_top_chk`` checks that 8-lane beats are taken in even cycles.
 
 mrt_trn
 ~~~~~~~

@@ -41,9 +41,12 @@ failing.
        cycle. Removing it needs a landing read in the decision cycle, with
        the lookup and the patch record bypassed on the landing read path,
        and was not tried (architecture, budget at 8 lanes). mrt_ftx takes
-       its phase only on the way out of idle, so a hop that degrades from 16
-       to 8 lanes without passing through idle can have its flits wait one
-       cycle more. No run times flits after such a degrade.
+       its phase only on the way out of idle. Every retrain of mrt_trn
+       passes through DETECT with the transmit mode off, so a hop that
+       degrades from 16 to 8 lanes starts in the read phase as well.
+       mrt_top_chk a_ftx_take_even_a and a_ftx_take_even_b check that 8-lane
+       beats are taken in the even cycles of the RAM phase, and they passed
+       tb_fwd degrade8. No run times the latency of flits after a degrade.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
        neighbors over every cycle of the transmit slot while the retimer sends
