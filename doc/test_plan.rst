@@ -665,6 +665,91 @@ cycle, which an ACK at a replay read gives, is reached only in tb_txs
 against its sfb stub (known issues). The runs columns of the two points were
 measured on the runs named here, not with the rest of the cover tables.
 
+Landing hold and transmit start phase
+-------------------------------------
+
+mrt_lrx_chk follows every flit from its beat 0 to its decision and judges
+it by its header as received (bytes 0 to 3 of beat 0), against E and the
+credits of each cycle, the way the specification states the hold. A flit is
+at E in a cycle when that header is a payload header with a legal stack, a
+granted credit and the sequence number E, the hop is active and not being
+cleared, its beat 0 came in an earlier cycle and its decision is not in
+this cycle. A flit still arriving stops counting 12 cycles after its beat
+0. The registered lrx_hold_valid and lrx_hold_stack of the next cycle must
+answer for that list. The hold checks read only the ports of mrt_lrx and E.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Checks
+   * - mrt_lrx_chk a_hold_at_expected
+     - A hold only with a flit at E in the cycle before, so never for a
+       duplicate, a flit behind a gap, a NOP, an illegal stack or a stack
+       without credit, nor while the hop is inactive or cleared.
+   * - mrt_lrx_chk a_hold_stack
+     - lrx_hold_stack is the stack in the header of the oldest flit at E
+       that the hold can stand for. An older flit at E may be passed over
+       only from its verdict on, and it must then be dropped (see
+       a_hold_until_decision).
+   * - mrt_lrx_chk a_hold_until_verdict
+     - The hold stays up while a flit at E whose beats came in order waits
+       for its verdict, two cycles after its closing beat. The one cycle
+       excused is the cycle after the decision of a dropped flit at E,
+       which may show the end of its hold even with another flit at E
+       behind it.
+   * - mrt_lrx_chk a_hold_until_decision
+     - A flit at E that loses the hold after its verdict must be dropped at
+       its decision, because only a dropped flit may end its hold at the
+       verdict. A flit broken by a skip beat, a beat out of order or the
+       end of the active period is dropped as malformed, and its hold may
+       end at once.
+   * - mrt_lrx_chk a_hold_list_room
+     - The checker's own list of flits at E never overflows its 12 places.
+   * - mrt_top_chk a_ftx_phase_a, a_ftx_phase_b
+     - The RAM phase copy in mrt_ftx equals the phase flop of the sfb that
+       its port reads (sfb_ba for port A, sfb_ab for port B) in every cycle
+       out of core reset.
+   * - mrt_top_chk a_ftx_take_even_a, a_ftx_take_even_b
+     - At 8 lanes mrt_ftx takes a beat only in an even cycle of that RAM
+       phase, the cycle after a read returns its first beat, also after a
+       degrade from 16 lanes and after a retrain or reset.
+
+The hold assertions replace a_hold_ends_at_decision, which accepted any
+decision, verdict, framing break or credit change as the end of a hold and
+did not check lrx_hold_stack. They passed 39 of the 42 tb_lrx runs. They
+fail nullified_back_to_back, nullified_outages and nullified_random on
+a_hold_until_decision, where the RTL is at fault (known issues, hold cut by
+a nullified flit corrected into E). The hold and phase assertions passed the
+tb_fwd runs latency_skew0, latency_skew_max, latency_eb4,
+latency_eb4_width8, latency_eb16, latency_eb16_width8, land_phase_skew0,
+land_phase_skew_max, land_phase_width8_skew0, land_phase_width8_skew_max,
+dup_replay_width8, fix_latency, fix_latency_width8, ct_flow,
+ct_flow_width8, ct_errors, ct_errors_width8, ct_hold, all eleven null_*
+runs, degrade8, lane_loss_detect, lane_loss_garbage, marginal_lane,
+retrain_rx_reset_a, retrain_rx_reset_b, retrain_rx_reset_eb4,
+retrain_rx_reset_eb16, reset, lp_reset, lp_wake_a_width8, flow_width8,
+flow_eb4_width8_plus and link_down_busy, and all 25 tb_top runs. The
+other tb_fwd runs have not been run with them yet.
+
+Faults planted by hand in copies of mrt_lrx showed what the hold
+assertions catch in tb_lrx. The first four ran against three to seven
+tb_lrx runs and the last two against all 42. A hold stack tied to 0 fails
+a_hold_stack in default, in_order and corrected. The credit dropped from
+the hold's test fails a_hold_at_expected in no_credit. The decided queue
+head left in the hold fails a_hold_at_expected in default and corrected,
+and M038 fails a_hold_until_decision in default and corrected. The
+arriving flit put ahead of the queue for lrx_hold_stack fails
+a_hold_until_decision in corrected_back_to_back, corrected_header,
+early_back_to_back and early_random, where an older flit at E of another
+stack is passed over and then kept. With the 13-cycle limit taken out for
+a flit whose beats stop, only the three known failing runs failed, because
+no tb_lrx run stops the beats of a flit for that long. A copy of mrt_ftx
+that leaves idle for training sets in the even cycle of its phase fails
+a_ftx_take_even_a in tb_fwd flow_width8 and a_ftx_take_even_b in degrade8
+after the degrade of hop B, and passes flow at 16 lanes.
+
 Planted faults
 --------------
 
