@@ -274,6 +274,10 @@ too and would carry the hold on without a break. We therefore drop the hold
 for the decision cycle of a nullified flit at E, which lets ``mrt_txs`` see
 a hold that ended without a flit. Without that gap a neighbor that nullifies
 flit after flit kept the other port from sending any NOP (tb_fwd null_idle).
+The gap is tested on the header as received, like the hold itself. A
+nullified flit that arrived as a NOP or with another sequence number and was
+corrected into E never held the port, and it must not take the hold from a
+flit at E behind it.
 
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early

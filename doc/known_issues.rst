@@ -354,29 +354,6 @@ failing.
        training first (nor does tb_lane), so that branch is never taken. The
        six rows took 42 CPU-s in scripts/mutants.py run with their three
        unmutated runs and a warm object cache.
-   * - Hold cut by a nullified flit corrected into E
-     - mrt_lrx_chk a_hold_until_decision fails tb_lrx nullified_back_to_back,
-       nullified_outages and nullified_random, which are listed in
-       dv/tests/known_failing.txt. The RTL is at fault. mrt_lrx drops
-       lrx_hold_valid for the decision cycle of a nullified flit at E, so
-       that mrt_txs sees a hold end without a flit, and it tests "at E" on
-       the header of the decision, which for a corrected flit is the
-       corrected one. The specification judges a hold by the header as
-       received. In each of the three runs a nullified flit that arrived as a
-       NOP, a reserved type or another sequence number was corrected into a
-       payload header at E. It never held the port, yet its decision took
-       the hold away for one cycle from the flit at E behind it, and that
-       flit was kept. In nullified_back_to_back, for example, the flit
-       received as 0x266f2ba2 (reserved type, seq 186) and corrected to
-       0x476f2b35 (payload, stack 1, seq 179 = E) is decided at 3,125 ns,
-       the flit behind it, received as 0x3e2c4b35 (payload, stack 1, seq
-       179), loses the hold at 3,127 ns and is kept at 3,133 ns. mrt_txs may
-       start a NOP in such a cycle, and the flit can then wait up to one NOP
-       slot more. Nothing is lost or reordered. Testing the header as
-       received (the queue entry, or lrx_hdr_s2 for a flit decided at its
-       verdict) for the gap would remove the fault. The RTL was not changed.
-       Each of the three runs stops at the failure, so the rest of it goes
-       unchecked until then.
    * - Stack of a hold with two queued flits at E
      - Found by reading mrt_lrx, not in a run. The queue term of the hold
        takes the stack of the lowest pending slot that holds, not of the

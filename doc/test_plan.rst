@@ -718,20 +718,26 @@ answer for that list. The hold checks read only the ports of mrt_lrx and E.
 
 The hold assertions replace a_hold_ends_at_decision, which accepted any
 decision, verdict, framing break or credit change as the end of a hold and
-did not check lrx_hold_stack. They passed 39 of the 42 tb_lrx runs. They
-fail nullified_back_to_back, nullified_outages and nullified_random on
-a_hold_until_decision, where the RTL is at fault (known issues, hold cut by
-a nullified flit corrected into E). The hold and phase assertions passed the
-tb_fwd runs latency_skew0, latency_skew_max, latency_eb4,
-latency_eb4_width8, latency_eb16, latency_eb16_width8, land_phase_skew0,
-land_phase_skew_max, land_phase_width8_skew0, land_phase_width8_skew_max,
-dup_replay_width8, fix_latency, fix_latency_width8, ct_flow,
-ct_flow_width8, ct_errors, ct_errors_width8, ct_hold, all eleven null_*
-runs, degrade8, lane_loss_detect, lane_loss_garbage, marginal_lane,
-retrain_rx_reset_a, retrain_rx_reset_b, retrain_rx_reset_eb4,
-retrain_rx_reset_eb16, reset, lp_reset, lp_wake_a_width8, flow_width8,
-flow_eb4_width8_plus and link_down_busy, and all 25 tb_top runs. The
-other tb_fwd runs have not been run with them yet.
+did not check lrx_hold_stack. They first failed nullified_back_to_back,
+nullified_outages and nullified_random on a_hold_until_decision, where the
+RTL was at fault. mrt_lrx tested the hold gap of a nullified flit on its
+corrected header, so a flit corrected into E took the hold for one cycle
+from the flit at E behind it, which was then kept. With the gap tested on
+the header as received, all 42 tb_lrx runs pass. Before that change the hold
+and phase assertions passed the tb_fwd runs latency_skew0, latency_skew_max,
+latency_eb4, latency_eb4_width8, latency_eb16, latency_eb16_width8,
+land_phase_skew0, land_phase_skew_max, land_phase_width8_skew0,
+land_phase_width8_skew_max, dup_replay_width8, fix_latency,
+fix_latency_width8, ct_flow, ct_flow_width8, ct_errors, ct_errors_width8,
+ct_hold, all eleven null_* runs, degrade8, lane_loss_detect,
+lane_loss_garbage, marginal_lane, retrain_rx_reset_a, retrain_rx_reset_b,
+retrain_rx_reset_eb4, retrain_rx_reset_eb16, reset, lp_reset,
+lp_wake_a_width8, flow_width8, flow_eb4_width8_plus and link_down_busy, and
+all 25 tb_top runs. After it, latency_skew0, land_phase_width8_skew0,
+fix_latency, null_seq, null_a, null_b, null_both_width8, null_idle, ct_flow,
+ct_errors, ct_nak_in_null, ct_null_upstream and dup_replay_width8 passed
+again, with the same latency figures as before. The other tb_fwd runs have
+not been run with them yet.
 
 Faults planted by hand in copies of mrt_lrx showed what the hold
 assertions catch in tb_lrx. The first four ran against three to seven

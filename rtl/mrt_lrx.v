@@ -813,13 +813,16 @@ module mrt_lrx (
 
   // A nullified flit at E leaves E as it was, so the flit behind it is at E
   // as well and its hold would follow on without a break. The hold drops in
-  // the cycle of the nullified verdict, so that mrt_txs sees it end and may
-  // send the NOP it owes after a hold without a flit.
+  // the cycle of the nullified decision, so that mrt_txs sees it end and may
+  // send the NOP it owes after a hold without a flit. We test the header as
+  // received, not the corrected one, because a flit corrected into E never
+  // held the port and must not take the hold from the flit at E behind it.
+  wire [HOLD_HDR_W-1:0] lrx_hdr_rx_dec;
   wire lrx_null_at_e;
 
-  assign lrx_null_at_e = lrx_null_dec & sendable(
-      lrx_hdr_dec[HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all
-  );
+  assign lrx_hdr_rx_dec = lrx_head_valid ? lrx_pend_hdr[lrx_head_slot][HOLD_HDR_W-1:0] :
+      lrx_hdr_s2[HOLD_HDR_W-1:0];
+  assign lrx_null_at_e = lrx_null_dec & sendable(lrx_hdr_rx_dec, lrx_expected, lrx_credit_ok_all);
   assign lrx_hold_next = lrx_enable & ~lrx_clear & ~lrx_null_at_e &
       (lrx_hold_rx | lrx_hold_s1 | lrx_hold_s2 | lrx_hold_queued);
 
