@@ -268,6 +268,10 @@ corrected. A flit in the queue whose verdict was uncorrectable, or clean
 with a bad CRC, no longer counts, and neither does a flit in its decision
 cycle, so the registered ``lrx_hold_valid`` falls as the decision takes
 effect. A flit behind another one at E is compared again once E has moved on.
+Two queue entries can be at E by their headers as received (a flit corrupted
+into E behind the flit at E), and the older one names the stack. Slots from
+the head slot up are older than those below it, so we take the lowest holding
+slot at or above the head and fall back to the lowest holding slot.
 An age count from beat 0 ends the wait for a flit whose beats stop coming.
 A nullified flit at E leaves E where it was, so the flit behind it is at E
 too and would carry the hold on without a break. We therefore drop the hold

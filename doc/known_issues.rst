@@ -355,16 +355,25 @@ failing.
        six rows took 42 CPU-s in scripts/mutants.py run with their three
        unmutated runs and a warm object cache.
    * - Stack of a hold with two queued flits at E
-     - Found by reading mrt_lrx, not in a run. The queue term of the hold
-       takes the stack of the lowest pending slot that holds, not of the
-       oldest entry. Once the pending queue has wrapped, with two entries
-       whose headers as received are at E, lrx_hold_stack can therefore name
-       the younger one, while the older one is decided first. That needs a
-       flit corrupted into E behind the flit at E while a correction holds
-       the queue, and mrt_txs would weigh the downstream credit of the
-       wrong stack until the older flit is decided. mrt_lrx_chk a_hold_stack
-       asks for the oldest flit and would fail on it. No run has reached the
-       case.
+     - Found by reading mrt_lrx, and fixed. The queue term of the hold took the
+       stack of the lowest pending slot that held, not of the oldest entry.
+       Once the pending queue had wrapped with two entries at E by their
+       headers as received, lrx_hold_stack named the younger one, and mrt_txs
+       would have weighed the downstream credit of the wrong stack until the
+       older flit was decided. mrt_lrx now takes the lowest holding slot at or
+       above the head slot, and the lowest holding slot only when there is
+       none. tb_lrx hold_wrap reaches the case. Seq 7 on stack 0 waits for its
+       correction in the last slot, and seq 8 on stack 1, received as seq 7,
+       lands in slot 0. Before the fix the hold named stack 1 for three cycles
+       and the run failed a_hold_until_decision when seq 7 was kept. It did not
+       fail a_hold_stack, because the checker lets the hold pass over a flit
+       from its verdict on and fails only if that flit is then kept. The runs
+       corrected_back_to_back, early_random, nullified_back_to_back and
+       nullified_outages reach two queued flits at E across the wrap as well,
+       but passed before the fix, since none kept a flit that the hold had
+       passed over. The timing of the fix is open. The pick adds a 2:1 select
+       on the path from sfb_credit_ok to lrx_hold_stack, and no synthesis has
+       been run on it, so its slack against the 2,222 ps period is not known.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at

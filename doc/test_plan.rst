@@ -739,6 +739,15 @@ ct_errors, ct_nak_in_null, ct_null_upstream and dup_replay_width8 passed
 again, with the same latency figures as before. The other tb_fwd runs have
 not been run with them yet.
 
+tb_lrx hold_wrap fills the pending queue of mrt_lrx with corrected flits
+until the flit at E (seq 7, stack 0) waits in its last slot, and sends seq 8
+on stack 1 with its header corrupted into seq 7, so that it lands in slot 0.
+The run counts the cycles in which two queued flits are at E across the
+wrap and fails without one. It failed a_hold_until_decision while mrt_lrx
+took the stack of the lowest holding slot, and passes since the pick starts
+at the head slot. The same 13 tb_fwd runs passed after that change, again
+with unchanged latency figures.
+
 Faults planted by hand in copies of mrt_lrx showed what the hold
 assertions catch in tb_lrx. The first four ran against three to seven
 tb_lrx runs and the last two against all 42. A hold stack tied to 0 fails

@@ -777,7 +777,10 @@ module mrt_lrx (
   wire [PEND_PTR_W-1:0] lrx_pend_count;
   reg [PEND_SLOTS-1:0] lrx_hold_pend;
   reg lrx_hold_queued;
-  reg [MRT_STACK_W-1:0] lrx_hold_queued_stack;
+  reg lrx_hold_upper;
+  reg [MRT_STACK_W-1:0] lrx_hold_upper_stack;
+  reg [MRT_STACK_W-1:0] lrx_hold_lowest_stack;
+  wire [MRT_STACK_W-1:0] lrx_hold_queued_stack;
   reg [MRT_STACK_W-1:0] lrx_hold_stack_next;
   integer hold_slot;
 
@@ -793,10 +796,16 @@ module mrt_lrx (
       (lrx_new_wait_s2 | (lrx_new_clean_s2 & lrx_crc_ok_s2));
 
   // Every queue entry counts, not only the head, because a flit at E can sit
-  // behind a NOP or a duplicate that waits for its correction.
+  // behind a NOP or a duplicate that waits for its correction. Two entries
+  // can be at E by their headers as received, and the older one names the
+  // stack. From the head slot up the slots are older than those below it, so
+  // we take the lowest holding slot at or above the head and otherwise the
+  // lowest holding slot, with both picks running side by side.
   always @* begin
     lrx_hold_queued = 1'b0;
-    lrx_hold_queued_stack = {MRT_STACK_W{1'b0}};
+    lrx_hold_upper = 1'b0;
+    lrx_hold_upper_stack = {MRT_STACK_W{1'b0}};
+    lrx_hold_lowest_stack = {MRT_STACK_W{1'b0}};
     for (hold_slot = 0; hold_slot < PEND_SLOTS; hold_slot = hold_slot + 1) begin
       lrx_hold_pend[hold_slot] =
           ({1'b0, hold_slot[PEND_SLOT_W-1:0] - lrx_head_slot} < lrx_pend_count) &
@@ -804,12 +813,19 @@ module mrt_lrx (
           lrx_pend_formed[hold_slot] & ~lrx_pend_cut[hold_slot] &
           (lrx_pend_wait[hold_slot] | (lrx_pend_clean[hold_slot] & lrx_pend_crc_ok[hold_slot])) &
           sendable(lrx_pend_hdr[hold_slot][HOLD_HDR_W-1:0], lrx_expected, lrx_credit_ok_all);
+      if (lrx_hold_pend[hold_slot] && (hold_slot[PEND_SLOT_W-1:0] >= lrx_head_slot) &&
+          !lrx_hold_upper) begin
+        lrx_hold_upper = 1'b1;
+        lrx_hold_upper_stack = lrx_pend_hdr[hold_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+      end
       if (lrx_hold_pend[hold_slot] && !lrx_hold_queued) begin
         lrx_hold_queued = 1'b1;
-        lrx_hold_queued_stack = lrx_pend_hdr[hold_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
+        lrx_hold_lowest_stack = lrx_pend_hdr[hold_slot][MRT_HDR_STACK_LSB+:MRT_HDR_STACK_W];
       end
     end
   end
+
+  assign lrx_hold_queued_stack = lrx_hold_upper ? lrx_hold_upper_stack : lrx_hold_lowest_stack;
 
   // A nullified flit at E leaves E as it was, so the flit behind it is at E
   // as well and its hold would follow on without a break. The hold drops in

@@ -321,6 +321,8 @@ module tb_lrx;
     int wait_cycles;
     string pattern;
     logic [31:0] hdr;
+    logic [31:0] rx_hdr;
+    bit symbol;
     bit lose;
     bit bad_crc;
     bit unclean;
@@ -478,6 +480,44 @@ module tb_lrx;
     foreach (beats[index]) beat_queue.push_back(beats[index]);
   endfunction
 
+  // The header arrives as rx_hdr, and the RS stub reports every header byte
+  // that differs as one corrected symbol, and with symbol set one more in
+  // payload byte PAYLOAD_SYMBOL.
+  localparam int PAYLOAD_SYMBOL = 100;
+
+  function automatic void push_corrupted(input logic [FLIT_W-1:0] flit, input logic [31:0] rx_hdr,
+                                         input bit symbol);
+    logic [FLIT_W-1:0] sent = flit;
+    int count = 0;
+    logic [31:0] fix_bytes = '0;
+    logic [31:0] fix_values = '0;
+    for (int position = 0; position < 4; position++) begin
+      logic [7:0] value = flit[8*position+:8] ^ rx_hdr[8*position+:8];
+      if (value != 0) begin
+        fix_bytes[8*count+:8] = 8'(position);
+        fix_values[8*count+:8] = value;
+        count++;
+      end
+    end
+    sent[31:0] = rx_hdr;
+    if (count != 0) hdr_fixes_made++;
+    if (symbol) begin
+      logic [7:0] value = 8'(1 + below(255));
+      sent[8*PAYLOAD_SYMBOL+:8] ^= value;
+      fix_bytes[8*count+:8] = 8'(PAYLOAD_SYMBOL);
+      fix_values[8*count+:8] = value;
+      count++;
+    end
+    push_flit(sent, 0, -1);
+    if (count != 0) begin
+      beat_queue[$].fix_kind = FIX_TRUE;
+      beat_queue[$].fix_count = count;
+      beat_queue[$].fix_bytes = fix_bytes;
+      beat_queue[$].fix_values = fix_values;
+      fixes_made++;
+    end
+  endfunction
+
   // beats of a pattern string: 0 to 3 a flit beat of that index, s a skip beat
   function automatic void push_pattern(input string pattern);
     for (int index = 0; index < pattern.len(); index++) begin
@@ -627,7 +667,8 @@ module tb_lrx;
       logic [FLIT_W-1:0] flit = body(item.hdr);
       if (item.nullified) flit = nullify(flit);
       if (item.bad_crc) flit[8*CRC_BYTE+3] ^= 1'b1;
-      push_flit(flit, item.unclean, -1, item.fix);
+      if (item.rx_hdr != item.hdr || item.symbol) push_corrupted(flit, item.rx_hdr, item.symbol);
+      else push_flit(flit, item.unclean, -1, item.fix);
     end
   endtask
 
@@ -648,6 +689,8 @@ module tb_lrx;
     logic [31:0] fix_bytes;
     logic [31:0] fix_values;
     logic [31:0] hdr;
+    logic [31:0] rx_hdr;
+    int slot;
   } record_t;
 
   typedef struct {
@@ -659,6 +702,11 @@ module tb_lrx;
   record_t records[$];
   history_t history[$];
   int last_due = 0;
+
+  // A flit not decided in its verdict cycle waits in the pending queue of
+  // mrt_lrx, whose slots are taken in turn.
+  localparam int PEND_SLOTS = 8;
+  int queue_pushes = 0;
 
   // A too-early closing beat gives its framing pulse two cycles after it,
   // and its NAK after the decisions of the flits that closed before it.
@@ -709,6 +757,7 @@ module tb_lrx;
       record.crc_good = 0;
       record.crc_null = 0;
       record.hdr = 'x;
+      record.rx_hdr = 'x;
       record.fix_count = 0;
       record.fix_bytes = '0;
       record.fix_values = '0;
@@ -729,11 +778,17 @@ module tb_lrx;
         record.crc_good = (ref_crc(flit) == flit[8*CRC_BYTE+:32]);
         record.crc_null = (~ref_crc(flit) == flit[8*CRC_BYTE+:32]);
         record.hdr = flit[31:0];
+        record.rx_hdr = history[0].data[31:0];
       end
       // decided in arrival order, a waiting flit nine cycles after its verdict
       record.due = record.verdict_at + (record.wait_fix ? 9 : 0);
       if (last_due >= record.due) record.due = last_due + 1;
       last_due = record.due;
+      record.slot = -1;
+      if (record.due != record.verdict_at) begin
+        record.slot = queue_pushes % PEND_SLOTS;
+        queue_pushes++;
+      end
       records.push_back(record);
     end
     if (valid && beat.tag == TAG_EARLY_CLOSE && enable && started) begin
@@ -883,6 +938,33 @@ module tb_lrx;
     else if (nak) ref_nak_state = 1;
   endtask
 
+  // Cycles in which two queued flits that stay undecided are at E by their
+  // headers as received, on different stacks, with the older one in a higher
+  // slot than the younger one.
+  int wrapped_holds = 0;
+
+  function automatic bit received_at_e(input record_t record);
+    return record.formed && record.rx_hdr[1:0] == TYPE_PAYLOAD &&
+        int'(record.rx_hdr[3:2]) < NUM_STACKS && record.rx_hdr[11:4] == ref_expected &&
+        sfb_credit_ok[record.rx_hdr[3:2]];
+  endfunction
+
+  function automatic void count_wrapped_hold();
+    int oldest = -1;
+    foreach (records[index]) begin
+      if (records[index].slot >= 0 && records[index].verdict_at < cycle &&
+          records[index].due > cycle && received_at_e(records[index])) begin
+        if (oldest < 0) begin
+          oldest = index;
+        end else if (records[index].slot < records[oldest].slot &&
+                     records[index].rx_hdr[3:2] != records[oldest].rx_hdr[3:2]) begin
+          wrapped_holds++;
+          break;
+        end
+      end
+    end
+  endfunction
+
   bit busy_at_decision = 0;
   int busy_commits = 0;
   int idle_commits = 0;
@@ -941,6 +1023,8 @@ module tb_lrx;
     if (lrx_timeout !== exp_timeout)
       fail($sformatf("timeout %0b, expected %0b", lrx_timeout, exp_timeout));
     timeout_count += int'(lrx_timeout);
+
+    count_wrapped_hold();
 
     // decision of this cycle
     if (records.size() > 0 && records[0].due == cycle) begin
@@ -1133,6 +1217,8 @@ module tb_lrx;
     item.wait_only = 0;
     item.pattern = "";
     item.hdr = make_hdr(kind, 0, seq, 8'(next_rand()), 0, 0, 0);
+    item.rx_hdr = item.hdr;
+    item.symbol = 0;
     item.lose = lose;
     item.bad_crc = bad_crc;
     item.unclean = 0;
@@ -1147,11 +1233,32 @@ module tb_lrx;
     item.wait_only = 0;
     item.pattern = "";
     item.hdr = make_hdr(kind, 0, seq, 8'(next_rand()), nak, 0, 0);
+    item.rx_hdr = item.hdr;
+    item.symbol = 0;
     item.lose = 0;
     item.bad_crc = 0;
     item.unclean = 0;
     item.nullified = 1;
     item.fix = fix;
+    script.push_back(item);
+  endfunction
+
+  // A payload flit on any stack. Its header may arrive with another
+  // sequence number, and it may carry one payload symbol to correct.
+  function automatic void add_payload(input logic [1:0] stack, input logic [7:0] seq,
+                                      input logic [7:0] rx_seq, input bit symbol);
+    item_t item;
+    item.wait_only = 0;
+    item.pattern = "";
+    item.hdr = make_hdr(TYPE_PAYLOAD, stack, seq, 8'(next_rand()), 0, 0, 0);
+    item.rx_hdr = item.hdr;
+    item.rx_hdr[11:4] = rx_seq;
+    item.symbol = symbol;
+    item.lose = 0;
+    item.bad_crc = 0;
+    item.unclean = 0;
+    item.nullified = 0;
+    item.fix = FIX_NONE;
     script.push_back(item);
   endfunction
 
@@ -1303,6 +1410,18 @@ module tb_lrx;
     add_flit(TYPE_NOP, 4);
   endfunction
 
+  // Seven corrected flits take the pending queue to its last slot. The flit
+  // with seq 7 on stack 0 then waits there for its correction, and seq 8 on
+  // stack 1 arrives behind it with its header corrupted into seq 7 and lands
+  // in slot 0. Until seq 7 is decided, both are at E by the header as
+  // received, and the hold must name stack 0.
+  function automatic void build_hold_wrap();
+    for (int seq = 0; seq < PEND_SLOTS; seq++) add_payload(0, 8'(seq), 8'(seq), 1);
+    add_payload(1, 8, 7, 0);
+    add_payload(2, 9, 9, 0);
+    add_flit(TYPE_NOP, 10);
+  endfunction
+
   // the edges of the window: 127 ahead is a gap, 128 away is behind
   function automatic void build_bounds();
     for (int seq = 0; seq < 4; seq++) add_flit(TYPE_PAYLOAD, 8'(seq));
@@ -1442,6 +1561,10 @@ module tb_lrx;
         scripted = 1;
         build_null_seq();
       end
+      "hold_wrap": begin
+        scripted = 1;
+        build_hold_wrap();
+      end
       "start_cut": begin
         scripted  = 1;
         cut_index = 1 + int'(seed % 3);
@@ -1521,6 +1644,7 @@ module tb_lrx;
              corrected_flits, hdr_fixes_made, miscorrected_flits);
     $display("nullified flits %0d (made %0d), corrected %0d, with a NAK %0d, reserved type %0d",
              event_count[EV_NULL], null_made, null_fixed, null_nak, null_reserved);
+    $display("cycles with two queued flits at E across the queue wrap %0d", wrapped_holds);
     if ($test$plusargs("need_null_fix") && null_fixed == 0) fail("no corrected nullified flit");
     if ($test$plusargs("need_null_nak") && null_nak == 0) fail("no nullified flit with a NAK");
     if ($test$plusargs("need_null_reserved") && null_reserved == 0)
@@ -1561,6 +1685,12 @@ module tb_lrx;
              "null seq: %0d NAKs, %0d commits, %0d nullified, %0d NOPs behind E, %0d duplicates, expected 0, 4, 2, 0 and 0",
              nak_count, keep_count, event_count[EV_NULL], event_count[EV_NOP_SEQ],
              event_count[EV_DUP]));
+    end
+    if (test == "hold_wrap") begin
+      if (nak_count != 0 || keep_count != 10 || corrected_flits != 9 || wrapped_holds == 0)
+        fail($sformatf(
+             "hold wrap: %0d NAKs, %0d commits, %0d corrected, %0d cycles with two flits at E across the wrap, expected 0, 10, 9 and at least 1",
+             nak_count, keep_count, corrected_flits, wrapped_holds));
     end
     if (test == "start_cut") begin
       if (nak_count != 0 || keep_count != 4)
