@@ -268,12 +268,20 @@ corrected. A flit in the queue whose verdict was uncorrectable, or clean
 with a bad CRC, no longer counts, and neither does a flit in its decision
 cycle, so the registered ``lrx_hold_valid`` falls as the decision takes
 effect. A flit behind another one at E is compared again once E has moved on.
+Two queue entries can be at E by their headers as received (a flit corrupted
+into E behind the flit at E), and the older one names the stack. Slots from
+the head slot up are older than those below it, so we take the lowest holding
+slot at or above the head and fall back to the lowest holding slot.
 An age count from beat 0 ends the wait for a flit whose beats stop coming.
 A nullified flit at E leaves E where it was, so the flit behind it is at E
 too and would carry the hold on without a break. We therefore drop the hold
 for the decision cycle of a nullified flit at E, which lets ``mrt_txs`` see
 a hold that ended without a flit. Without that gap a neighbor that nullifies
 flit after flit kept the other port from sending any NOP (tb_fwd null_idle).
+The gap is tested on the header as received, like the hold itself. A
+nullified flit that arrived as a NOP or with another sequence number and was
+corrected into E never held the port, and it must not take the hold from a
+flit at E behind it.
 
 A NAK event sets the NAK state and, if the state was clear, raises
 ``lrx_nak_req``. When a decision clears the state in the cycle of an early
@@ -545,9 +553,11 @@ and 8-lane beats all take an even number of cycles, so at 8 lanes every beat
 is taken in an even cycle. A read returns its first beat to ``mrt_txs`` in an
 odd cycle and the beat is on offer from the even cycle after it, where
 ``ftx_beat_ready`` is high. The phase is set only on the way out of idle. A
-hop that goes from 16-lane data straight back into training sets keeps the
-phase its last beat left, so after a degrade to 8 lanes its flits can wait
-one more cycle for ``ftx_beat_ready``.
+hop that went from 16-lane data straight back into training sets would keep
+the phase its last beat left, and after a degrade to 8 lanes its flits could
+wait one more cycle for ``ftx_beat_ready``. ``mrt_trn`` never does so,
+because every retrain passes through DETECT with the transmit mode off, and
+``mrt_top_chk`` checks that 8-lane beats are taken in even cycles.
 
 mrt_trn
 ~~~~~~~

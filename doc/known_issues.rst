@@ -41,9 +41,12 @@ failing.
        cycle. Removing it needs a landing read in the decision cycle, with
        the lookup and the patch record bypassed on the landing read path,
        and was not tried (architecture, budget at 8 lanes). mrt_ftx takes
-       its phase only on the way out of idle, so a hop that degrades from 16
-       to 8 lanes without passing through idle can have its flits wait one
-       cycle more. No run times flits after such a degrade.
+       its phase only on the way out of idle. Every retrain of mrt_trn
+       passes through DETECT with the transmit mode off, so a hop that
+       degrades from 16 to 8 lanes starts in the read phase as well.
+       mrt_top_chk a_ftx_take_even_a and a_ftx_take_even_b check that 8-lane
+       beats are taken in the even cycles of the RAM phase, and they passed
+       tb_fwd degrade8. No run times the latency of flits after a degrade.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
        neighbors over every cycle of the transmit slot while the retimer sends
@@ -337,20 +340,17 @@ failing.
        the hold) survived all tb_lrx runs, because a_hold_ends_at_decision
        accepted any beat read or verdict as the end of a hold, and the
        verdict of the flit itself comes in the very cycle the fault opens a
-       one-cycle gap. The check now accepts only a beat that breaks the
-       flit and a verdict other than fixable, and fails M038 in 11 tb_lrx
-       runs. M035 (no NOP owed after a drop) and M041 (news flag inverted)
-       survived all tb_txs runs, since the short holds of those runs always
-       left a cycle for a NOP and the credit counts gave news nearly every
-       cycle. The new run hold_drops8 (20-cycle holds back to back at 8
+       one-cycle gap. That check has since been replaced by the per-flit
+       hold checks of mrt_lrx_chk (test plan, Landing hold and transmit
+       start phase), whose a_hold_until_decision fails M038 in tb_lrx
+       default and corrected. M035 (no NOP owed after a drop) and M041
+       (news flag inverted) survived all tb_txs runs, since the short
+       holds of those runs always left a cycle for a NOP and the credit
+       counts gave news nearly every cycle. The new run hold_drops8 (20-cycle holds back to back at 8
        lanes, 90 % dropped, credit counts held with +credit_step_pct=0)
        fails both on a_hold_ack_news and M036 on a_hold_no_nop. The
        six rows took 42 CPU-s in scripts/mutants.py run with their three
-       unmutated runs and a warm object cache. The tightened
-       a_hold_ends_at_decision passed all tb_lrx runs, tb_top linkup,
-       route_rand, ppm_mixed and rx_reset_a and tb_fwd fix_latency, errors,
-       random1, fix_miscorrect and land_phase_width8_skew0. The other tb_top
-       and tb_fwd runs have not been run with it.
+       unmutated runs and a warm object cache.
    * - Mutant rows M037 and M039
      - M037 and M039 survived every run of their unit when they were drawn
        and were first left out of the table as equivalent. A row leaves the
@@ -358,7 +358,7 @@ failing.
        back in their places. We repeated the three recorded draws on the
        tree they were drawn from (2ac0ec3). They gave M035, M036, M038 and
        M040 exactly as in the table, and M037 and M039 as they now stand.
-       Both lines are still in the RTL, at mrt_lrx.v line 832 and mrt_ftx.v
+       Both lines are still in the RTL, at mrt_lrx.v line 851 and mrt_ftx.v
        line 199. On the present RTL M037 survived all 42 tb_lrx runs and
        M039 all 15 tb_lane runs of that time.
        M037 drops the s1 branch of the stack select of the hold, so a flit
@@ -422,6 +422,26 @@ failing.
        tb_txs change, against unmutated tb_txs and tb_sfb runs from just
        before, and all but the waived row were killed. The rows of the other
        units were not run again here.
+   * - Stack of a hold with two queued flits at E
+     - Found by reading mrt_lrx, and fixed. The queue term of the hold took the
+       stack of the lowest pending slot that held, not of the oldest entry.
+       Once the pending queue had wrapped with two entries at E by their
+       headers as received, lrx_hold_stack named the younger one, and mrt_txs
+       would have weighed the downstream credit of the wrong stack until the
+       older flit was decided. mrt_lrx now takes the lowest holding slot at or
+       above the head slot, and the lowest holding slot only when there is
+       none. tb_lrx hold_wrap reaches the case. Seq 7 on stack 0 waits for its
+       correction in the last slot, and seq 8 on stack 1, received as seq 7,
+       lands in slot 0. Before the fix the hold named stack 1 for three cycles
+       and the run failed a_hold_until_decision when seq 7 was kept. It did not
+       fail a_hold_stack, because the checker lets the hold pass over a flit
+       from its verdict on and fails only if that flit is then kept. The runs
+       corrected_back_to_back, early_random, nullified_back_to_back and
+       nullified_outages reach two queued flits at E across the wrap as well,
+       but passed before the fix, since none kept a flit that the hold had
+       passed over. The timing of the fix is open. The pick adds a 2:1 select
+       on the path from sfb_credit_ok to lrx_hold_stack, and no synthesis has
+       been run on it, so its slack against the 2,222 ps period is not known.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
