@@ -1,22 +1,41 @@
-// Formal harness for the entry and credit bookkeeping of mrt_sfb, two stacks.
+// Formal harness for mrt_sfb with two stacks: entry and credit bookkeeping,
+// the cut-through hold and rejoin, and reads against landing and RAM writes.
 //
-// Every input is free, limited to what mrt_lrx, mrt_txs and mrt_rply
-// promise: a keep only with credit, a pop only of a non-empty queue and never
-// during a flush, and a free only of an entry that was popped and is not yet
-// freed. No beats arrive, because the landing ring and the RAM carry data
-// only and never feed the entry or credit state.
+// Every input is free, limited to what mrt_lrx, mrt_txs, mrt_rply and mrt_trn
+// promise at the boundary, and each assumption names the rule it stands for.
+// The landing rows, the landing read word and the RAM hold data only. The
+// script cuts them to free values, so a data check here holds for any
+// content they have.
 module mrt_sfb_fv #(
     parameter NUM_STACKS = 2,
     parameter SFB_DEPTH  = 16
 ) (
     input wire                    clk,
+    // mrt_lrx
+    input wire                    beat_valid,
+    input wire [             2:0] beat_tag,
+    input wire [           511:0] beat_data,
     input wire                    commit_valid,
     input wire                    commit_keep,
     input wire [             1:0] commit_stack,
+    input wire                    commit_fix,
+    input wire [            31:0] fix_bytes,
+    input wire [            31:0] fix_values,
+    input wire [            31:0] fix_hdr,
+    // mrt_txs
     input wire                    pop,
     input wire [             1:0] pop_stack,
+    input wire                    read_valid,
+    input wire [             3:0] read_entry,
+    input wire                    ct_want,
+    input wire                    ct_good,
+    input wire                    ct_take,
+    input wire                    ct_wire,
+    input wire                    hop_up,
+    // mrt_rply
     input wire                    free_valid,
     input wire [             3:0] free_entry,
+    // configuration and hop events
     input wire [NUM_STACKS*8-1:0] cap_in,
     input wire                    clear,
     input wire                    flush
@@ -26,10 +45,15 @@ module mrt_sfb_fv #(
   localparam COUNT_W = $clog2(SFB_DEPTH + 1);
   localparam RESERVE = 4;
   localparam POOL = SFB_DEPTH - RESERVE * NUM_STACKS;
+  localparam SLOTS = 8;
+  localparam PTR_W = 4;
 
+  // free, queued on a stack, handed to mrt_txs and mrt_rply, or held out of
+  // its queue by a cut-through stream
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_QUEUED = 2'd1;
   localparam [1:0] ST_HELD = 2'd2;
+  localparam [1:0] ST_STREAM = 2'd3;
 
   // reset in the first cycle, the pool caps fixed from then on
   reg                    rst_n;
@@ -47,43 +71,52 @@ module mrt_sfb_fv #(
   wire [        NUM_STACKS-1:0] sfb_q_valid;
   wire [NUM_STACKS*ENTRY_W-1:0] sfb_q_head;
   wire [      NUM_STACKS*8-1:0] sfb_cr_count;
+  wire                          sfb_rd_ready;
+  wire                          sfb_rd_valid;
+  wire [                   1:0] sfb_rd_idx;
+  wire [                 511:0] sfb_rd_data;
+  wire                          sfb_ct_valid;
+  wire                          sfb_ct_first;
+  wire                          sfb_ct_decided;
+  wire                          sfb_ct_clean;
+  wire [           ENTRY_W-1:0] sfb_ct_entry;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // data side unused
+  /* verilator lint_off PINCONNECTEMPTY */  // status outputs unused
   mrt_sfb #(
       .NUM_STACKS(NUM_STACKS),
       .SFB_DEPTH (SFB_DEPTH)
   ) u_sfb (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .rxeb_rd_valid        (1'b0),
-      .rxeb_rd_tag          (3'd0),
-      .rxeb_rd_data         (512'd0),
+      .rxeb_rd_valid        (beat_valid),
+      .rxeb_rd_tag          (beat_tag),
+      .rxeb_rd_data         (beat_data),
       .lrx_commit_valid     (commit_valid),
       .lrx_commit_keep      (commit_keep),
       .lrx_commit_stack     (commit_stack),
-      .lrx_commit_fix       (1'b0),
-      .lrx_commit_fix_bytes (32'd0),
-      .lrx_commit_fix_values(32'd0),
-      .lrx_commit_fix_hdr   (32'd0),
+      .lrx_commit_fix       (commit_fix),
+      .lrx_commit_fix_bytes (fix_bytes),
+      .lrx_commit_fix_values(fix_values),
+      .lrx_commit_fix_hdr   (fix_hdr),
       .sfb_credit_ok        (sfb_credit_ok),
       .sfb_commit_done      (),
       .sfb_q_valid          (sfb_q_valid),
       .sfb_q_head           (sfb_q_head),
       .txs_q_pop            (pop),
       .txs_q_stack          (pop_stack),
-      .txs_rd_valid         (1'b0),
-      .txs_rd_entry         ({ENTRY_W{1'b0}}),
-      .sfb_rd_ready         (),
-      .sfb_rd_valid         (),
-      .sfb_rd_idx           (),
-      .sfb_rd_data          (),
-      .txs_ct_want          (1'b0),
-      .txs_ct_good          (1'b0),
-      .sfb_ct_valid         (),
-      .sfb_ct_first         (),
-      .sfb_ct_decided       (),
-      .sfb_ct_clean         (),
-      .sfb_ct_entry         (),
+      .txs_rd_valid         (read_valid),
+      .txs_rd_entry         (read_entry),
+      .sfb_rd_ready         (sfb_rd_ready),
+      .sfb_rd_valid         (sfb_rd_valid),
+      .sfb_rd_idx           (sfb_rd_idx),
+      .sfb_rd_data          (sfb_rd_data),
+      .txs_ct_want          (ct_want),
+      .txs_ct_good          (ct_good),
+      .sfb_ct_valid         (sfb_ct_valid),
+      .sfb_ct_first         (sfb_ct_first),
+      .sfb_ct_decided       (sfb_ct_decided),
+      .sfb_ct_clean         (sfb_ct_clean),
+      .sfb_ct_entry         (sfb_ct_entry),
       .sfb_cr_count         (sfb_cr_count),
       .rply_free_valid      (free_valid),
       .rply_free_entry      (free_entry),
@@ -95,7 +128,7 @@ module mrt_sfb_fv #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // unit state read by the proof, none of it in the landing storage
+  // unit state read by the proof
   wire                          keep = u_sfb.sfb_keep_s0;
   wire [           ENTRY_W-1:0] alloc = u_sfb.sfb_alloc_entry_s0;
   wire [           COUNT_W-1:0] free_count = u_sfb.sfb_free_count;
@@ -108,6 +141,18 @@ module mrt_sfb_fv #(
   wire [NUM_STACKS*COUNT_W-1:0] occupied = u_sfb.sfb_occupied;
   wire [NUM_STACKS*COUNT_W-1:0] outstanding = u_sfb.sfb_outstanding;
   wire [        NUM_STACKS-1:0] grant = u_sfb.sfb_grant;
+  wire                          ct_on = u_sfb.sfb_ct_on;
+  wire                          ct_hold = u_sfb.sfb_ct_hold_s0;
+  wire                          ct_held = u_sfb.sfb_ct_held_q;
+  wire [                   1:0] ct_held_stack = u_sfb.sfb_ct_held_stack_q;
+  wire                          front_valid = u_sfb.sfb_front_valid;
+  wire                          find_hit = u_sfb.sfb_find_hit;
+  wire [             SLOTS-1:0] find_match = u_sfb.u_land.sfb_find_match;
+  wire [             PTR_W-1:0] fill_ptr = u_sfb.u_land.sfb_fill_ptr;
+  wire [             PTR_W-1:0] dec_ptr = u_sfb.u_land.sfb_dec_ptr;
+  wire [             PTR_W-1:0] rel_ptr = u_sfb.u_land.sfb_rel_ptr;
+  wire                          ram_wr_en = u_sfb.sfb_ram_wr_en;
+  wire [             ENTRY_W:0] ram_wr_addr = u_sfb.sfb_ram_wr_addr;
 
   wire [           COUNT_W-1:0] queued       [0:NUM_STACKS-1];
   wire [           COUNT_W-1:0] drops        [0:NUM_STACKS-1];
@@ -136,49 +181,224 @@ module mrt_sfb_fv #(
   assign head[0] = sfb_q_head[0+:ENTRY_W];
   assign head[1] = sfb_q_head[ENTRY_W+:ENTRY_W];
 
-  // Shadow of every entry: free, queued on a stack at a position, or held
-  // by mrt_txs and mrt_rply, and each stack queue as an array, head first.
-  reg [          1:0] state      [ 0:SFB_DEPTH-1];
-  reg [          1:0] stack_of   [ 0:SFB_DEPTH-1];
-  reg [  ENTRY_W-1:0] position   [ 0:SFB_DEPTH-1];
-  reg [  ENTRY_W-1:0] ring_pos   [ 0:SFB_DEPTH-1];
-  reg [  ENTRY_W-1:0] shadow_q0  [ 0:SFB_DEPTH-1];
-  reg [  ENTRY_W-1:0] shadow_q1  [ 0:SFB_DEPTH-1];
+  wire [ENTRY_W-1:0] pop_head = head[unit_pop_stack[0]];
+
+  // Shadow of every entry, with its commit serial, and each stack queue as an
+  // array, head first.
+  reg [        1:0] state      [ 0:SFB_DEPTH-1];
+  reg [        1:0] stack_of   [ 0:SFB_DEPTH-1];
+  reg [ENTRY_W-1:0] position   [ 0:SFB_DEPTH-1];
+  reg [ENTRY_W-1:0] ring_pos   [ 0:SFB_DEPTH-1];
+  reg [        4:0] serial_of  [ 0:SFB_DEPTH-1];
+  reg               doomed     [ 0:SFB_DEPTH-1];
+  reg [ENTRY_W-1:0] shadow_q0  [ 0:SFB_DEPTH-1];
+  reg [ENTRY_W-1:0] shadow_q1  [ 0:SFB_DEPTH-1];
+  reg [        4:0] serial;
+
+  // cut-through as mrt_txs runs it: the stream taken (PEND and SEND, and the
+  // cycle want falls in), its first beat on the wire (SEND), and the stack
+  // of the header it took
+  reg               txs_took;
+  reg               txs_sent;
+  reg [        1:0] txs_stack;
+  reg               txs_pend_last;
+  reg               txs_pend_kept;
+  reg               txs_pend_ok_last;
+  reg               txs_offer_left;
+  reg               hop_up_last;
+  reg               want_last;
+  reg               settled_last;
+
+  wire              txs_offer = !txs_took && ct_want && sfb_ct_valid && sfb_rd_idx == 2'd0;
+  wire              txs_pend = txs_took && !txs_sent && ct_want;
+  wire              txs_pend_ok = txs_stack < NUM_STACKS && !sfb_q_valid[txs_stack[0]] &&
+      (sfb_ct_decided ? sfb_ct_clean : sfb_ct_first);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      txs_took         <= 1'b0;
+      txs_sent         <= 1'b0;
+      txs_pend_last    <= 1'b0;
+      txs_pend_kept    <= 1'b0;
+      txs_pend_ok_last <= 1'b0;
+      txs_offer_left   <= 1'b0;
+      hop_up_last      <= 1'b0;
+      want_last        <= 1'b0;
+      settled_last     <= 1'b0;
+    end else begin
+      txs_took         <= ct_take || (txs_took && ct_want);
+      txs_sent         <= (ct_take || (txs_took && ct_want)) && (txs_sent || ct_wire);
+      txs_pend_last    <= txs_pend;
+      txs_pend_kept    <= txs_pend && !ct_wire;
+      txs_pend_ok_last <= txs_pend_ok;
+      txs_offer_left   <= txs_offer && !ct_take;
+      hop_up_last      <= hop_up;
+      want_last        <= ct_want;
+      settled_last     <= sfb_ct_decided && sfb_ct_clean;
+    end
+    if (ct_take) txs_stack <= sfb_rd_data[3:2];
+  end
+
+  // receive framing, and the header stack of each landing slot
+  reg [1:0] frame_idx;
+  reg [1:0] slot_stack[0:SLOTS-1];
+
+  wire      land_full = (fill_ptr ^ rel_ptr) == 4'b1000;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_idx <= 2'd0;
+    end else if (beat_valid && !beat_tag[2]) begin
+      frame_idx <= frame_idx + 1'b1;
+    end
+    if (beat_valid && beat_tag == 3'b000 && !land_full) slot_stack[fill_ptr[2:0]] <= beat_data[3:2];
+  end
+
+  // reads in flight, from the request of pair 0 to the fetch of pair 1
+  reg  [        2:0] flight_age;
+  reg  [ENTRY_W-1:0] flight_entry;
+  reg                flight_land;
+  reg  [  SLOTS-1:0] flight_slot;
+
+  wire               flight_accept = read_valid && sfb_rd_ready;
+  wire               flight_open = flight_accept || flight_age[1:0] != 2'b00;
+  wire [ENTRY_W-1:0] flight_open_entry = flight_accept ? read_entry : flight_entry;
+  wire               flight_open_land = flight_accept ? find_hit : flight_land;
+  wire [  SLOTS-1:0] flight_open_slot = flight_accept ? find_match : flight_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_age <= 3'b000;
+    end else begin
+      flight_age <= {flight_age[1:0], flight_accept};
+    end
+    if (flight_accept) begin
+      flight_entry <= read_entry;
+      flight_land  <= find_hit;
+      flight_slot  <= find_match;
+    end
+  end
 
   // environment
   always @* begin
     if (rst_n) begin
+      // mrt_lrx: a keep needs a credit
       assume (!(commit_valid && commit_keep) || (commit_stack < NUM_STACKS && sfb_credit_ok[commit_stack[0]]));
+
+`ifdef LANDING
+      // mrt_rxeb and mrt_port: flit beats in index order, skip beats between
+      assume (!beat_valid || beat_tag[2] || beat_tag[1:0] == frame_idx);
+
+      // mrt_lrx: every decision has a landed flit, and a flit without a
+      // correction keeps the stack of its received header
+      assume (!commit_valid || dec_ptr != fill_ptr);
+      assume (!commit_valid || commit_fix || commit_stack == slot_stack[dec_ptr[2:0]]);
+`else
+      // No beats land, so decisions come as often as every cycle and the
+      // landing ring is not checked. The stream never starts.
+      assume (!beat_valid);
+`endif
+
+      // mrt_txs: a take pops a non-empty queue outside a flush drain and reads
+      // the head it pops, every read waits for sfb_rd_ready, and no flit is
+      // chosen while a stream is taken or in the cycle it ends
       assume (!pop || (pop_stack < NUM_STACKS && sfb_q_valid[pop_stack[0]] && !flush_active));
+      assume (!pop || (read_valid && read_entry == head[pop_stack[0]]));
+      assume (!read_valid || sfb_rd_ready);
+      assume (!pop || !txs_took);
+
+      // mrt_rply: a replay reads a descriptor on the ring, a free names one,
+      // and an entry leaves the ring two cycles after a replay read of it at
+      // the earliest
+      assume (!read_valid || pop || (read_entry < SFB_DEPTH && state[read_entry] == ST_HELD));
       assume (!free_valid || (free_entry < SFB_DEPTH && state[free_entry] == ST_HELD));
+      assume (!free_valid || !(flight_accept && read_entry == free_entry));
+      assume (!free_valid || !(flight_age[0] && flight_entry == free_entry));
+
+      // mrt_trn: a link down drops trn_active, the txs_enable of mrt_txs
+      assume (!flush || !hop_up);
+
+      // mrt_txs: want and the good push both stop a cycle after txs_enable
+      assume (hop_up_last || (!ct_want && !ct_good));
+
+      // mrt_txs: beat 0 of a stream is taken only while idle, armed and not
+      // reading, and an offer it does not take means it was not armed
+      assume (!ct_take || (txs_offer && !read_valid));
+      assume (!txs_offer_left || !ct_want);
+
+      // mrt_txs: PEND goes on only while the start rules hold (stack queue
+      // of the header empty, flit first or decided clean), except in the
+      // cycle the first beat goes out, which follows a PEND cycle
+      assume (!txs_pend_kept || !ct_want || txs_pend_ok_last);
+      assume (!ct_wire || (txs_pend && txs_pend_last));
+
+      // mrt_txs: good comes with the fall of want after the last beat of a
+      // copy on the wire, only for a flit decided kept clean
+      assume (!ct_good || (want_last && !ct_want && txs_sent && settled_last));
     end
   end
 
-  // pops this cycle, by txs or the flush drain
-  wire                pop0 = unit_pop && unit_pop_stack == 2'd0 && queued[0] != 0;
-  wire                pop1 = unit_pop && unit_pop_stack == 2'd1 && queued[1] != 0;
-  wire [ENTRY_W-1:0]  popped = unit_pop_stack[0] ? shadow_q1[0] : shadow_q0[0];
-  wire [COUNT_W-1:0]  base0 = queued[0] - pop0;
-  wire [COUNT_W-1:0]  base1 = queued[1] - pop1;
-  wire                keep0 = keep && commit_stack == 2'd0;
-  wire                keep1 = keep && commit_stack == 2'd1;
+  // stream hold as the boundary settles it
+  reg               stream_held;
+  reg [ENTRY_W-1:0] stream_entry;
+  reg [        1:0] stream_stack;
+
+  wire              rejoin = stream_held && (!ct_want || flush) && !ct_good;
+  wire              handed = stream_held && ct_good;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_held <= 1'b0;
+    end else begin
+      stream_held <= ct_hold || (stream_held && !rejoin && !handed);
+    end
+    if (ct_hold) begin
+      stream_entry <= alloc;
+      stream_stack <= commit_stack;
+    end
+  end
+
+  // pops and pushes this cycle, by txs, the flush drain, a rejoin or a commit
+  wire               pop0 = unit_pop && unit_pop_stack == 2'd0 && queued[0] != 0;
+  wire               pop1 = unit_pop && unit_pop_stack == 2'd1 && queued[1] != 0;
+  wire [ENTRY_W-1:0] popped = unit_pop_stack[0] ? shadow_q1[0] : shadow_q0[0];
+  wire               rejoin0 = rejoin && stream_stack == 2'd0;
+  wire               rejoin1 = rejoin && stream_stack == 2'd1;
+  wire               queue0 = keep && !ct_hold && commit_stack == 2'd0;
+  wire               queue1 = keep && !ct_hold && commit_stack == 2'd1;
+  wire               keep0 = keep && commit_stack == 2'd0;
+  wire               keep1 = keep && commit_stack == 2'd1;
+  wire [COUNT_W-1:0] base0 = queued[0] - pop0 + rejoin0;
+  wire [COUNT_W-1:0] base1 = queued[1] - pop1 + rejoin1;
 
   integer entry;
   integer slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      serial <= 5'd0;
       for (entry = 0; entry < SFB_DEPTH; entry = entry + 1) begin
-        state[entry]    <= ST_FREE;
-        stack_of[entry] <= 2'd0;
-        position[entry] <= 0;
-        ring_pos[entry] <= entry;
+        state[entry]     <= ST_FREE;
+        stack_of[entry]  <= 2'd0;
+        position[entry]  <= 0;
+        ring_pos[entry]  <= entry;
+        serial_of[entry] <= 5'd0;
+        doomed[entry]    <= 1'b0;
       end
     end else begin
+      // flits queued at a flush, and a held one rejoining then, are dropped
       for (entry = 0; entry < SFB_DEPTH; entry = entry + 1) begin
-        if ((pop0 && state[entry] == ST_QUEUED && stack_of[entry] == 2'd0) ||
-            (pop1 && state[entry] == ST_QUEUED && stack_of[entry] == 2'd1)) begin
-          position[entry] <= position[entry] - 1'b1;
+        if (flush) doomed[entry] <= state[entry] == ST_QUEUED;
+      end
+      if (rejoin && flush) doomed[stream_entry] <= 1'b1;
+      if (unit_pop) doomed[popped] <= 1'b0;
+
+      for (entry = 0; entry < SFB_DEPTH; entry = entry + 1) begin
+        if (state[entry] == ST_QUEUED && stack_of[entry] == 2'd0) begin
+          position[entry] <= position[entry] - pop0 + rejoin0;
+        end
+        if (state[entry] == ST_QUEUED && stack_of[entry] == 2'd1) begin
+          position[entry] <= position[entry] - pop1 + rejoin1;
         end
       end
       if (unit_pop) state[popped] <= drain ? ST_FREE : ST_HELD;
@@ -187,29 +407,41 @@ module mrt_sfb_fv #(
         state[free_entry]    <= ST_FREE;
         ring_pos[free_entry] <= free_wr;
       end
+      if (rejoin) begin
+        state[stream_entry]    <= ST_QUEUED;
+        position[stream_entry] <= 0;
+      end
+      if (handed) state[stream_entry] <= ST_HELD;
       if (keep) begin
-        state[alloc]    <= ST_QUEUED;
-        stack_of[alloc] <= commit_stack;
-        position[alloc] <= commit_stack[0] ? base1 : base0;
+        serial           <= serial + 1'b1;
+        serial_of[alloc] <= serial;
+        state[alloc]     <= ct_hold ? ST_STREAM : ST_QUEUED;
+        stack_of[alloc]  <= commit_stack;
+        position[alloc]  <= commit_stack[0] ? base1 : base0;
       end
     end
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < SFB_DEPTH; slot = slot + 1) begin
-      if (pop0) shadow_q0[slot] <= (slot + 1 < SFB_DEPTH) ? shadow_q0[slot+1] : shadow_q0[slot];
-      if (pop1) shadow_q1[slot] <= (slot + 1 < SFB_DEPTH) ? shadow_q1[slot+1] : shadow_q1[slot];
-      if (keep0 && slot == base0) shadow_q0[slot] <= alloc;
-      if (keep1 && slot == base1) shadow_q1[slot] <= alloc;
+      if (rejoin0) shadow_q0[slot] <= (slot == 0) ? stream_entry : shadow_q0[slot-1];
+      else if (pop0) shadow_q0[slot] <= (slot + 1 < SFB_DEPTH) ? shadow_q0[slot+1] : shadow_q0[slot];
+      if (rejoin1) shadow_q1[slot] <= (slot == 0) ? stream_entry : shadow_q1[slot-1];
+      else if (pop1) shadow_q1[slot] <= (slot + 1 < SFB_DEPTH) ? shadow_q1[slot+1] : shadow_q1[slot];
+      if (queue0 && slot == base0) shadow_q0[slot] <= alloc;
+      if (queue1 && slot == base1) shadow_q1[slot] <= alloc;
     end
   end
 
-  // census of the shadow
+  // census of the shadow, and flits of the held flit's stack queued ahead of it
   reg [COUNT_W-1:0] count_free;
   reg [COUNT_W-1:0] count_queued0;
   reg [COUNT_W-1:0] count_queued1;
   reg [COUNT_W-1:0] count_owned0;
   reg [COUNT_W-1:0] count_owned1;
+  reg               earlier_queued;
+  reg               later_queued;
+  reg               any_doomed;
 
   always @* begin
     count_free = 0;
@@ -217,12 +449,24 @@ module mrt_sfb_fv #(
     count_queued1 = 0;
     count_owned0 = 0;
     count_owned1 = 0;
+    earlier_queued = 1'b0;
+    later_queued = 1'b0;
+    any_doomed = 1'b0;
     for (entry = 0; entry < SFB_DEPTH; entry = entry + 1) begin
+      any_doomed = any_doomed | doomed[entry];
       count_free = count_free + (state[entry] == ST_FREE);
       count_queued0 = count_queued0 + (state[entry] == ST_QUEUED && stack_of[entry] == 2'd0);
       count_queued1 = count_queued1 + (state[entry] == ST_QUEUED && stack_of[entry] == 2'd1);
       count_owned0 = count_owned0 + (state[entry] != ST_FREE && stack_of[entry] == 2'd0);
       count_owned1 = count_owned1 + (state[entry] != ST_FREE && stack_of[entry] == 2'd1);
+      if (state[entry] == ST_QUEUED && stack_of[entry] == stream_stack &&
+          serial_of[entry] < serial_of[stream_entry]) begin
+        earlier_queued = 1'b1;
+      end
+      if (state[entry] == ST_QUEUED && stack_of[entry] == stream_stack &&
+          serial_of[entry] > serial_of[stream_entry]) begin
+        later_queued = 1'b1;
+      end
     end
   end
 
@@ -259,6 +503,34 @@ module mrt_sfb_fv #(
   wire [ENTRY_W:0] ring_end = free_rd + free_count;
   wire [ENTRY_W-1:0] ring_wrap = (ring_end >= SFB_DEPTH) ? ring_end - SFB_DEPTH : ring_end;
 
+  // landing writes: beats into the fill slot, patch records into the decided one
+  wire [SLOTS-1:0] beat_slot = (beat_valid && !beat_tag[2] && !land_full) ?
+      (8'd1 << fill_ptr[2:0]) : 8'd0;
+  wire [SLOTS-1:0] record_slot = commit_valid ? (8'd1 << dec_ptr[2:0]) : 8'd0;
+  wire [SLOTS-1:0] release_slot = u_sfb.u_land.sfb_release ? (8'd1 << rel_ptr[2:0]) : 8'd0;
+
+  // the rejoin of the cycle before, and the receive beat
+  reg               front_last;
+  reg [        1:0] front_stack_last;
+  reg [ENTRY_W-1:0] front_entry_last;
+  reg [      511:0] beat_last;
+  reg [        1:0] tag_last;
+  reg               flush_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      front_last <= 1'b0;
+      flush_last <= 1'b0;
+    end else begin
+      front_last <= front_valid;
+      flush_last <= flush;
+    end
+    front_stack_last <= ct_held_stack;
+    front_entry_last <= sfb_ct_entry;
+    beat_last        <= beat_data;
+    tag_last         <= beat_tag[1:0];
+  end
+
   // properties
   always @(posedge clk) begin
     if (rst_n) begin
@@ -275,7 +547,8 @@ module mrt_sfb_fv #(
       assert (sfb_credit_ok[1] == (out1 != 0));
       assert (!(grant[0] && grant[1]));
 
-      // every keep gets an entry, and every entry is free, queued or held
+      // every keep gets an entry, and every entry is free, queued, handed
+      // out or held by the stream
       assert (!(commit_valid && commit_keep) || keep);
       assert (!keep || state[alloc] == ST_FREE);
       assert (count_free == free_count);
@@ -286,9 +559,43 @@ module mrt_sfb_fv #(
       assert (free_rd < SFB_DEPTH && free_wr < SFB_DEPTH && free_count <= SFB_DEPTH);
       assert (free_wr == ring_wrap);
 
-      // flush drain
+      // flush drain: only flits queued at the flush are dropped, all of them
       assert (drops[0] <= queued[0] && drops[1] <= queued[1]);
       assert (flush_active || (drops[0] == 0 && drops[1] == 0));
+      assert (!drain || doomed[popped]);
+      assert (flush_active || flush || !any_doomed);
+
+      // cut-through hold: only the kept flit of a stream, out of its queue
+      // and never handed out from it until it settles, then handed out for
+      // a good copy and back at the head of its queue otherwise (CT-2)
+      assert (!ct_hold || (ct_on && ct_want && keep));
+      assert (ct_held == stream_held);
+      assert (!ct_held || (sfb_ct_entry == stream_entry && ct_held_stack == stream_stack));
+      assert (!ct_held || state[sfb_ct_entry] == ST_STREAM);
+      assert (!(unit_pop && ct_held && pop_head == sfb_ct_entry));
+      assert (!sfb_ct_clean || ct_held || flush_last);
+      assert (!ct_good || ct_held);
+      assert (front_valid == rejoin);
+      assert (!(front_valid && unit_pop));
+      if (front_last) assert (sfb_q_valid[front_stack_last[0]] && head[front_stack_last[0]] == front_entry_last);
+`ifdef CT_ORDER
+      assert (!(front_valid && earlier_queued));
+`endif
+
+      // no new owner for an entry being read
+      assert (!(flight_open && keep && alloc == flight_open_entry));
+
+`ifdef LANDING
+      // stream beats are the receive beat of the cycle before, unpatched (CT-3)
+      if (sfb_ct_valid) assert (!sfb_rd_valid && sfb_rd_idx == tag_last && sfb_rd_data == beat_last);
+
+      // No RAM write to an entry, and no beat or patch record into a landing
+      // slot, while a read of it is in flight. The ring of 8 slots cannot
+      // wrap within the bound, so the slot is also checked not to be released.
+      assert (!(flight_open && !flight_open_land && ram_wr_en && ram_wr_addr[ENTRY_W:1] == flight_open_entry));
+      assert (!(flight_open && flight_open_land && (flight_open_slot & (beat_slot | record_slot)) != 0));
+      assert (!(flight_open && flight_open_land && (flight_open_slot & release_slot) != 0));
+`endif
     end
   end
 
@@ -318,7 +625,7 @@ module mrt_sfb_fv #(
 
       always @(posedge clk) begin
         if (rst_n) begin
-          assert (state[entry_index] != 2'd3);
+          assert (state[entry_index] != ST_STREAM || (stream_held && stream_entry == entry_index));
           if (state[entry_index] != ST_FREE) assert (owner[entry_index] == stack_of[entry_index]);
           if (state[entry_index] != ST_FREE) assert (stack_of[entry_index] < NUM_STACKS);
           if (state[entry_index] == ST_QUEUED) begin
@@ -345,13 +652,28 @@ module mrt_sfb_fv #(
     end
   endgenerate
 
-  // reachable: a full buffer, stack 0 at its reserve and cap with the pool
-  // exhausted while stack 1 still holds credit, and a flush that drops flits
+  // reachable with beats: a good and a nullified cut-through copy, a rejoin
+  // ahead of a later flit and in a flush, the rejoined flit taken again, a
+  // landing read beside its own RAM copy, and a release held by a landing
+  // read. Without beats: a full buffer, stack 0 at its reserve and cap with
+  // the pool exhausted while stack 1 still holds credit, a flush that drops
+  // flits, and a free in the last cycle of a read of the entry.
   always @(posedge clk) begin
     if (rst_n) begin
+`ifdef LANDING
+      cover (ct_good && ct_held);
+      cover (front_valid && !flush);
+      cover (front_valid && !flush && later_queued);
+      cover (front_valid && flush);
+      cover (front_last && pop && pop_head == front_entry_last);
+      cover (flight_open && flight_open_land && ram_wr_en && ram_wr_addr[ENTRY_W:1] == flight_open_entry);
+      cover (u_sfb.u_land.sfb_rel_block);
+`else
       cover (free_count == 0);
       cover (cap0 != 0 && cap0 < POOL && owned0 == RESERVE + cap0 && over0 + over1 == POOL && out1 != 0);
       cover (drain && queued[0] != 0 && queued[1] != 0);
+      cover (free_valid && flight_age[1] && flight_entry == free_entry);
+`endif
     end
   end
 
