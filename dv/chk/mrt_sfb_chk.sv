@@ -480,6 +480,19 @@ module mrt_sfb_chk #(
           !(land_start && find_slot == int'(rel_slot)))
   else $error("mrt_sfb: slot %0d released before its copy or during a landing read", rel_slot);
 
+  // no beat and no patch record into a slot while a landing read of it is in flight
+  logic land_open;
+  int   land_open_slot;
+
+  assign land_open      = land_start || read_open;
+  assign land_open_slot = land_start ? find_slot : read_slot;
+
+  a_no_land_write_during_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_open |-> !(beat_write && int'(fill_slot) == land_open_slot) &&
+          !(lrx_commit_valid && int'(dec_slot) == land_open_slot))
+  else $error("mrt_sfb: landing slot %0d written while a read of it is in flight", land_open_slot);
+
   // credits
   logic cap_lowered;
   logic [NUM_STACKS*8-1:0] cap_last;
@@ -727,11 +740,86 @@ module mrt_sfb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sfb_ct_clean |-> ct_held || $past(sfb_flush))
   else $error("mrt_sfb: clean cut-through flit not held out of its queue");
 
+  a_ct_held_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop && ct_held |-> pop_entry != sfb_ct_entry)
+  else $error("mrt_sfb: cut-through entry %0d handed out from its queue while held", sfb_ct_entry);
+
+  a_ct_good_held :
+  assert property (@(posedge clk) disable iff (!rst_n) txs_ct_good |-> ct_held)
+  else $error("mrt_sfb: good cut-through copy without a held entry");
+
+  a_ct_front_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_held && !txs_ct_good && (!txs_ct_want || sfb_flush) |-> front_valid)
+  else $error("mrt_sfb: entry %0d not back in its queue after its copy was given up", sfb_ct_entry);
+
+  // Serial and stack of every kept flit, to tell the flits committed before
+  // a held one from those after it.
+  longint unsigned keep_serial;
+  longint unsigned ent_serial[SFB_DEPTH];
+  logic [1:0] ent_stack[SFB_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_serial <= 0;
+    end else if (sfb_keep_s0) begin
+      keep_serial <= keep_serial + 1;
+      ent_serial[sfb_alloc_entry_s0] <= keep_serial;
+      ent_stack[sfb_alloc_entry_s0] <= lrx_commit_stack;
+    end
+  end
+
+  logic front_earlier;
+  logic front_later;
+
+  always_comb begin
+    front_earlier = 1'b0;
+    front_later   = 1'b0;
+    if (int'(sfb_ct_entry) < SFB_DEPTH) begin
+      for (int e = 0; e < SFB_DEPTH; e++) begin
+        if (ent_queued[e] && ent_stack[e] == ct_held_stack) begin
+          if (ent_serial[e] < ent_serial[sfb_ct_entry]) front_earlier = 1'b1;
+          if (ent_serial[e] > ent_serial[sfb_ct_entry]) front_later = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ct_rejoin_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid |-> !front_earlier)
+  else $error("mrt_sfb: entry %0d rejoins stack %0d ahead of a flit committed before it", sfb_ct_entry,
+              ct_held_stack);
+
+  // the rejoin of the cycle before
+  logic               front_last;
+  logic [        1:0] front_stack_last;
+  logic [ENTRY_W-1:0] front_entry_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_last <= 1'b0;
+    end else begin
+      front_last       <= front_valid;
+      front_stack_last <= ct_held_stack;
+      front_entry_last <= sfb_ct_entry;
+    end
+  end
+
+  a_ct_rejoin_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_last |-> sfb_q_valid[front_stack_last] && head[front_stack_last] == front_entry_last)
+  else $error("mrt_sfb: entry %0d is not at the head of stack %0d after its rejoin", front_entry_last,
+              front_stack_last);
+
   cp_ct_front :
   cover property (@(posedge clk) disable iff (!rst_n) front_valid && !sfb_flush);
 
-  cp_ct_front_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) front_valid && sfb_q_valid[ct_held_stack]);
+  cp_ct_front_later :
+  cover property (@(posedge clk) disable iff (!rst_n) front_valid && !sfb_flush && front_later);
+
+  cp_ct_rejoin_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      front_last && txs_q_pop && txs_q_stack == front_stack_last && head[txs_q_stack] == front_entry_last);
 
   cp_ct_settled_good :
   cover property (@(posedge clk) disable iff (!rst_n) txs_ct_good);

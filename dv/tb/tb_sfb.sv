@@ -902,7 +902,8 @@ module tb_sfb;
     if (txs_ct_want) begin
       stop = flushing;
       if (ct_decided) stop = stop || cycle >= ct_end_at;
-      else if (ct_stream) stop = stop || chance(ct_quit_pct);
+      // mrt_txs gives up an undecided stream while its stack queue holds a flit
+      else if (ct_stream) stop = stop || chance(ct_quit_pct) || sfb_q_valid[ct_stack];
       else stop = stop || chance(10);
       if (stop) begin
         txs_ct_want = 1'b0;
