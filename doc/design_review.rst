@@ -306,11 +306,16 @@ known-issues list carries the feature it waits for.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
        last beat, a kept flit sent good once). The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
-       wire. mrt_sfb_chk (entry never queued while held), tb_sfb ct runs
-       (held entry and its return at the queue head), tb_txs ct_credit, and
-       tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
-       another stack gets its credit while a cut-through flit is on the
-       wire).
+       wire. make formal mrt_sfb ct (bounded at depth 20: a held flit is
+       never handed out from its queue, a good copy counts as a pop in the
+       entry and credit checks, a nullified one is back at the head of its
+       queue in the next cycle) and ct_order, which fails because a flit
+       whose stack a correction changed rejoins ahead of earlier flits of
+       that stack (known issues). mrt_sfb_chk (the same properties),
+       tb_sfb ct runs (held entry and its return at the queue head),
+       tb_txs ct_credit, and tb_fwd ct_credit (credits at the limit) and
+       ct_hold (a flit of another stack gets its credit while a
+       cut-through flit is on the wire).
 
    * - CT-3
      - A landing slot read before its decision applies the patch record of
@@ -320,10 +325,13 @@ known-issues list carries the feature it waits for.
      - A read of a slot that is not decided applies no patch record.
      - Not in the models, which carry no flit data. mrt_sfb takes the
        stream beats from the receive beat itself, so they never pass the
-       patch select. tb_sfb ct runs check every stream beat against the
-       receive beat of the cycle before, and mrt_txs_chk checks that stream
-       beats go out unpatched. No run aims at a slot that last held a
-       corrected flit, which tb_fwd ct_errors meets only at random.
+       patch select. make formal mrt_sfb ct shows, bounded at depth 20 and
+       for any content of the landing rows and patch records, that every
+       stream beat is the receive beat of the cycle before.
+       mrt_sfb_chk a_ct_stream_raw and the tb_sfb ct runs check the same in
+       simulation, and mrt_txs_chk checks that stream beats go out
+       unpatched. No run aims at a slot that last held a corrected flit,
+       which tb_fwd ct_errors meets only at random.
 
    * - CT-4
      - A NAK that goes out in a nullified flit is lost if the receiver

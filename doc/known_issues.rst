@@ -243,10 +243,17 @@ failing.
        checked.
    * - Proof of mrt_sfb
      - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
-       NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
+       NUM_STACKS 2 (a shared pool of 2). Tasks bmc and cover land no beats,
+       so flits can be kept every cycle, to depth 14. Their cover task shows
        that this depth reaches a full buffer (step 13), a stack at its
        reserve and cap with the pool exhausted (step 12) and a flush drain
-       (step 5). The harness holds a shadow of every entry and of each stack
+       (step 5). Task ct lands beats, four per flit, and runs the
+       cut-through streams to depth 20, about five flits, so the ring of 8
+       landing slots never wraps there. Its harness delivers flit beats in
+       index order, so framing errors and early closing beats are left to
+       tb_sfb and the tb_fwd frame runs, and it stands in for mrt_txs with
+       the boundary rules listed in the test plan, not with mrt_txs itself.
+       The harness holds a shadow of every entry and of each stack
        queue, with the free ring, linked list, owner, head and tail
        invariants a k-induction needs, but a one-step induction over them
        ran 40 minutes at SFB_DEPTH 10 (and over 10 minutes at 16) on the
@@ -256,6 +263,29 @@ failing.
        bound checker in simulation. mrt_rply is proved by k-induction at
        depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
        sequence numbers.
+   * - Held flit rejoins ahead of an earlier flit of its stack
+     - RTL fault, found by make formal mrt_sfb ct_order, which fails (so
+       make formal fails) until it is fixed. mrt_sfb holds a kept flit out
+       of its queue whenever it is the decision of a live stream, under
+       the stack of its decision, and a nullified copy puts it at the head
+       of that queue. mrt_txs, however, only keeps the queue of the stack
+       in the streamed header empty, and it ignores queues that have no
+       downstream credit. When a correction changes the stack field, the
+       held flit goes to the head of a queue that may hold earlier flits of
+       that stack, and the neighbor gets them out of commit order. The
+       counterexample at step 11 is this. Flit A of stack 1 is kept and
+       waits in its queue. Flit B lands with stack 0 in its header while
+       txs_ct_want is high, and mrt_txs takes the stream with queue 0
+       empty. B is kept with a correction that makes its stack 1, so it is
+       held. Its copy is not clean and is given up, and B is pushed at the
+       head of queue 1. Expected: B behind A. Seen: B ahead of A. A stream
+       whose slot gets the beats of a second flit after an early closing
+       beat gives the same case. We would hold a flit only when its
+       decision is clean (no correction, stack of the stream, stream not
+       broken), because no other flit can go out good, and queue the rest
+       at the tail at once. The RTL is left as it is. mrt_sfb_chk
+       a_ct_rejoin_in_order checks the rule in every run, and no
+       testbench run reaches the case.
    * - 300 ppm past the specified offset
      - At 300 ppm the age of the head drifts by a beat or more between skip
        sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
@@ -446,7 +476,10 @@ failing.
        allocated again from the next cycle. tb_txs ack_at_read16 and
        ack_at_read8 reach this against an sfb stub that reuses the entry at
        the earliest cycle, and check that it is not allocated sooner. No
-       testbench with the real mrt_sfb reaches it. tb_sfb frees an entry
+       testbench with the real mrt_sfb reaches it. The cover task of make
+       formal mrt_sfb reaches it with the real mrt_sfb, and its bmc task
+       shows to depth 14 that the entry is not allocated again inside the
+       window. tb_sfb frees an entry
        only after its read beats are back, and in the tb_fwd and tb_top runs
        listed in the test plan the nearest free comes one cycle after the
        window, at the link-down flush of link_down_busy and

@@ -371,12 +371,14 @@ as nothing, and expects the kept flit of a nullified copy to go out again
 from the head of its queue with the same sequence number. mrt_txs_chk
 recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
 runs drive txs_ct_want from a transmit model that arms now and then, gives
-streams up and settles decided copies good or not. They check every stream
+streams up and settles decided copies good or not. Like mrt_txs, it gives
+up an undecided stream while a flit of its stack is queued. They check every stream
 beat against the receive beat of the cycle before, the decision flags
 against the model's decision, the queues against a held entry, and its
 return at the queue head, once at a live flush as well. The runs column of
 these points was measured on four tb_txs ct runs and three tb_sfb ct runs
-alone, built with coverage.
+alone, built with coverage, and for ``cp_ct_front_later`` and
+``cp_ct_rejoin_taken`` on the five tb_sfb ct runs.
 
 .. list-table::
    :header-rows: 1
@@ -398,10 +400,16 @@ alone, built with coverage.
      - a held entry goes back to the head of its queue
      - mrt_sfb_chk
      - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
-   * - ``cp_ct_front_behind``
+   * - ``cp_ct_front_later``
      - the same ahead of a flit of its stack committed meanwhile
      - mrt_sfb_chk
-     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d16s1_s34, tb_sfb/ct_d64s4_s30,
+       tb_sfb/ct_d64s4_lanes8_s31, tb_sfb/ct_d64s4_busy_s32
+   * - ``cp_ct_rejoin_taken``
+     - a flit taken from its queue in the cycle after it rejoined
+     - mrt_sfb_chk
+     - tb_sfb/ct_d16s1_s34, tb_sfb/ct_d64s4_lanes8_s31, tb_sfb/ct_d64s4_flush_s33,
+       tb_sfb/ct_d64s4_s30
    * - ``cp_ct_settled_good``
      - a held entry left out of its queue for good after a good copy
      - mrt_sfb_chk
@@ -661,9 +669,11 @@ run with them yet. None of these runs frees an entry inside the window. The
 nearest free comes one cycle after it, when the link-down flush of
 link_down_busy and link_down_arrivals frees the entry of a read that ended
 just before (``cp_sfb_free_near_read``). The free in the window's last
-cycle, which an ACK at a replay read gives, is reached only in tb_txs
-against its sfb stub (known issues). The runs columns of the two points were
-measured on the runs named here, not with the rest of the cover tables.
+cycle, which an ACK at a replay read gives, is reached in tb_txs against
+its sfb stub, and in the mrt_sfb proof, whose cover task reaches it and
+whose bmc task holds a_no_alloc_during_read there to depth 14 (known
+issues). The runs columns of the two points were measured on the runs named
+here, not with the rest of the cover tables.
 
 Planted faults
 --------------
@@ -1117,7 +1127,7 @@ induction invariants and have no checker twin.
        stopped read side is below the band once the write pointer has stood
        still.
      - mrt_rxeb_chk a_read_age_max, a_rd_stopped_below_band_in_pause
-   * - mrt_sfb bmc (bounded)
+   * - mrt_sfb bmc, ct (bounded)
      - Per stack, occupied plus outstanding entries stay within 4 +
        POOL_CAP, the pool used stays within the pool and the sum within
        SFB_DEPTH. Outstanding and cumulative counts match the grants and
@@ -1126,16 +1136,53 @@ induction invariants and have no checker twin.
      - mrt_sfb_chk a_owned_within_cap, a_owned_within_depth,
        a_pool_within_size, a_outstanding_matches, a_count_matches_grants,
        a_credit_ok, a_one_grant
-   * - mrt_sfb bmc (bounded)
+   * - mrt_sfb bmc, ct (bounded)
      - Every kept commit gets an entry taken from the free list, every
-       entry is free, queued on exactly one stack or held, and the free
-       count and the occupied count of each stack agree with them.
+       entry is free, queued on exactly one stack, handed out, or held out
+       of its queue by a stream, and the free count and the occupied count
+       of each stack agree with them.
      - mrt_sfb_chk a_keep_allocates, a_alloc_is_free,
        a_alloc_from_free_list, a_free_list_count, a_entries_conserved,
        a_occupied_matches, a_free_once
-   * - mrt_sfb bmc (bounded)
-     - Each stack queue gives its entries back in commit order.
+   * - mrt_sfb bmc, ct (bounded)
+     - Each stack queue gives its entries back in commit order, with a
+       rejoining flit at the head.
      - mrt_sfb_chk a_queue_order, a_queue_count
+   * - mrt_sfb bmc, ct (bounded)
+     - The flush drain drops only the flits queued at the flush (with a
+       held flit that rejoins in the flush cycle), and all of them before
+       the drain ends.
+     - mrt_sfb_chk a_drain_only_doomed, a_drain_complete
+   * - mrt_sfb bmc, ct (bounded)
+     - An entry being read is not allocated again from the request of its
+       pair 0 to the read of its pair 1.
+     - mrt_sfb_chk a_no_alloc_during_read
+   * - mrt_sfb ct (bounded)
+     - Only the kept flit of a live stream is held out of its queue. From
+       its commit until its copy settles it is never handed out from the
+       queue. A good copy hands it out as a pop would, so the entry and
+       credit checks above hold with it, and a copy given up, or a flush,
+       puts it at the head of its queue in the same cycle (CT-2).
+     - mrt_sfb_chk a_ct_hold_is_stream, a_ct_held_not_queued,
+       a_ct_held_not_popped, a_ct_clean_held, a_ct_good_held,
+       a_ct_front_held, a_ct_front_settled, a_ct_front_no_pop,
+       a_ct_rejoin_head
+   * - mrt_sfb ct_order (bounded, fails)
+     - No flit of its stack committed before a rejoining flit is still
+       queued when it rejoins. The RTL fails this (known issues).
+     - mrt_sfb_chk a_ct_rejoin_in_order
+   * - mrt_sfb ct (bounded)
+     - Every stream beat is the receive beat of the cycle before, with its
+       landed index and no read beat beside it, for any content of the
+       landing rows and patch records, so no record is applied to a slot
+       that is not decided (CT-3).
+     - mrt_sfb_chk a_ct_stream_raw
+   * - mrt_sfb ct (bounded)
+     - While a read is in flight, its entry takes no RAM write during a RAM
+       read, and its landing slot takes no beat or patch record and is not
+       released during a landing read.
+     - mrt_sfb_chk a_no_copy_during_read, a_no_land_write_during_read,
+       a_release_rule
 
 The mrt_lrx harness feeds back-to-back flits with a free header and CRC
 field, free clean and fixable verdicts and free correction results within the
@@ -1172,13 +1219,64 @@ to 17 (sby option ``skip``), because the first closing beat comes at step 5
 and no flit can be that old earlier. It is the longest task of ``make
 formal``, at about 380 s of process time.
 
-The mrt_sfb harness sends no beats, because the landing storage and the RAM
-hold data only. It keeps a shadow of every entry (free, queued on a stack at
-a position, or held) and of each stack queue, and asserts that the free ring
-window, the linked lists, owners, heads and tails of the unit match it. The
-task bmc checks these at SFB_DEPTH 10 and NUM_STACKS 2 (a shared pool of 2)
-up to depth 14, which is a bounded result only. The task cover shows that
-this depth reaches a full buffer, stack 0 at its reserve and a cap of 1 with
-the pool exhausted while stack 1 holds credit, and a flush drain with both
-queues holding flits. A k-induction over the same invariants did not decide
-within 40 minutes at SFB_DEPTH 10 or 16.
+The mrt_sfb harness keeps a shadow of every entry (free, queued on a stack
+at a position, handed out to mrt_txs and mrt_rply, or held out of its queue
+by a stream, with its commit serial) and of each stack queue, and asserts
+that the free ring window, the linked lists, owners, heads and tails of the
+unit match it. Every task runs at SFB_DEPTH 10 and NUM_STACKS 2 (a shared
+pool of 2) and gives a bounded result only. The script cuts the RAM, the
+landing rows and the landing read word to free values, because they hold
+data only, so the stream check holds for any content they have. Every
+input is free within the rules below, each written in the harness as an
+assumption that names the unit whose promise it stands for.
+
+========= ===================================================================
+Unit      Rule at the mrt_sfb boundary
+========= ===================================================================
+mrt_lrx   A keep needs a credit of its stack. With beats, every decision has
+          a landed flit, and a decision without a correction keeps the
+          stack of the received header.
+mrt_port  With beats, flit beats come in index order 0 to 3. Skip beats may
+          come anywhere.
+mrt_txs   A take pops a non-empty queue outside a flush drain and reads the
+          head it pops, and every read waits for sfb_rd_ready. No take
+          comes while a stream is taken or in the cycle it ends.
+mrt_txs   Beat 0 of a stream is taken only while idle and not reading, and
+          an offer not taken drops txs_ct_want in the next cycle.
+mrt_txs   While a taken stream waits to start, txs_ct_want stays up only if
+          in the cycle before the queue of its header's stack was empty and
+          the flit was first or decided clean, except in the cycle its first
+          beat goes out.
+mrt_txs   txs_ct_good comes with the fall of txs_ct_want, after a copy went
+          on the wire, for a flit decided kept clean. Both are low in the
+          cycle after txs_enable is low.
+mrt_trn   A link down (sfb_flush) comes with txs_enable low.
+mrt_rply  A replay reads, and a free names, an entry that is handed out.
+          An entry is freed two cycles after a replay read of it at the
+          earliest.
+========= ===================================================================
+
+Tasks bmc and cover land no beats, so a kept flit can be committed in every
+cycle and the landing ring is left unchecked. bmc checks the entry, credit,
+order, drain and read allocation rows of the table to depth 14. cover
+reaches a full buffer (step 13), stack 0 at its reserve and a cap of 1 with
+the pool exhausted while stack 1 holds credit (step 12), a flush drain with
+both queues holding flits (step 5), and a free in the last cycle of a replay
+read of the entry (step 7). Tasks ct and ct_cover land beats, so a decision
+waits for the four beats of its flit, and streams run. ct checks every row
+of the table except ct_order to depth 20, about five flits, within which the
+ring of 8 landing slots never wraps. That is why the landing read check
+also covers the release of the slot. ct_cover reaches a good copy (step 9),
+a nullified copy back at the head (step 8) and ahead of a later flit of its
+stack (step 12), a rejoin in a flush cycle (step 8), the rejoined flit taken
+again (step 9), a landing read beside its own RAM copy (step 8) and a
+release held back by a landing read (step 8). ct_order checks the rejoin
+order alone to depth 14, and fails at step 11 (known issues). A
+k-induction over the shadow invariants did not decide within 40 minutes at
+SFB_DEPTH 10 or 16.
+
+We checked that ct fails on copies of the RTL with one planted fault each: a
+held flit also queued, a good copy that also rejoins, a rejoin at the tail,
+a stream beat passed through the patch select, a release not held back by a
+landing read, a lookup that misses a waiting copy, and a hold in a flush
+cycle. The last one was caught only after the drain rows were added.
