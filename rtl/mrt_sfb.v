@@ -5,8 +5,9 @@
 // RAM writes a beat pair in even cycles and reads one in odd cycles, so one
 // flit goes in and one comes out every four cycles. A read of an entry whose
 // copy is not written yet is served from its landing slot with the same timing.
-// A flit being cut through streams to the read port as it lands, and once kept
-// it stays out of its stack queue until mrt_txs has settled the copy.
+// A flit being cut through streams to the read port as it lands. When it is
+// kept clean it stays out of its stack queue until mrt_txs has settled the
+// copy, and any other kept flit is queued at once.
 module mrt_sfb #(
     parameter NUM_STACKS = 4,
     parameter SFB_DEPTH  = 64
@@ -211,16 +212,21 @@ module mrt_sfb #(
   );
 
   // cut-through decision and the entry held out of its queue
-  // The decision goes to mrt_txs a cycle after the commit. A kept flit of
-  // the stream is held out of its queue from the commit on. When the stream
-  // ends without a good copy, or the hop it feeds goes down, it joins its
-  // queue at the head, ahead of anything of its stack committed since.
+  // The decision goes to mrt_txs a cycle after the commit. Only a flit that
+  // can still go out good is held: kept without a correction, under the
+  // stack of the streamed header, by a stream that is not broken. mrt_txs
+  // keeps the queue of that stack empty until the copy starts, so when the
+  // copy is nullified or the hop goes down the flit can join the head of its
+  // queue, ahead of anything of its stack committed since. Any other kept
+  // flit goes to the tail at once. Its copy is nullified anyway, and its
+  // queue may already hold earlier flits of its stack.
   reg                    sfb_ct_held_q;
   reg  [MRT_STACK_W-1:0] sfb_ct_held_stack_q;
   wire                   sfb_ct_hold_s0;
   wire                   sfb_front_valid;
 
-  assign sfb_ct_hold_s0  = sfb_ct_dec & ~sfb_ct_decided & sfb_keep_s0 & ~sfb_flush;
+  assign sfb_ct_hold_s0 = sfb_ct_dec & ~sfb_ct_decided & sfb_keep_s0 & ~sfb_flush & ~lrx_commit_fix &
+      (lrx_commit_stack == sfb_ct_stack) & ~sfb_ct_broken;
   assign sfb_front_valid = sfb_ct_held_q & (~txs_ct_want | sfb_flush) & ~txs_ct_good;
 
   always @(posedge clk or negedge rst_n) begin
@@ -236,9 +242,8 @@ module mrt_sfb #(
         sfb_ct_clean   <= 1'b0;
       end else if (sfb_ct_dec && !sfb_ct_decided) begin
         sfb_ct_decided <= 1'b1;
-        sfb_ct_clean <= sfb_ct_hold_s0 & ~lrx_commit_fix & (lrx_commit_stack == sfb_ct_stack) &
-            ~sfb_ct_broken;
-        sfb_ct_entry <= sfb_alloc_entry_s0;
+        sfb_ct_clean   <= sfb_ct_hold_s0;
+        sfb_ct_entry   <= sfb_alloc_entry_s0;
       end
       if (sfb_ct_hold_s0) begin
         sfb_ct_held_q       <= 1'b1;
