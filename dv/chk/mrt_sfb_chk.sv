@@ -723,6 +723,49 @@ module mrt_sfb_chk #(
   a_ct_hold_is_stream :
   assert property (@(posedge clk) disable iff (!rst_n) ct_hold_s0 |-> ct_on && txs_ct_want && sfb_keep_s0);
 
+  // The stream seen from outside: the stack of its header, taken from the
+  // stream beat 0, and any receive beat after the start that is not the
+  // next beat of the flit. Beat 0 leaves the port a cycle after it lands, so
+  // the beat landing in that cycle is the first one to compare.
+  logic       rx_start;
+  logic       rx_open;
+  logic [1:0] rx_expect;
+  logic       rx_in_order;
+  logic       stream_open;
+  logic [1:0] stream_expect;
+  logic       stream_broken;
+  logic [1:0] stream_stack;
+
+  assign rx_start = sfb_ct_valid && sfb_rd_idx == 2'd0;
+  assign rx_open = rx_start || stream_open;
+  assign rx_expect = rx_start ? 2'd1 : stream_expect;
+  assign rx_in_order = !rxeb_rd_tag[2] && !sfb_land_overflow && rxeb_rd_tag[1:0] == rx_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_open   <= 1'b0;
+      stream_broken <= 1'b0;
+    end else begin
+      if (rx_start) stream_broken <= 1'b0;
+      if (rx_start) stream_stack <= sfb_rd_data[3:2];
+      if (rx_open && rxeb_rd_valid && rx_in_order) begin
+        stream_open   <= rx_expect != 2'd3;
+        stream_expect <= rx_expect + 2'd1;
+      end else if (rx_open && rxeb_rd_valid) begin
+        stream_open   <= 1'b0;
+        stream_broken <= 1'b1;
+      end else begin
+        stream_open <= rx_open;
+        if (rx_start) stream_expect <= rx_expect;
+      end
+    end
+  end
+
+  a_ct_hold_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ct_hold_s0 |-> !lrx_commit_fix && lrx_commit_stack == stream_stack && !stream_broken)
+  else $error("mrt_sfb: cut-through flit held though it cannot go out good");
+
   a_ct_front_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       front_valid |-> ct_held && !txs_ct_good && (!txs_ct_want || sfb_flush))

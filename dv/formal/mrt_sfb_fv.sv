@@ -239,19 +239,27 @@ module mrt_sfb_fv #(
     if (ct_take) txs_stack <= sfb_rd_data[3:2];
   end
 
-  // receive framing, and the header stack of each landing slot
+  // receive framing, the header stack of each landing slot, and whether a
+  // skip beat came inside its flit
   reg [1:0] frame_idx;
-  reg [1:0] slot_stack[0:SLOTS-1];
+  reg       frame_skipped;
+  reg [1:0] slot_stack   [0:SLOTS-1];
+  reg       slot_skipped [0:SLOTS-1];
 
   wire      land_full = (fill_ptr ^ rel_ptr) == 4'b1000;
+  wire      skip_inside = beat_valid && beat_tag[2] && frame_idx != 2'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frame_idx <= 2'd0;
-    end else if (beat_valid && !beat_tag[2]) begin
-      frame_idx <= frame_idx + 1'b1;
+      frame_idx     <= 2'd0;
+      frame_skipped <= 1'b0;
+    end else begin
+      if (beat_valid && !beat_tag[2]) frame_idx <= frame_idx + 1'b1;
+      if (beat_valid && beat_tag == 3'b000) frame_skipped <= 1'b0;
+      else if (skip_inside) frame_skipped <= 1'b1;
     end
     if (beat_valid && beat_tag == 3'b000 && !land_full) slot_stack[fill_ptr[2:0]] <= beat_data[3:2];
+    if (beat_valid && beat_tag == 3'b011 && !land_full) slot_skipped[fill_ptr[2:0]] <= frame_skipped;
   end
 
   // reads in flight, from the request of pair 0 to the fetch of pair 1
@@ -586,6 +594,11 @@ module mrt_sfb_fv #(
       assert (!(flight_open && keep && alloc == flight_open_entry));
 
 `ifdef LANDING
+      // only a flit that can still go out good is held: kept without a
+      // correction, under the stack of the header mrt_txs took, and with no
+      // skip beat inside it
+      assert (!ct_hold || (txs_took && !commit_fix && commit_stack == txs_stack && !slot_skipped[dec_ptr[2:0]]));
+
       // stream beats are the receive beat of the cycle before, unpatched (CT-3)
       if (sfb_ct_valid) assert (!sfb_rd_valid && sfb_rd_idx == tag_last && sfb_rd_data == beat_last);
 
@@ -653,7 +666,8 @@ module mrt_sfb_fv #(
   endgenerate
 
   // reachable with beats: a good and a nullified cut-through copy, a rejoin
-  // ahead of a later flit and in a flush, the rejoined flit taken again, a
+  // ahead of a later flit and in a flush, a stream flit whose correction moved
+  // it to a stack with a flit queued, the rejoined flit taken again, a
   // landing read beside its own RAM copy, and a release held by a landing
   // read. Without beats: a full buffer, stack 0 at its reserve and cap with
   // the pool exhausted while stack 1 still holds credit, a flush that drops
@@ -664,6 +678,8 @@ module mrt_sfb_fv #(
       cover (ct_good && ct_held);
       cover (front_valid && !flush);
       cover (front_valid && !flush && later_queued);
+      cover (keep && u_sfb.sfb_ct_dec && !u_sfb.sfb_ct_decided && !ct_hold && commit_stack != txs_stack &&
+             sfb_q_valid[commit_stack[0]]);
       cover (front_valid && flush);
       cover (front_last && pop && pop_head == front_entry_last);
       cover (flight_open && flight_open_land && ram_wr_en && ram_wr_addr[ENTRY_W:1] == flight_open_entry);
