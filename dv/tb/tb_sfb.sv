@@ -52,6 +52,7 @@ module tb_sfb;
   int ct_good_pct = 70;
   int ct_quit_pct = 3;
   int ct_hold = 6;
+  int restack_pct = 0;
   longint cycle_limit = 400_000;
 
   longint unsigned rng_state;
@@ -103,6 +104,7 @@ module tb_sfb;
     void'($value$plusargs("ct_good=%d", ct_good_pct));
     void'($value$plusargs("ct_quit=%d", ct_quit_pct));
     void'($value$plusargs("ct_hold=%d", ct_hold));
+    void'($value$plusargs("restack=%d", restack_pct));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'd0, seed};
     cap_sum   = 0;
     for (int s = 0; s < NUM_STACKS; s++) begin
@@ -261,6 +263,7 @@ module tb_sfb;
   logic [FLIT_W-1:0] tx_wire;
   bit tx_late = 0;
   bit tx_fix = 0;
+  bit tx_restack = 0;
   logic [31:0] tx_fix_bytes;
   logic [31:0] tx_fix_values;
   bit pause = 0;
@@ -351,6 +354,8 @@ module tb_sfb;
   int ct_fronts = 0;
   int ct_flush_fronts = 0;
   int ct_beats = 0;
+  int ct_restacked = 0;
+  int ct_restacked_behind = 0;
 
   // credits seen at the outputs
   int granted[NUM_STACKS];
@@ -604,6 +609,7 @@ module tb_sfb;
     bit popped;
     bit accepted;
     bit early = 0;
+    bit ct_dec;
 
     txs_q_pop = 1'b0;
     rply_free_valid = 1'b0;
@@ -697,14 +703,23 @@ module tb_sfb;
         lrx_commit_fix_hdr = dec_data[0][31:0];
         fixes_sent++;
       end
-      if (ct_stream && txs_ct_want && dec_serial[0] == ct_serial) begin
+      ct_dec = ct_stream && txs_ct_want && dec_serial[0] == ct_serial;
+      if (ct_dec) begin
         ct_decided = 1;
         ct_end_at = cycle + 2 + longint'(rand_range(ct_hold));
         ct_check = 1;
         ct_check_clean = dec_keep[0] && !dec_fix[0] && !ct_broken &&
             ct_wire_stack == dec_stack[0];
       end
-      if (dec_keep[0] && ct_stream && txs_ct_want && dec_serial[0] == ct_serial) begin
+      // A kept stream flit that cannot go out good is not held, so it is
+      // queued at the tail below like any other flit. We count the ones a
+      // correction moved to another stack, and those that found a flit of
+      // that stack waiting.
+      if (ct_dec && dec_keep[0] && !ct_check_clean && ct_wire_stack != dec_stack[0]) begin
+        ct_restacked++;
+        if (exp_q[dec_stack[0]].size() != 0) ct_restacked_behind++;
+      end
+      if (ct_dec && ct_check_clean) begin
         s = dec_stack[0];
         if (!sfb_credit_ok[s]) fail($sformatf("kept flit of stack %0d finds no credit", s));
         ct_held = 1;
@@ -902,8 +917,10 @@ module tb_sfb;
     if (txs_ct_want) begin
       stop = flushing;
       if (ct_decided) stop = stop || cycle >= ct_end_at;
-      // mrt_txs gives up an undecided stream while its stack queue holds a flit
-      else if (ct_stream) stop = stop || chance(ct_quit_pct) || sfb_q_valid[ct_stack];
+      // mrt_txs gives up an undecided stream while the queue of the stack in
+      // its header holds a flit
+      else if (ct_stream)
+        stop = stop || chance(ct_quit_pct) || ct_wire_stack >= NUM_STACKS || sfb_q_valid[ct_wire_stack];
       else stop = stop || chance(10);
       if (stop) begin
         txs_ct_want = 1'b0;
@@ -994,12 +1011,15 @@ module tb_sfb;
   // and is decided after the correction delay with their error values. The
   // flit committed and read back must be the one sent. With +ls1=1 every
   // corrected flit has errors at byte 2 (in the ACK field) and byte 0, which
-  // the corrected header covers, and up to two more anywhere.
+  // the corrected header covers, and up to two more anywhere. With
+  // +restack=N, N % of kept flits arrive late with an error in the stack
+  // field, so the header on the wire names another stack.
   task automatic make_errors();
     int count;
     tx_wire = tx_data;
-    tx_late = chance(late_pct);
-    tx_fix = tx_late && !tx_malformed && chance(80);
+    tx_restack = tx_keep && ls1 == 0 && NUM_STACKS > 1 && chance(restack_pct);
+    tx_late = tx_restack || chance(late_pct);
+    tx_fix = tx_restack || (tx_late && !tx_malformed && chance(80));
     tx_fix_bytes = '0;
     tx_fix_values = '0;
     if (!tx_fix) return;
@@ -1011,12 +1031,19 @@ module tb_sfb;
         position = 8'(rand32());
         if (ls1 != 0 && slot == 0) position = 8'd2;
         if (ls1 != 0 && slot == 1) position = 8'd0;
+        if (tx_restack && slot == 0) position = 8'd0;
         clash = 0;
         for (int other = 0; other < slot; other++)
           if (tx_fix_bytes[8*other+:8] == position) clash = 1;
       end while (clash);
       tx_fix_bytes[8*slot+:8] = position;
       tx_fix_values[8*slot+:8] = 8'(1 + rand_range(254));
+      if (tx_restack && slot == 0) begin
+        // the header arrives with the stack field of another stack
+        int other;
+        other = (tx_stack + 1 + rand_range(NUM_STACKS - 2)) % NUM_STACKS;
+        tx_fix_values[7:0] = {4'(rand32()), 2'(other ^ tx_stack), 2'b00};
+      end
       tx_wire[8*position+:8] ^= tx_fix_values[8*slot+:8];
     end
   endtask
@@ -1134,6 +1161,10 @@ module tb_sfb;
                ct_streams, ct_beats, ct_goods, ct_fronts, ct_flush_fronts);
       if (ct_goods == 0 || ct_fronts == 0) fail("no cut-through copy went good, or none went back");
       if (flush_at > 0 && ct_flush_fronts == 0) fail("no held entry met the flush");
+      $display("cut-through: %0d kept under another stack than their header, %0d behind a waiting flit of it",
+               ct_restacked, ct_restacked_behind);
+      if (restack_pct > 0 && ct_restacked_behind == 0)
+        fail("no stream flit was moved to a stack with a flit waiting in its queue");
     end
     if (done_times.size() != 0) fail("kept flits without commit_done");
     if (popped_total != freed_total) fail("popped and freed entries differ");
