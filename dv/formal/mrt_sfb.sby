@@ -4,9 +4,9 @@
 # depth 14. ct and ct_cover land beats in flit order, so every decision waits
 # for its four beats, and run the cut-through hold, rejoin and stream and the
 # read window, ct to depth 20 (about five flits, the landing ring never wraps).
-# ct_order checks that a rejoin never passes an earlier flit of its stack. It
-# fails on the RTL (known issues). A k-induction over the shadow invariants did
-# not decide within 40 minutes, so none is run.
+# ct_order checks that a rejoin never passes an earlier flit of its stack, to
+# depth 14. A k-induction over the shadow invariants did not decide within 40
+# minutes, so none is run.
 [tasks]
 bmc plain
 cover plain
