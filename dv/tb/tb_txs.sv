@@ -707,8 +707,8 @@ module tb_txs;
 
   // ---------------------------------------------------------------------
   // cut-through: a flit landing beat by beat, the stream to the read port,
-  // the decision, and the kept entry held out of its queue until the txs
-  // settles its copy
+  // the decision, and the entry kept clean held out of its queue until the
+  // txs settles its copy
   // ---------------------------------------------------------------------
   localparam int LAND_CLEAN = 0;
   localparam int LAND_FIXED = 1;
@@ -830,7 +830,8 @@ module tb_txs;
           copy_q.push_back(item);
           copy_due[entry] = item.due;
           last_copy = item.due;
-          held_out = land_stream && txs_ct_want;
+          // the sfb holds only a flit that can still go out good
+          held_out = land_stream && txs_ct_want && land_kind != LAND_FIXED;
           if (held_out) begin
             held_entry = entry;
             held_stack_ct = land_stack;
@@ -839,7 +840,7 @@ module tb_txs;
           end
         end
         sfb_ct_decided <= land_stream && txs_ct_want;
-        sfb_ct_clean <= held_out && (land_kind != LAND_FIXED);
+        sfb_ct_clean <= held_out;
         sfb_ct_entry <= EW'(entry);
         land_on = 0;
       end
