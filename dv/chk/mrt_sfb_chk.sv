@@ -860,6 +860,11 @@ module mrt_sfb_chk #(
   cp_ct_front_later :
   cover property (@(posedge clk) disable iff (!rst_n) front_valid && !sfb_flush && front_later);
 
+  cp_ct_moved_behind :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfb_keep_s0 && ct_on && !sfb_ct_decided && ct_ptr == land_dec_ptr && lrx_commit_stack != stream_stack &&
+          sfb_q_valid[lrx_commit_stack]);
+
   cp_ct_rejoin_taken :
   cover property (@(posedge clk) disable iff (!rst_n)
       front_last && txs_q_pop && txs_q_stack == front_stack_last && head[txs_q_stack] == front_entry_last);
