@@ -1230,8 +1230,9 @@ mrt_txs   start rules, a tentative slot that holds the next sequence
           decision at beat 3 between the header delta and the complemented
           CRC
 mrt_sfb   a stream of landing rows to the read port as they are written,
-          no patch record on a slot that is not decided, and a kept flit
-          held out of its stack queue until the tentative copy is settled
+          no patch record on a slot that is not decided, and a flit kept
+          clean held out of its stack queue until the tentative copy is
+          settled
 mrt_ftx   nothing new, because a nullified flit is an ordinary flit to the
           RS encoder and the scrambler
 ========= ===============================================================
@@ -1305,15 +1306,29 @@ Held entry
 ~~~~~~~~~~
 
 A kept flit of the stream is committed as usual (entry, owner, credit, RAM
-copy and ``sfb_commit_done``), but ``mrt_sfb_queue`` leaves it out of its
+copy and ``sfb_commit_done``). When its decision is clean, the same
+condition that sets ``sfb_ct_clean``, ``mrt_sfb_queue`` leaves it out of its
 stack queue (CT-2). ``txs_ct_want`` falls in the cycle after the last beat
 decision, together with ``txs_ct_good`` for a good copy, whose entry is then
 already on the ring. Otherwise the entry is pushed at the head of its queue
-in that cycle, ahead of anything of its stack committed since. ``mrt_txs``
-makes no choice in that cycle, so the push never meets a pop. A link down of
-the transmit hop (``sfb_flush``) pushes a held entry at the head at once and
-counts it among the flits the drain drops. ``sfb_empty`` stays low while a
-stream is on, so a low-power entry sees the flit as held.
+in that cycle, ahead of anything of its stack committed since. Nothing of
+its stack committed earlier can be waiting there, because ``mrt_txs`` gives
+the stream up while that queue holds a flit and the flit was the first
+undecided one. ``mrt_txs`` makes no choice in that cycle, so the push never
+meets a pop. A link down of the transmit hop (``sfb_flush``) pushes a held
+entry at the head at once and counts it among the flits the drain drops.
+``sfb_empty`` stays low while a stream is on, so a low-power entry sees the
+flit as held.
+
+A flit kept with a correction, or by a broken stream, cannot go out good and
+is queued at the tail at its commit like any other flit. We do not hold it,
+because a correction may have changed its stack. For example, flit A of
+stack 1 waits in its queue while stack 1 has no downstream credit, and flit
+B lands with stack 0 in its header, so ``mrt_txs`` streams it with queue 0
+empty. The correction of B makes it a stack 1 flit. Held and pushed at the
+head after its nullified copy, B would pass A. Queued at once, it goes out
+behind A. ``mrt_txs`` needs no change for this, since it sends good only
+with ``sfb_ct_clean`` and that flag is exactly the hold.
 
 Transmit signals
 ~~~~~~~~~~~~~~~~
@@ -1332,7 +1347,8 @@ sfb_ct_first        1      in  no flit ahead of the streamed one is undecided
 sfb_ct_decided      1      in  the streamed flit is decided (one cycle after the
                                commit)
 sfb_ct_clean        1      in  it was kept, not corrected, under its starting
-                               stack, and its stream is not broken
+                               stack, and its stream is not broken, so its
+                               entry is held out of its queue
 sfb_ct_entry        EW     in  its entry
 txs_ev_ct_good      1      out pulse one cycle after the last beat decision
 txs_ev_ct_null      1      out

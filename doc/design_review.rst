@@ -299,20 +299,23 @@ known-issues list carries the feature it waits for.
        is chosen again by the round robin and reaches the neighbor twice
        when the cut-through copy ends good.
      - high
-     - The flit is held out of its stack queue from its commit until its
-       last beat. A good copy counts as sent from the queue, and a nullified
-       one puts the flit back at the head of its queue, ahead of later
-       flits of its stack.
+     - A flit kept clean is held out of its stack queue from its commit
+       until its last beat. A good copy counts as sent from the queue, and a
+       nullified one puts the flit back at the head of its queue, ahead of
+       later flits of its stack. A flit kept with a correction or by a
+       broken stream cannot go out good and is queued at its commit.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
        last beat, a kept flit sent good once). The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
        wire. make formal mrt_sfb ct (bounded at depth 20: a held flit is
        never handed out from its queue, a good copy counts as a pop in the
        entry and credit checks, a nullified one is back at the head of its
-       queue in the next cycle) and ct_order, which fails because a flit
-       whose stack a correction changed rejoins ahead of earlier flits of
-       that stack (known issues). mrt_sfb_chk (the same properties),
-       tb_sfb ct runs (held entry and its return at the queue head),
+       queue in the next cycle, only a clean decision is held) and
+       ct_order (bounded at depth 14: a rejoin passes no earlier flit of its
+       stack, which failed while corrected flits were held, see known
+       issues). mrt_sfb_chk (the same properties), tb_sfb ct runs (held
+       entry and its return at the queue head), tb_sfb ct_restack runs (a
+       stream flit moved by a correction behind waiting flits of its stack),
        tb_txs ct_credit, and tb_fwd ct_credit (credits at the limit) and
        ct_hold (a flit of another stack gets its credit while a
        cut-through flit is on the wire).

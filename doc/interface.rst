@@ -1270,18 +1270,26 @@ a CRC that the transmitter computes over the bytes it actually sent, which
 may be uncorrected or zero-filled. It is never derived from the incoming CRC
 field, because that field may itself be nullified and its complement would
 then be a valid CRC. A nullified flit changes nothing in the transmitter: the
-sequence number, credits, deficit and replay ring stay as they were. A kept
-flit is held out of its stack queue from its commit until the last beat of
-its cut-through copy. If that copy is nullified, the flit then joins its
-queue ahead of every later flit of its stack and goes out from there as
-usual.
+sequence number, credits, deficit and replay ring stay as they were.
+
+A kept flit that can still go out good, one kept with no correction under the
+stack ID it was started with and received with contiguous beats, is held out
+of its stack queue from its commit until the last beat of its cut-through
+copy. If that copy is nullified, the flit then joins its queue ahead of every
+later flit of its stack and goes out from there as usual. This keeps the
+order of the stack, because the start rules leave its queue empty. Any other
+kept flit joins the tail of its queue at its commit, since that queue may
+already hold earlier flits of its stack.
 
 For example, with AB_EN set and port B sending NOPs, a payload flit of stack
 2 arrives on port A with a symbol error in its payload. Port B starts it with
 seq 42. The flit is corrected and kept, but port B has sent the uncorrected
 bytes, so it nullifies the flit at its last beat and counts it in B_CT_NULL.
-The kept flit joins the stack 2 queue at its head and goes out as a
-store-and-forward flit, again with seq 42 and with the corrected bytes.
+Being corrected, the flit joined the stack 2 queue at its commit. After the
+nullified copy it goes out from there as a store-and-forward flit, again with
+seq 42 and with the corrected bytes. Had the correction changed its stack ID
+to 1, it would have joined the stack 1 queue behind any flits of stack 1
+waiting there, for example while stack 1 has no downstream credit.
 
 Mode changes and resets
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -263,29 +263,32 @@ failing.
        bound checker in simulation. mrt_rply is proved by k-induction at
        depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
        sequence numbers.
-   * - Held flit rejoins ahead of an earlier flit of its stack
-     - RTL fault, found by make formal mrt_sfb ct_order, which fails (so
-       make formal fails) until it is fixed. mrt_sfb holds a kept flit out
-       of its queue whenever it is the decision of a live stream, under
-       the stack of its decision, and a nullified copy puts it at the head
-       of that queue. mrt_txs, however, only keeps the queue of the stack
-       in the streamed header empty, and it ignores queues that have no
-       downstream credit. When a correction changes the stack field, the
-       held flit goes to the head of a queue that may hold earlier flits of
-       that stack, and the neighbor gets them out of commit order. The
-       counterexample at step 11 is this. Flit A of stack 1 is kept and
-       waits in its queue. Flit B lands with stack 0 in its header while
-       txs_ct_want is high, and mrt_txs takes the stream with queue 0
-       empty. B is kept with a correction that makes its stack 1, so it is
-       held. Its copy is not clean and is given up, and B is pushed at the
-       head of queue 1. Expected: B behind A. Seen: B ahead of A. A stream
-       whose slot gets the beats of a second flit after an early closing
-       beat gives the same case. We would hold a flit only when its
-       decision is clean (no correction, stack of the stream, stream not
-       broken), because no other flit can go out good, and queue the rest
-       at the tail at once. The RTL is left as it is. mrt_sfb_chk
-       a_ct_rejoin_in_order checks the rule in every run, and no
-       testbench run reaches the case.
+   * - Held flit rejoined ahead of an earlier flit of its stack (fixed)
+     - RTL fault, found by make formal mrt_sfb ct_order and now fixed.
+       mrt_sfb held every kept flit of a live stream out of its queue,
+       under the stack of its decision, and a nullified copy put it at the
+       head of that queue. mrt_txs only keeps the queue of the stack in the
+       streamed header empty and ignores queues without downstream credit,
+       so when a correction changed the stack field, or the stream was
+       broken, the flit could pass an earlier flit of its stack. In the
+       counterexample flit A of stack 1 waits in its queue, flit B is
+       streamed with stack 0 in its header, and a correction makes B a
+       stack 1 flit, which went out ahead of A. mrt_sfb now holds a flit
+       only when its decision is clean (no correction, stack of the
+       streamed header, stream not broken) and queues every other kept flit
+       at the tail at its commit. ct_order passes, bounded at depth 14, and
+       ct (depth 20) checks that a hold comes only for a clean decision.
+       tb_sfb ct_restack_d64s4_s35 and ct_restack_d16s2_s36 reach the case
+       (6 and 9 stream flits moved by a correction to a stack with a flit
+       waiting) and check the order of each stack against their model.
+       Both runs and ct fail on the RTL before the fix. mrt_sfb_chk
+       a_ct_hold_clean and a_ct_rejoin_in_order check the same rules in
+       every simulation run. No tb_fwd run reaches the case with the real
+       mrt_lrx and mrt_txs, which would need a stack field corrected in a
+       streamed flit while the new stack has flits waiting. The hold now
+       also takes the correction flag, a 2-bit stack compare and the broken
+       flag, all on the commit path into the queues and none on the landing
+       read path. Synthesis and layout were not run again after the fix.
    * - 300 ppm past the specified offset
      - At 300 ppm the age of the head drifts by a beat or more between skip
        sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and

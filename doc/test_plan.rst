@@ -362,8 +362,8 @@ Cut-through transmit start
 The tb_txs ct runs put a landing model in front of mrt_txs. Each payload
 flit lands beat by beat, streams to the read port while mrt_txs asks for it,
 holds the port from two cycles after its beat 0 until its decision, and is
-decided 2 cycles after its closing beat (11 for a corrected one), kept out of
-its queue while the stream is on. With ``+ct_bad_pct`` a share of the flits
+decided 2 cycles after its closing beat (11 for a corrected one), and held
+out of its queue while the stream is on unless it was corrected. With ``+ct_bad_pct`` a share of the flits
 is corrected (the streamed bytes differ from the kept flit), fails its CRC
 (not kept) or loses one stream beat. The testbench takes a copy with the CRC
 of its bytes as the next first transmission and a copy with the complement
@@ -372,13 +372,19 @@ from the head of its queue with the same sequence number. mrt_txs_chk
 recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
 runs drive txs_ct_want from a transmit model that arms now and then, gives
 streams up and settles decided copies good or not. Like mrt_txs, it gives
-up an undecided stream while a flit of its stack is queued. They check every stream
-beat against the receive beat of the cycle before, the decision flags
-against the model's decision, the queues against a held entry, and its
-return at the queue head, once at a live flush as well. The runs column of
-these points was measured on four tb_txs ct runs and three tb_sfb ct runs
-alone, built with coverage, and for ``cp_ct_front_later`` and
-``cp_ct_rejoin_taken`` on the five tb_sfb ct runs.
+up an undecided stream while the queue of the stack in the streamed header
+holds a flit. They check every stream beat against the receive beat of the
+cycle before, the decision flags against the model's decision, the queues
+against a held entry, and its return at the queue head, once at a live flush
+as well. The model holds only a clean decision and queues every other kept
+flit at once. In the ct_restack runs, 40 % of kept flits arrive corrected
+with another stack in their header, so a stream flit can be moved to a stack
+whose queue already holds flits. The testbench counts those cases and fails
+if there are none (ct_restack_d64s4_s35 has 6 and ct_restack_d16s2_s36 has
+9), and the order of each stack is checked as the queues are read. The
+runs column of the mrt_txs_chk points was measured on four tb_txs ct runs
+alone, built with coverage. That of the mrt_sfb_chk points was measured the
+same way on the seven tb_sfb ct runs, after the fix of the rejoin order.
 
 .. list-table::
    :header-rows: 1
@@ -399,21 +405,27 @@ alone, built with coverage, and for ``cp_ct_front_later`` and
    * - ``cp_ct_front``
      - a held entry goes back to the head of its queue
      - mrt_sfb_chk
-     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+     - all seven tb_sfb ct runs
    * - ``cp_ct_front_later``
      - the same ahead of a flit of its stack committed meanwhile
      - mrt_sfb_chk
-     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d16s1_s34, tb_sfb/ct_d64s4_s30,
-       tb_sfb/ct_d64s4_lanes8_s31, tb_sfb/ct_d64s4_busy_s32
+     - tb_sfb/ct_d64s4_s30, tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d16s1_s34,
+       tb_sfb/ct_restack_d64s4_s35, tb_sfb/ct_restack_d16s2_s36
+   * - ``cp_ct_moved_behind``
+     - a stream flit kept under another stack than its header, whose queue
+       holds a flit, is queued and not held
+     - mrt_sfb_chk
+     - tb_sfb/ct_restack_d64s4_s35, tb_sfb/ct_restack_d16s2_s36
    * - ``cp_ct_rejoin_taken``
      - a flit taken from its queue in the cycle after it rejoined
      - mrt_sfb_chk
-     - tb_sfb/ct_d16s1_s34, tb_sfb/ct_d64s4_lanes8_s31, tb_sfb/ct_d64s4_flush_s33,
-       tb_sfb/ct_d64s4_s30
+     - tb_sfb/ct_d64s4_s30, tb_sfb/ct_d64s4_lanes8_s31, tb_sfb/ct_d64s4_busy_s32,
+       tb_sfb/ct_d16s1_s34, tb_sfb/ct_restack_d64s4_s35,
+       tb_sfb/ct_restack_d16s2_s36
    * - ``cp_ct_settled_good``
      - a held entry left out of its queue for good after a good copy
      - mrt_sfb_chk
-     - tb_sfb/ct_d64s4_flush_s33, tb_sfb/ct_d64s4_busy_s32, tb_sfb/ct_d64s4_s30
+     - all seven tb_sfb ct runs
 
 Elastic buffer
 ~~~~~~~~~~~~~~
@@ -1158,18 +1170,20 @@ induction invariants and have no checker twin.
        pair 0 to the read of its pair 1.
      - mrt_sfb_chk a_no_alloc_during_read
    * - mrt_sfb ct (bounded)
-     - Only the kept flit of a live stream is held out of its queue. From
-       its commit until its copy settles it is never handed out from the
-       queue. A good copy hands it out as a pop would, so the entry and
+     - Only the kept flit of a live stream is held out of its queue, and
+       only when it can go out good: kept with no correction, under the
+       stack of the header mrt_txs took, and with no skip beat inside it.
+       From its commit until its copy settles it is never handed out from
+       the queue. A good copy hands it out as a pop would, so the entry and
        credit checks above hold with it, and a copy given up, or a flush,
        puts it at the head of its queue in the same cycle (CT-2).
-     - mrt_sfb_chk a_ct_hold_is_stream, a_ct_held_not_queued,
+     - mrt_sfb_chk a_ct_hold_is_stream, a_ct_hold_clean, a_ct_held_not_queued,
        a_ct_held_not_popped, a_ct_clean_held, a_ct_good_held,
        a_ct_front_held, a_ct_front_settled, a_ct_front_no_pop,
        a_ct_rejoin_head
-   * - mrt_sfb ct_order (bounded, fails)
+   * - mrt_sfb ct_order (bounded)
      - No flit of its stack committed before a rejoining flit is still
-       queued when it rejoins. The RTL fails this (known issues).
+       queued when it rejoins.
      - mrt_sfb_chk a_ct_rejoin_in_order
    * - mrt_sfb ct (bounded)
      - Every stream beat is the receive beat of the cycle before, with its
@@ -1268,15 +1282,19 @@ of the table except ct_order to depth 20, about five flits, within which the
 ring of 8 landing slots never wraps. That is why the landing read check
 also covers the release of the slot. ct_cover reaches a good copy (step 9),
 a nullified copy back at the head (step 8) and ahead of a later flit of its
-stack (step 12), a rejoin in a flush cycle (step 8), the rejoined flit taken
-again (step 9), a landing read beside its own RAM copy (step 8) and a
-release held back by a landing read (step 8). ct_order checks the rejoin
-order alone to depth 14, and fails at step 11 (known issues). A
-k-induction over the shadow invariants did not decide within 40 minutes at
-SFB_DEPTH 10 or 16.
+stack (step 12), a stream flit that a correction moved to a stack with a
+flit queued, kept and not held (step 10), a rejoin in a flush cycle (step
+8), the rejoined flit taken again (step 9), a landing read beside its own
+RAM copy (step 8) and a release held back by a landing read (step 8).
+ct_order checks the rejoin order alone to depth 14. It failed at step 11
+while mrt_sfb held every kept flit of a stream, corrected or not (known
+issues). A k-induction over the shadow invariants did not decide within 40
+minutes at SFB_DEPTH 10 or 16.
 
 We checked that ct fails on copies of the RTL with one planted fault each: a
 held flit also queued, a good copy that also rejoins, a rejoin at the tail,
 a stream beat passed through the patch select, a release not held back by a
 landing read, a lookup that misses a waiting copy, and a hold in a flush
-cycle. The last one was caught only after the drain rows were added.
+cycle. The last one was caught only after the drain rows were added. ct
+also fails on the RTL from before the fix of the rejoin order, which held
+corrected flits, and on a copy that holds the flit of a broken stream.

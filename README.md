@@ -222,7 +222,7 @@ in the last column.
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
-| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 26 of 27 (missed): mrt_sfb ct_order fails on an RTL fault (known issues). The mrt_sfb tasks were run alone, the other 22 in the last whole run | every task of dv/formal | make formal | yes |
+| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 27 of 27. The mrt_sfb tasks were run alone after the fix of the rejoin order, the other 22 in the last whole run | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
@@ -251,10 +251,9 @@ PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
 in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in
 266 s and 949 CPU-s, on 8 cores beside two layout runs. The mrt_sfb rows are
-from `make formal PROOFS=dv/formal/mrt_sfb.sby FORMAL_JOBS=2` after the
-cut-through tasks were added, at a load average of about 23 on 8 cores. It
-took 195 s of wall time and failed on ct_order only, so make formal now
-fails until that fault is fixed.
+from `make formal PROOFS=dv/formal/mrt_sfb.sby FORMAL_JOBS=2` after mrt_sfb
+was changed to hold only a clean cut-through decision, at a load average of
+about 19 on 8 cores. It passed all 5 tasks in 182 s of wall time.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
@@ -280,11 +279,11 @@ fails until that fault is fixed.
 | mrt_rxeb d4_half_pause | abc bmc3, bounded | 80 | no failure to depth 80 (bounded) | 55 s | 35 s |
 | mrt_rxeb d4_full_pause_cover | smtbmc yices, cover | 80 | 3 covers reached (steps 43, 43, 49) | 34 s | 26 s |
 | mrt_rxeb d4_half_pause_cover | smtbmc yices, cover | 80 | 3 covers reached (steps 47, 47, 55) | 46 s | 37 s |
-| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 59 s | 54 s |
-| mrt_sfb cover | smtbmc yices, cover | 16 | 4 covers reached (steps 5, 7, 12, 13) | 15 s | 14 s |
-| mrt_sfb ct | abc bmc3, bounded | 20 | no failure to depth 20 (bounded) | 178 s | 155 s |
-| mrt_sfb ct_cover | smtbmc yices, cover | 16 | 7 covers reached (steps 8, 8, 8, 8, 9, 9, 12) | 18 s | 15 s |
-| mrt_sfb ct_order | abc bmc3, bounded | 14 | fails at step 11 (RTL fault, known issues) | 56 s | 43 s |
+| mrt_sfb bmc | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 60 s | 52 s |
+| mrt_sfb cover | smtbmc yices, cover | 16 | 4 covers reached (steps 5, 7, 12, 13) | 14 s | 12 s |
+| mrt_sfb ct | abc bmc3, bounded | 20 | no failure to depth 20 (bounded) | 166 s | 144 s |
+| mrt_sfb ct_cover | smtbmc yices, cover | 16 | 8 covers reached (steps 8, 8, 8, 8, 9, 9, 10, 12) | 19 s | 15 s |
+| mrt_sfb ct_order | abc bmc3, bounded | 14 | no failure to depth 14 (bounded) | 54 s | 45 s |
 
 With 3-bit sequence numbers the sequence space wraps every 8 flits and a
 sender may have at most 3 flits unacknowledged. The mrt_lrx harness drives
@@ -312,13 +311,13 @@ drops exactly the flits queued at the flush. That check is bounded, at
 SFB_DEPTH 10 to depth 14, which its cover task shows to reach a full buffer,
 a stack at its reserve and cap with the pool exhausted, and a flush. Its ct
 task lands beats and stands in for mrt_txs with the rules of its
-cut-through handshake. To depth 20 it shows that a flit held by a stream is
-never handed out from its queue until its copy settles, that a good copy
-counts as a pop, that a nullified one is back at the head of its queue,
-that stream beats are the unpatched receive beats, and that no write or
-release reaches an entry or landing slot being read. ct_order shows that a
-held flit whose stack a correction changed can rejoin ahead of an earlier
-flit of that stack. The mrt_rxeb harness
+cut-through handshake. To depth 20 it shows that a stream holds a flit only
+when its decision is clean, that a held flit is never handed out from its
+queue until its copy settles, that a good copy counts as a pop, that a
+nullified one is back at the head of its queue, that stream beats are the
+unpatched receive beats, and that no write or release reaches an entry or
+landing slot being read. ct_order shows to depth 14 that a rejoin never
+passes an earlier flit of its stack. The mrt_rxeb harness
 steps clk and rx_clk in half periods of one formal clock and drifts them by
 up to half a beat per skip interval. To depth 80 (40 core cycles), at
 EB_DEPTH 4 and 8 and at 16 and 8 lanes, it shows that every read falls
