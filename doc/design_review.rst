@@ -299,18 +299,26 @@ known-issues list carries the feature it waits for.
        is chosen again by the round robin and reaches the neighbor twice
        when the cut-through copy ends good.
      - high
-     - The flit is held out of its stack queue from its commit until its
-       last beat. A good copy counts as sent from the queue, and a nullified
-       one puts the flit back at the head of its queue, ahead of later
-       flits of its stack.
+     - A flit kept clean is held out of its stack queue from its commit
+       until its last beat. A good copy counts as sent from the queue, and a
+       nullified one puts the flit back at the head of its queue, ahead of
+       later flits of its stack. A flit kept with a correction or by a
+       broken stream cannot go out good and is queued at its commit.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
        last beat, a kept flit sent good once). The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
-       wire. mrt_sfb_chk (entry never queued while held), tb_sfb ct runs
-       (held entry and its return at the queue head), tb_txs ct_credit, and
-       tb_fwd ct_credit (credits at the limit) and ct_hold (a flit of
-       another stack gets its credit while a cut-through flit is on the
-       wire).
+       wire. make formal mrt_sfb ct (bounded at depth 20: a held flit is
+       never handed out from its queue, a good copy counts as a pop in the
+       entry and credit checks, a nullified one is back at the head of its
+       queue in the next cycle, only a clean decision is held) and
+       ct_order (bounded at depth 14: a rejoin passes no earlier flit of its
+       stack, which failed while corrected flits were held, see known
+       issues). mrt_sfb_chk (the same properties), tb_sfb ct runs (held
+       entry and its return at the queue head), tb_sfb ct_restack runs (a
+       stream flit moved by a correction behind waiting flits of its stack),
+       tb_txs ct_credit, and tb_fwd ct_credit (credits at the limit) and
+       ct_hold (a flit of another stack gets its credit while a
+       cut-through flit is on the wire).
 
    * - CT-3
      - A landing slot read before its decision applies the patch record of
@@ -320,10 +328,13 @@ known-issues list carries the feature it waits for.
      - A read of a slot that is not decided applies no patch record.
      - Not in the models, which carry no flit data. mrt_sfb takes the
        stream beats from the receive beat itself, so they never pass the
-       patch select. tb_sfb ct runs check every stream beat against the
-       receive beat of the cycle before, and mrt_txs_chk checks that stream
-       beats go out unpatched. No run aims at a slot that last held a
-       corrected flit, which tb_fwd ct_errors meets only at random.
+       patch select. make formal mrt_sfb ct shows, bounded at depth 20 and
+       for any content of the landing rows and patch records, that every
+       stream beat is the receive beat of the cycle before.
+       mrt_sfb_chk a_ct_stream_raw and the tb_sfb ct runs check the same in
+       simulation, and mrt_txs_chk checks that stream beats go out
+       unpatched. No run aims at a slot that last held a corrected flit,
+       which tb_fwd ct_errors meets only at random.
 
    * - CT-4
      - A NAK that goes out in a nullified flit is lost if the receiver

@@ -246,10 +246,17 @@ failing.
        checked.
    * - Proof of mrt_sfb
      - make formal checks mrt_sfb only as a bounded proof, at SFB_DEPTH 10 and
-       NUM_STACKS 2 (a shared pool of 2) to depth 14. Its cover task shows
+       NUM_STACKS 2 (a shared pool of 2). Tasks bmc and cover land no beats,
+       so flits can be kept every cycle, to depth 14. Their cover task shows
        that this depth reaches a full buffer (step 13), a stack at its
        reserve and cap with the pool exhausted (step 12) and a flush drain
-       (step 5). The harness holds a shadow of every entry and of each stack
+       (step 5). Task ct lands beats, four per flit, and runs the
+       cut-through streams to depth 20, about five flits, so the ring of 8
+       landing slots never wraps there. Its harness delivers flit beats in
+       index order, so framing errors and early closing beats are left to
+       tb_sfb and the tb_fwd frame runs, and it stands in for mrt_txs with
+       the boundary rules listed in the test plan, not with mrt_txs itself.
+       The harness holds a shadow of every entry and of each stack
        queue, with the free ring, linked list, owner, head and tail
        invariants a k-induction needs, but a one-step induction over them
        ran 40 minutes at SFB_DEPTH 10 (and over 10 minutes at 16) on the
@@ -259,6 +266,32 @@ failing.
        bound checker in simulation. mrt_rply is proved by k-induction at
        depth 6, at RPLY_DEPTH 3 with 8-bit and at RPLY_DEPTH 5 with 3-bit
        sequence numbers.
+   * - Held flit rejoined ahead of an earlier flit of its stack (fixed)
+     - RTL fault, found by make formal mrt_sfb ct_order and now fixed.
+       mrt_sfb held every kept flit of a live stream out of its queue,
+       under the stack of its decision, and a nullified copy put it at the
+       head of that queue. mrt_txs only keeps the queue of the stack in the
+       streamed header empty and ignores queues without downstream credit,
+       so when a correction changed the stack field, or the stream was
+       broken, the flit could pass an earlier flit of its stack. In the
+       counterexample flit A of stack 1 waits in its queue, flit B is
+       streamed with stack 0 in its header, and a correction makes B a
+       stack 1 flit, which went out ahead of A. mrt_sfb now holds a flit
+       only when its decision is clean (no correction, stack of the
+       streamed header, stream not broken) and queues every other kept flit
+       at the tail at its commit. ct_order passes, bounded at depth 14, and
+       ct (depth 20) checks that a hold comes only for a clean decision.
+       tb_sfb ct_restack_d64s4_s35 and ct_restack_d16s2_s36 reach the case
+       (6 and 9 stream flits moved by a correction to a stack with a flit
+       waiting) and check the order of each stack against their model.
+       Both runs and ct fail on the RTL before the fix. mrt_sfb_chk
+       a_ct_hold_clean and a_ct_rejoin_in_order check the same rules in
+       every simulation run. No tb_fwd run reaches the case with the real
+       mrt_lrx and mrt_txs, which would need a stack field corrected in a
+       streamed flit while the new stack has flits waiting. The hold now
+       also takes the correction flag, a 2-bit stack compare and the broken
+       flag, all on the commit path into the queues and none on the landing
+       read path. Synthesis and layout were not run again after the fix.
    * - 300 ppm past the specified offset
      - At 300 ppm the age of the head drifts by a beat or more between skip
        sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
@@ -534,7 +567,10 @@ failing.
        allocated again from the next cycle. tb_txs ack_at_read16 and
        ack_at_read8 reach this against an sfb stub that reuses the entry at
        the earliest cycle, and check that it is not allocated sooner. No
-       testbench with the real mrt_sfb reaches it. tb_sfb frees an entry
+       testbench with the real mrt_sfb reaches it. The cover task of make
+       formal mrt_sfb reaches it with the real mrt_sfb, and its bmc task
+       shows to depth 14 that the entry is not allocated again inside the
+       window. tb_sfb frees an entry
        only after its read beats are back, and in the tb_fwd and tb_top runs
        listed in the test plan the nearest free comes one cycle after the
        window, at the link-down flush of link_down_busy and
