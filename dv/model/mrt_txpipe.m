@@ -18,8 +18,19 @@ const
   FB_ACK: 1;
   FB_NAK: SEQ_MOD + 1;
 
-  -- cut-through starts, off in the trace check
+  -- cut-through starts
   CUT_THROUGH: 0;
+
+  -- line-up of a start, in cycles since beat 0 of the stream reached us
+  AGE_READY: 2;
+  AGE_MAX: 3;
+
+  -- A clean flit is decided two cycles after its beat 3 lands and we see
+  -- that a cycle later, 5 cycles after beat 0 at 16 lanes and 8 at 8 lanes.
+  -- Beat 3 is loaded two beat times after the first take, so the take must
+  -- come at least this many cycles after beat 0.
+  TAKE_LEAD_16: 3;
+  TAKE_LEAD_8: 4;
 
   -- decision on the flit being cut through
   DECIDE_NONE: 0;
@@ -27,7 +38,8 @@ const
   DECIDE_FIXED: 2;
   DECIDE_DROP: 3;
 
-  -- cut-through input encoding: none, a decision, a start offered, a late beat
+  -- cut-through input encoding: none, the streamed flit decided, a stream
+  -- starting with its beat 0, a later beat of the stream lost
   CUT_OFFER: DECIDE_DROP + 1;
   CUT_LATE: DECIDE_DROP + 2;
 
@@ -40,6 +52,8 @@ type
   Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY, SOURCE_CUT };
   Decision: DECIDE_NONE..DECIDE_DROP;
   CutInput: 0..CUT_LATE;
+  CutState: enum { CUT_IDLE, CUT_PENDING, CUT_SENDING };
+  Lead: 0..TAKE_LEAD_8;
 
   -- where the sfb entry of the last kept cut-through flit stands
   Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_QUEUED, ENTRY_SENT };
@@ -82,8 +96,16 @@ var
   send_seq: Seq;
   replay_start: boolean;
 
-  -- tentative flit: started and not yet settled at its beat 3
-  cut_active: boolean;
+  -- landing stream from the sfb
+  cut_want: boolean;
+  stream_on: boolean;
+  stream_first: boolean;
+
+  -- tentative flit: lined up from its beat 0, on the wire from its take,
+  -- settled at its beat 3
+  cut_state: CutState;
+  cut_ended: boolean;
+  cut_lead: Lead;
   cut_decision: Decision;
   cut_spoiled: boolean;
   cut_lost: boolean;
@@ -219,7 +241,12 @@ begin
   wire_expected := 0;
   waiting := false;
   waited := 0;
-  cut_active := false;
+  cut_want := false;
+  stream_on := false;
+  stream_first := false;
+  cut_state := CUT_IDLE;
+  cut_ended := false;
+  cut_lead := 0;
   cut_decision := DECIDE_NONE;
   cut_spoiled := false;
   cut_lost := false;
@@ -229,10 +256,27 @@ end;
 
 procedure cut_clear();
 begin
-  cut_active := false;
+  cut_state := CUT_IDLE;
+  cut_lead := 0;
   cut_decision := DECIDE_NONE;
   cut_spoiled := false;
   cut_lost := false;
+end;
+
+-- The far receiver's hold changes the cycle only while it can hold back a
+-- NOP or keep a stream lined up. Elsewhere we leave it off, which saves
+-- about 40 % of the rules fired, and a trace copy drops it there too.
+function hold_matters(arrive: boolean): boolean;
+begin
+  return (!buffers[0].valid & !buffers[1].valid & send_seq = next_seq & !replay_start
+          & unacked() != WINDOW
+          & (!(queued | arrive | cut_rejoin) | cut_state != CUT_IDLE | cut_ended))
+         | (cut_state = CUT_PENDING & cut_decision = DECIDE_NONE);
+end;
+
+function take_lead(): Lead;
+begin
+  if wide then return TAKE_LEAD_16; else return TAKE_LEAD_8; endif;
 end;
 
 startstate "16 lanes"
@@ -251,7 +295,7 @@ begin
 end;
 
 ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
-        cut_input: CutInput do
+        hold: boolean; cut_input: CutInput do
   rule "clock"
     -- an ACK or NAK names a flit the receiver has committed, or the one before the oldest
     (feedback = FB_NONE
@@ -263,18 +307,16 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
                    & (wide | odd = ready_odd))
     -- the receiver loses a flit whose first beat goes out
     & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
-    -- A flit arriving on the other port can be lined up for this boundary. It
-    -- is decided before any later flit commits, and at the latest in the
-    -- cycle its beat 3 is loaded.
-    & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & !cut_active)
+    -- The sfb starts a stream at a landing beat 0 while we want one. It
+    -- decides the streamed flit before any later flit commits, and the
+    -- decision reaches us only while the stream is on.
+    & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & cut_want & !stream_on)
     & ((cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP)
-       -> cut_active & cut_decision = DECIDE_NONE)
-    & (arrive -> !cut_active | cut_decision != DECIDE_NONE)
-    & ((cut_active & cut_decision = DECIDE_NONE & (wide | odd = ready_odd)
-        & out_kind = KIND_FLIT & out_source = SOURCE_CUT & out_index = 2)
-       -> (cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP))
-    -- a beat of the tentative flit misses its time
-    & (cut_input = CUT_LATE -> cut_active & out_kind = KIND_FLIT & out_source = SOURCE_CUT)
+       -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE)
+    & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE))
+    & (hold -> hold_matters(arrive))
+    -- a beat of the stream does not reach us
+    & (cut_input = CUT_LATE -> stream_on)
   ==>
   var
     ready: boolean;
@@ -283,8 +325,14 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     replay_valid: boolean;
     full: boolean;
     out_first: boolean;
+    busy: boolean;
     buffer_free: boolean;
     pick_valid: boolean;
+    slot_free: boolean;
+    pend_ok: boolean;
+    cut_ready: boolean;
+    age_ok: boolean;
+    cut_go: boolean;
     nop_ok: boolean;
     withdraw: boolean;
     skip_sent: boolean;
@@ -311,10 +359,16 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     alloc_buffer: BufferIndex;
     new_start: boolean;
     buffered: boolean;
-    cut_on_wire: boolean;
+    in_buffer: boolean;
+    cut_taken: boolean;
+    arm: boolean;
+    enter: boolean;
     cut_start: boolean;
     cut_settle: boolean;
     cut_good: boolean;
+    cut_end: boolean;
+    sending: boolean;
+    gave_up: boolean;
     verdict: Decision;
     cut_receiver_loses: boolean;
     rejoin_taken: boolean;
@@ -335,13 +389,33 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     full := unacked() = WINDOW;
 
     -- offer and hold-back
-    -- No new flit is chosen while a tentative flit is unsettled, because its
-    -- sequence number and ring slot depend on how that flit ends.
+    -- No new flit is chosen from the entry of a stream until the cycle after
+    -- the tentative flit ends, because its sequence number and ring slot
+    -- depend on how that flit ends.
     out_first := out_kind = KIND_FLIT & out_index = 0;
+    busy := cut_state != CUT_IDLE | cut_ended;
     buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
-    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | cut_rejoin)
-                  & !cut_active;
-    nop_ok := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid & !replay_start;
+    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | cut_rejoin) & !busy;
+    slot_free := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid
+                 & !replay_start;
+
+    -- line-up
+    -- A streamed flit stays a candidate while nothing else wants the slot and,
+    -- until its decision, the far receiver holds it. It may start once beat 0
+    -- has been here for AGE_READY cycles, or AGE_MAX when mrt_ftx would take
+    -- it in the next cycle. Meanwhile, and while the far receiver holds any
+    -- flit for us, no NOP starts and skip sets go instead.
+    pend_ok := !replay_valid & !replay_start & !full & !(queued | arrive | cut_rejoin)
+               & ((cut_decision = DECIDE_NONE & hold) | cut_decision = DECIDE_CLEAN);
+    cut_ready := cut_state = CUT_PENDING & pend_ok;
+    if !wide & !ready then
+      age_ok := cut_lead >= AGE_MAX;
+    else
+      age_ok := cut_lead >= AGE_READY;
+    endif;
+    cut_go := cut_ready & age_ok;
+    nop_ok := slot_free & !(hold & !full) & !cut_ready;
+
     withdraw := out_first
                 & (nak | replay_start | (!wide & out_source = SOURCE_NOP & !nop_ok));
     skip_sent := ready & (out_kind != KIND_FLIT | withdraw);
@@ -349,21 +423,23 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     flit_beat := taken & out_kind = KIND_FLIT;
     skip_due := skip_due_q & !(out_kind = KIND_SKIP & taken);
     buffered := out_source = SOURCE_NEW | out_source = SOURCE_REPLAY;
-    cut_on_wire := out_kind = KIND_FLIT & out_source = SOURCE_CUT & !out_first;
+    in_buffer := out_source != SOURCE_NOP;
+    cut_taken := taken & out_first & out_source = SOURCE_CUT;
 
     -- wire
     if taken & out_first & buffered then
       flit_starts(out_seq, lose);
     endif;
-    if taken & out_first & out_source = SOURCE_CUT then
+    if cut_taken then
+      assert cut_lead >= take_lead() "tentative flit settles before its decision can be seen";
       cut_lost := lose;
     endif;
 
     -- beat register bookkeeping
     load_next := taken & out_kind = KIND_FLIT & out_index != 3;
     load_start := !load_next & (out_kind != KIND_FLIT | taken | out_first);
-    head_in_use := out_kind = KIND_FLIT & buffered & (out_index = 1 | out_index = 2);
-    release := load_next & out_index = 2 & buffered;
+    head_in_use := out_kind = KIND_FLIT & in_buffer & (out_index = 1 | out_index = 2);
+    release := load_next & out_index = 2 & in_buffer;
     keep_head := head_in_use & !release;
 
     -- read returns and take-back
@@ -378,28 +454,21 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     take := pick_valid & can_read;
 
     -- tentative flit
-    -- A start takes a slot that nothing else can use. One on offer goes back
-    -- on a NAK like any first beat, and the kept flit then rejoins its queue.
-    cut_start := load_start & !skip_due & !flit_ready & !cut_active & cut_offer
-                 & nop_ok & !full & !queued & !arrive & !cut_rejoin;
-    if cut_active & decide != DECIDE_NONE then
-      cut_decision := decide;
-      if decide != DECIDE_DROP then cut_entry := ENTRY_HELD; endif;
+    -- A NAK or replay start from the take of the first beat on spoils the
+    -- flit, and it counts before the verdict of its own cycle, like a NAK
+    -- before a slot decision. A lost beat spoils it at any time.
+    arm := CUT_THROUGH = 1 & slot_free & !full;
+    enter := cut_state = CUT_IDLE & cut_want & stream_first & arm & !replay_go & !take;
+    cut_start := load_start & !skip_due & !flit_ready & cut_go;
+    if cut_state != CUT_IDLE & late then
+      cut_spoiled := true;
     endif;
-    if cut_active & !cut_on_wire & !(taken & out_first & out_source = SOURCE_CUT)
-       & (nak | replay_start | replay_valid) then
-      if cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED then
-        cut_rejoin := true;
-        cut_entry := ENTRY_QUEUED;
-      endif;
-      cut_clear();
-    endif;
-    if cut_active & (cut_on_wire & (nak | replay_go) | late) then
+    if cut_state = CUT_SENDING & (nak | replay_start) then
       cut_spoiled := true;
     endif;
 
     -- beat 3 settles the flit as it is loaded
-    cut_settle := cut_active & load_next & out_source = SOURCE_CUT & out_index = 2;
+    cut_settle := load_next & out_source = SOURCE_CUT & out_index = 2;
     verdict := cut_decision;
     cut_good := cut_settle & verdict = DECIDE_CLEAN & !cut_spoiled;
     if cut_good then
@@ -407,12 +476,23 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
       assert out_seq = next_seq "cut-through flit lost its sequence number";
       assert !full "cut-through flit without a ring slot";
       cut_entry := ENTRY_SENT;
-    elsif cut_settle & verdict != DECIDE_DROP then
+    endif;
+    cut_receiver_loses := cut_lost;
+
+    -- decision and end of the stream
+    -- A kept flit that does not go good joins its queue at the head.
+    if decide != DECIDE_NONE then
+      cut_decision := decide;
+      if decide != DECIDE_DROP then cut_entry := ENTRY_HELD; endif;
+    endif;
+    cut_end := (cut_state = CUT_PENDING & !cut_taken & !pend_ok) | cut_settle;
+    sending := cut_state = CUT_SENDING;
+    gave_up := cut_state = CUT_PENDING & cut_end;
+    if cut_end & !cut_good
+       & (cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED) then
       cut_rejoin := true;
       cut_entry := ENTRY_QUEUED;
     endif;
-    cut_receiver_loses := cut_lost;
-    if cut_settle then cut_clear(); endif;
     rejoin_taken := take & cut_rejoin;
     if rejoin_taken then
       assert cut_entry = ENTRY_QUEUED "cut-through flit sent twice";
@@ -470,12 +550,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
         out_kind := KIND_FLIT;
         if buffers[0].replay then out_source := SOURCE_REPLAY; else out_source := SOURCE_NEW; endif;
         out_seq := buffers[0].seq;
-      elsif cut_start | cut_active then
-        if cut_start then
-          assert cut_entry = ENTRY_NONE | cut_entry = ENTRY_SENT "cut-through start with its queue not empty";
-          cut_active := true;
-          cut_entry := ENTRY_NONE;
-        endif;
+      elsif cut_go then
         out_kind := KIND_FLIT;
         out_source := SOURCE_CUT;
         out_seq := next_seq;
@@ -491,6 +566,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     endif;
 
     -- buffers
+    -- The tentative flit takes the head buffer when its first beat is taken.
     if landing then
       assert buffers[p2_buffer].valid "beat 0 lands in a free buffer";
       buffers[p2_buffer].landed := true;
@@ -503,6 +579,13 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
       buffers[alloc_buffer].landed := false;
       buffers[alloc_buffer].replay := replay_go;
       buffers[alloc_buffer].seq := alloc_seq;
+    endif;
+    if cut_taken then
+      assert !buffers[0].valid "tentative flit without a free head buffer";
+      buffers[0].valid := true;
+      buffers[0].landed := true;
+      buffers[0].replay := false;
+      buffers[0].seq := next_seq;
     endif;
 
     -- read pipeline
@@ -545,6 +628,25 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     replay_start := new_start;
     if cut_good then flit_starts(out_seq, cut_receiver_loses); endif;
 
+    -- stream and tentative flit registers
+    stream_on := cut_offer | (stream_on & cut_want);
+    stream_first := cut_offer;
+    if cut_state = CUT_IDLE then cut_want := arm; else cut_want := !cut_end; endif;
+    cut_ended := cut_end;
+    if enter then
+      assert cut_entry = ENTRY_NONE | cut_entry = ENTRY_SENT "cut-through start with its queue not empty";
+      cut_state := CUT_PENDING;
+      cut_lead := 1;
+      cut_entry := ENTRY_NONE;
+    elsif cut_end then
+      cut_clear();
+    elsif cut_taken then
+      cut_state := CUT_SENDING;
+      cut_lead := 0;
+    elsif cut_state = CUT_PENDING & cut_lead < take_lead() then
+      cut_lead := cut_lead + 1;
+    endif;
+
     -- checkers
     if nak then
       wire_expected := oldest_next;
@@ -557,9 +659,14 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
 
     -- every outcome of a tentative flit is reachable when starts are on
     cover "cut-through flit sent good" CUT_THROUGH = 0 | cut_good;
-    cover "kept flit nullified" CUT_THROUGH = 0 | (cut_settle & !cut_good & verdict != DECIDE_DROP);
+    cover "kept flit nullified"
+      CUT_THROUGH = 0 | (cut_settle & !cut_good & (verdict = DECIDE_CLEAN | verdict = DECIDE_FIXED));
     cover "dropped flit nullified" CUT_THROUGH = 0 | (cut_settle & verdict = DECIDE_DROP);
-    cover "replay read during a cut-through flit" CUT_THROUGH = 0 | (cut_on_wire & replay_go);
+    cover "undecided flit nullified" CUT_THROUGH = 0 | (cut_settle & verdict = DECIDE_NONE);
+    cover "start lined up behind a skip set"
+      CUT_THROUGH = 0 | (cut_ready & !cut_go & load_start & slot_free & !skip_due);
+    cover "stream given up before its start" CUT_THROUGH = 0 | gave_up;
+    cover "replay read during a cut-through flit" CUT_THROUGH = 0 | (sending & replay_go);
     cover "nullified flit sent from its queue" CUT_THROUGH = 0 | rejoin_taken;
 
     odd := !odd;
