@@ -74,13 +74,22 @@ case " $models " in
 *" txpipe_trace "*)
   # The transmit pipeline model must follow mrt_txs and mrt_rply cycle for cycle
   # on random traces: lanes, mrt_ftx ready phase, seed, skip interval, feedback
-  # and arrival percentages.
-  traces="16 1 1 11 10 40
-16 1 2 20 25 70
-8 1 1 11 10 40
-8 1 2 20 25 70
-8 0 1 11 10 40
-8 0 2 20 25 70"
+  # and arrival percentages, cut-through, and whether a NAK may fall in the
+  # cycle that loads beat 3 of a cut-through flit. The last trace lets it and
+  # fails on the known issue of that cycle.
+  traces="16 1 1 11 10 40 0 1
+16 1 2 20 25 70 0 1
+8 1 1 11 10 40 0 1
+8 1 2 20 25 70 0 1
+8 0 1 11 10 40 0 1
+8 0 2 20 25 70 0 1
+16 1 1 11 50 15 1 0
+16 1 2 20 70 8 1 0
+8 1 1 11 50 15 1 0
+8 1 2 20 70 8 1 0
+8 0 1 11 50 15 1 0
+8 0 2 20 70 8 1 0
+16 1 3 11 50 15 1 1"
   trace_out="$out/txpipe_trace"
   log="$trace_out/build.log"
   mkdir -p "$trace_out"
@@ -94,29 +103,35 @@ case " $models " in
   else
     followed=0
     count=0
-    while read -r lanes ready seed interval feedback arrive; do
+    missed=""
+    while read -r lanes ready seed interval feedback arrive ct settle_nak; do
       count=$((count + 1))
       dir="$trace_out/$count"
       mkdir -p "$dir"
       log="$dir/check.log"
       (cd "$dir" && timeout 300 ../obj/sim +lanes="$lanes" +ready_odd="$ready" +seed="$seed" \
         +cycles=3000 +skip_interval="$interval" +feedback_pct="$feedback" \
-        +arrive_pct="$arrive" >sim.log 2>&1) &&
+        +arrive_pct="$arrive" +ct="$ct" +settle_nak="$settle_nak" >sim.log 2>&1) &&
         grep -q "^PASS" "$dir/sim.log" &&
         python3 dv/model/replay_trace.py dv/model/mrt_txpipe.m "$dir/trace.txt" "$dir/check.m" \
-          --lanes "$lanes" --ready-odd "$ready" >"$log" 2>&1 &&
+          --lanes "$lanes" --ready-odd "$ready" --cut-through "$ct" >"$log" 2>&1 &&
         rumur --deadlock-detection off --threads "$threads" "$dir/check.m" --output "$dir/check.c" >>"$log" 2>&1 &&
         cc -O1 -mcx16 -o "$dir/check" "$dir/check.c" -lpthread >>"$log" 2>&1 &&
         timeout 300 "$dir/check" >"$log" 2>&1 &&
         grep -q "No error found" "$log" &&
-        followed=$((followed + 1))
+        followed=$((followed + 1)) ||
+        missed="$missed $count"
     done <<<"$traces"
     took=$(($(date +%s) - start))
     if [ $followed -eq $count ]; then
       echo "PASS txpipe_trace ($count traces of 3000 cycles, ${took} s)"
       passed=$((passed + 1))
     else
-      echo "FAIL txpipe_trace ($followed of $count traces followed, see $trace_out/*/check.log)"
+      echo "FAIL txpipe_trace ($followed of $count traces followed, ${took} s, see $trace_out/*/check.log)"
+      for number in $missed; do
+        reason=$(grep "^model/txpipe_trace/$number " dv/tests/known_failing.txt | cut -d' ' -f2-)
+        echo "  trace $number not followed${reason:+, known failing: $reason}"
+      done
       failed=$((failed + 1))
     fi
   fi
