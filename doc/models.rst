@@ -266,7 +266,8 @@ Transmit pipeline model
 the timing of ``mrt_txs``, ``mrt_rply`` and ``mrt_ftx``. Each rule firing is
 one clock cycle, and its parameters are that cycle's inputs: an ACK or NAK
 and its value, a flit with credit showing in a stack queue, the skip interval
-falling due, and the receiver losing the flit that starts. The model keeps
+falling due, the receiver losing the flit that starts, and the far receiver
+holding a landing flit for the port. The model keeps
 every register that decides when ``mrt_ftx`` takes a beat, and it leaves out
 flit data, headers, stacks and credits.
 
@@ -289,6 +290,11 @@ The port works as in the RTL.
   lanes, the cycle of its second word.
 - At 8 lanes a NOP whose first beat is on offer is held back, and a skip set
   goes instead, once a flit is chosen or a replay is pending.
+- While the far receiver holds a landing flit for the port
+  (``lrx_hold_valid``) and the ring is not full, no NOP starts where one
+  otherwise would, and skip sets go instead. ``mrt_txs`` lets one NOP through
+  after a hold that ended without a flit when the ACK, NAK or credit fields
+  have news. The model leaves that exception out.
 
 A NAK accepted in cycle t holds back a first beat on offer in t or t + 1, and
 a skip set goes instead. In t + 1 the replay starts. Both flit buffers are
@@ -334,10 +340,11 @@ The model checks these properties.
 The worst case is checked from both sides, so ``make model`` fails when a
 change to the RTL and the model moves it, and the figures here then need
 updating. Run ``txpipe`` gives 10 cycles at 16 lanes and 11 at 8 lanes and
-visits 91,937 states. We also ran it with the interval falling due 1, 4 and
-16 beats after a skip set, and with 4-bit sequence numbers and 7 flits
-unacknowledged (986,368 states in 208 s), and the worst cases stayed the
-same.
+visits 92,102 states. Before the far receiver's hold was in the model it
+visited 91,937, and we also ran it then with the interval falling due 1, 4
+and 16 beats after a skip set, and with 4-bit sequence numbers and 7 flits
+unacknowledged (986,368 states in 208 s). The worst cases stayed the same.
+Those variants were not run again with the hold.
 
 At 8 lanes the worst case comes in both phases from a flit whose first beat
 ``mrt_ftx`` took in the cycle before the NAK. Counted from the NAK's cycle
@@ -359,26 +366,43 @@ Tentative flit
 ~~~~~~~~~~~~~~
 
 With ``CUT_THROUGH`` at 1 (run ``txpipe_ct``) the model has the tentative
-flit of cut-through mode. One more input per cycle offers a start, gives the
-decision on the flit (clean, corrected or dropped) or makes a beat of the
-tentative flit late. The RTL has no transmit start yet, so this part follows
-the specification and not ``mrt_txs``.
+flit of cut-through mode as ``mrt_txs`` builds it. One more input per cycle
+says that the sfb starts a stream with a landing beat 0, that it decides the
+streamed flit (clean, corrected or dropped), or that a later beat of the
+stream does not reach us. It may be lost to a read beat on the read port or
+come too late. Together with the far receiver's hold, these are the inputs
+that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 
-- A start is taken at a slot boundary that nothing else can use. No skip
-  set is due, no flit is ready, chosen, queued or arriving, no replay is
-  pending and the ring has a free slot. The beat register then holds the
-  tentative flit with the next sequence number, which it does not take.
-- The decision comes at the latest in the cycle in which beat 3 is loaded,
-  and before any later flit enters the queue.
-- While the flit is unsettled no new flit is chosen, but a NAK still starts
-  a replay.
-- A NAK while the first beat is on offer takes the start back like any
-  first beat. A NAK or a replay read from the cycle after ``mrt_ftx`` takes
-  the first beat, or a late beat, spoils the flit.
+- We raise ``txs_ct_want`` a cycle after the slot is free (no flit chosen or
+  in a buffer, no replay, nothing queued) and the ring has a free slot. The
+  sfb then streams the next flit that starts landing, and its beat 0 reaches
+  us a cycle later, when the slot must still be free.
+- From the cycle after, the flit is a candidate while no replay is pending,
+  the ring has a free slot, nothing is queued, and the far receiver holds it
+  or, once it is decided, it was decided clean. When that fails the stream
+  is given up.
+- A candidate starts at the first slot boundary at which nothing else is
+  ready, once beat 0 has been with us for 2 cycles, or 3 when ``mrt_ftx``
+  would take it in the next cycle at 8 lanes. It takes the next sequence
+  number without a ring push. Until then no NOP starts and skip sets go
+  instead, which lines the start up.
+- A NAK while the first beat is on offer takes it back like any first beat,
+  and the replay start in the next cycle gives the stream up. From the take
+  on the flit holds the head buffer, and a NAK or replay start spoils it.
+  A lost beat spoils it at any time.
 - Loading beat 3 settles the flit. A clean flit that is not spoiled is good
   and is pushed on the ring as if it had been read from the queue. Any
-  other flit changes nothing, and a kept one (clean or corrected) goes back
-  to the head of the queue, where the next read takes it.
+  other flit, also one still undecided, changes nothing. A kept one (clean
+  or corrected) joins its queue at the head when the stream ends, and the
+  next read takes it.
+- No new flit is chosen from the cycle the stream enters until the cycle
+  after it ends, but a NAK still starts a replay.
+
+We count a NAK accepted in the cycle that loads beat 3 before the verdict,
+as the specification has a NAK applied before the slot decision of its
+cycle. ``mrt_txs`` does not, which is a known issue. A decision may come at
+any time while the stream is on. One that comes after the last beat finds
+the stream given up, and the flit then simply joins its queue.
 
 The model follows where the sfb entry of the kept flit is (held, queued or
 sent) and checks these properties on top of those above, which hold with a
@@ -399,16 +423,25 @@ tentative flit on the wire too.
    * - A good tentative flit goes out in sequence order within its pass,
        like any other flit.
      - assertion
+   * - The first beat of a tentative flit is taken at least 3 cycles (16
+       lanes) or 4 (8 lanes) after its beat 0 reached us. Beat 3 is then
+       loaded no earlier than the cycle in which the decision of a clean flit
+       can be seen, 2 cycles after its beat 3 lands and one more through the
+       sfb.
+     - assertion
    * - Each outcome is reached: sent good, a kept flit nullified, a dropped
-       flit nullified, a replay read during the flit, and a nullified flit
-       sent later from its queue.
+       flit nullified, an undecided flit nullified, a start lined up behind a
+       skip set, a stream given up before its start, a replay read during
+       the flit, and a nullified flit sent later from its queue.
      - cover
 
-Run ``txpipe_ct`` visits 222,371 states and keeps the worst replays of
+Run ``txpipe_ct`` visits 284,527 states and keeps the worst replays of
 10 and 11 cycles, so the tentative flit does not move the replay bound. It
 leaves out the data path. The CRC over the beats sent, the zero fill of a
 late beat and the patch record of an undecided landing slot are left to the
-testbench and the sfb checker.
+testbench and the sfb checker. The sfb side is reduced to what reaches
+``mrt_txs``, so a stream never breaks, ``sfb_ct_first`` is always set, and
+there is one stack with credit to spare.
 
 Trace check against the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,17 +451,111 @@ cycle for cycle. ``dv/model/tb_txpipe_trace.sv`` runs ``mrt_txs`` and
 ``mrt_rply`` at a SEQ_W of 3 with one stack. A stub of the sfb read port
 (reads in odd cycles, beat 0 two cycles later) and the ready pattern of
 ``mrt_ftx`` stand in for those units, and arrivals, ACKs, NAKs and losses
-are random. It writes one line per cycle with the
-model's inputs and what ``mrt_ftx`` took (nothing, a skip set, a NOP, a new
-flit, a replay or a later beat) and which read issued.
+are random. It writes one line per cycle with the model's inputs, what
+``mrt_ftx`` took (nothing, a skip set, a NOP, a new flit, a replay, the first
+beat of a cut-through flit or a later beat), which read issued, and how a
+cut-through flit settled in the cycle its beat 3 was loaded (good when
+``mrt_txs`` pushed it on the ring, else nullified).
 ``dv/model/replay_trace.py`` turns the trace into a copy of the model whose
-rule fires only with those inputs. The copy asserts the same take and read
-in every cycle, and a cover fails it if the model cannot follow the whole
-trace. Six traces of 3,000 cycles run, two per start state, with skip
-intervals of 11 and 20 beats. Together they hold 1,788 first beats of
-payload flits and 754 NAKs. We took the landing bypass, the 8-lane NOP
-hold-back and the read phase out of copies of the model in turn, and the
-check failed each time.
+rule fires only with those inputs. The copy asserts the same take, read and
+settling in every cycle, and a cover fails it if the model cannot follow
+the whole trace. The covers of worst cases and of cut-through outcomes are
+left out of the copy, because one path cannot reach them all.
+
+With cut-through on (plusarg ``ct``) the testbench also stands in for the
+landing side of ``mrt_sfb`` and for the far receiver. Flits land one at a
+time, a beat every cycle at 16 lanes and every other cycle at 8. The far
+receiver holds from the cycle after beat 0 lands until the decision. A clean
+or failed flit is decided 2 cycles after its beat 3 lands, a corrected one
+11 cycles after, and a clean flit decided late 3 to 8 cycles after. Of the
+flits, 30 % are corrected, failed or decided late, in equal parts. The stub
+streams a flit as ``mrt_sfb`` does. It starts at beat 0 while
+``txs_ct_want`` is high, no stream is on and no read beat holds the port,
+and it passes each later beat a cycle after it lands, except when a read
+beat holds the port. In 10 % of the streams it also drops one of beats 1 to
+3. It gives the decision on ``sfb_ct_decided`` and ``sfb_ct_clean``, holds a
+kept streamed flit out of the queue and puts it back at the head when
+``txs_ct_want`` falls without ``txs_ct_good``. The ACK and credit fields
+that ``mrt_txs`` sends and its NAK request stay constant, so the far
+receiver's hold is never cut short for news.
+
+A NAK accepted in the cycle that loads beat 3 of a cut-through flit parts
+``mrt_txs`` from the model (see the known issues). The testbench can hold
+such NAKs back (plusarg ``settle_nak=0``) so that a trace checks everything
+else, and traces 7 to 12 hold back 34.
+
+.. list-table::
+   :header-rows: 1
+
+   * - traces
+     - cut-through
+     - skip interval
+     - ACK or NAK, new flit (% of cycles)
+     - NAKs in the beat 3 load cycle
+   * - 1 to 6, two per start state
+     - off
+     - 11, 20
+     - 10 and 40, 25 and 70
+     - none
+   * - 7 to 12, two per start state
+     - on
+     - 11, 20
+     - 50 and 15, 70 and 8
+     - held back
+   * - 13, at 16 lanes
+     - on
+     - 11
+     - 50 and 15
+     - let through
+
+Each trace is 3,000 cycles. The first twelve are followed to the end. They
+hold 2,815 first beats of payload flits from the queue and 3,324 NAKs, and
+traces 7 to 12 hold 242 cut-through flits. The copies with the cut-through
+covers put back reach these outcomes over the six traces.
+
+=================================== =====
+outcome                             count
+=================================== =====
+sent good                           124
+kept flit nullified                 61
+dropped flit nullified              13
+undecided flit nullified            44
+start lined up behind a skip set    123
+stream given up before its start    6
+nullified flit sent from its queue  67
+replay read during the flit         0
+=================================== =====
+
+No trace has a replay read while a cut-through flit is on the wire, and in
+none does a flit commit while a stream waits for its start, so those are
+checked by run ``txpipe_ct`` alone. Trace 13 fails at cycle 1,716, where
+``mrt_txs`` sends the flit good and the model nullifies it. A copy of the
+model that lets a NAK in that cycle pass follows trace 13 to the end.
+
+We took one rule at a time out of copies of the model and checked each copy
+against traces 7 to 12.
+
+==================================================== ========================
+rule taken out                                       traces that failed
+==================================================== ========================
+start only after beat 0 has been here 2 or 3 cycles   6 of 6
+far receiver's hold keeps NOPs back                   6 of 6
+kept flit joins its queue when the stream ends        6 of 6
+NAK from the take on spoils the flit                  3 of 3 tried
+lost beat spoils the flit                             4 of 6
+no choice in the cycle after the flit ends            4 of 6
+stream enters only while the slot is free             1 of 6
+candidate stream keeps NOPs back                      0 of 6
+stream given up for a queued flit                     0 of 6
+==================================================== ========================
+
+The last two are not seen in the traces. A candidate stream is undecided
+and held by the far receiver nearly always while it waits, so the hold
+keeps the NOPs back anyway, and no flit commits while a stream waits. With
+cut-through off we took the landing bypass, the 8-lane NOP hold-back and
+the read phase out of copies of the model in turn, and the check failed
+each time. Those three were tried before the cut-through traces were added
+and not again since.
 
 Running the models
 ------------------
@@ -443,10 +570,14 @@ the C large. ``MODELS`` names the runs to do (all by default), and
 ``MODEL_THREADS`` caps the threads of each checker (every core by default).
 
 The times below are those of ``MODEL_THREADS=2 make model`` on the 8-core
-machine while place-and-route jobs ran beside it. They count the check
+machine while place-and-route jobs ran beside it. The three transmit
+pipeline runs were timed after the cut-through traces were added, at a load
+average of about 25, and the hop runs before that. The times count the check
 alone, without rumur and the C compile, which take up to a minute more per
-run. Every run stays well inside the 300 s limit that the script puts on
-it.
+run. Every run stays inside the 300 s limit that the script puts on it, and
+``txpipe_ct`` has the least margin. Its rule has twice the inputs since the
+far receiver's hold came in, and rumur copies the state for every input
+combination before it evaluates the guard.
 
 .. list-table::
    :header-rows: 1
@@ -454,9 +585,9 @@ it.
    * - run
      - time
    * - ``txpipe``
-     - 20 s
+     - 60 s
    * - ``txpipe_ct``
-     - 55 s
+     - 173 s
    * - ``hop_faults``
      - 64 s
    * - ``hop_reset``
@@ -476,7 +607,7 @@ it.
    * - ``hop_cut_power``
      - 24 s
    * - ``txpipe_trace``
-     - 26 s, the Verilator build included
+     - 97 s for 13 traces, the Verilator build included
 
 Decisions
 ---------
