@@ -484,10 +484,7 @@ failing.
        the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
        which have not timed the new paths (the CRC tree behind sfb_rd_data,
        the registered CRC sum and the verdict into the CRC field of beat 3),
-       the trace check
-       of the transmit pipeline model with the tentative flit (it still runs
-       with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
-       low), mutant rows for the cut-through and nullified-flit lines (none
+       a mrt_sfb proof with txs_ct_want free (it is tied low), mutant rows for the cut-through and nullified-flit lines (none
        drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
        and the latency figures of both modes in the README.
    * - Cut-through after a busy port
@@ -500,6 +497,29 @@ failing.
        is never cut through, so its copy is never on the wire, and a copy
        cut off by a retrain or link down of its hop counts in neither
        CT_GOOD nor CT_NULL.
+   * - NAK in the cycle of a cut-through verdict
+     - mrt_txs registers the NAK, replay timeout or replay start that
+       spoils a cut-through flit, so the verdict in the cycle that loads
+       beat 3 does not see one accepted in that same cycle, and the flit
+       goes out good. The specification nullifies a cut-through flit for a
+       NAK that comes while it is sent, and applies a NAK before the
+       decisions of the cycle in which it is accepted, so the RTL is at
+       fault. The transmit pipeline model follows the specification.
+
+       Trace 13 of make model run txpipe_trace meets the case at 16 lanes
+       with nothing unacknowledged. A flit streams from cycle 1,710, its
+       first beat is taken in 1,714 and it is decided clean in 1,715. In
+       1,716, the cycle that loads its beat 3, a NAK naming the flit before
+       the oldest is accepted. Expected: the flit goes out nullified and
+       then from the head of its queue. Seen: mrt_txs pushes it on the ring
+       and sends it good. The trace fails and stays in the run, which
+       therefore fails, and it is listed in dv/tests/known_failing.txt.
+       Traces 7 to 12 hold NAKs in that cycle back so that they check the
+       rest. No flit is lost or delivered twice, because the flit is on the
+       ring when the replay starts. The replay sends it again and the
+       receiver drops the copy it does not need. A fix would count the
+       event of the current cycle in txs_ct_pass, on the path into the CRC
+       field of beat 3 that make synth has not timed.
    * - Runs of the model cases that depend on a timing window
      - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
        by sweeping an offset, and ct_nak times one flit against each NAK.

@@ -226,12 +226,15 @@ in the last column.
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
-`make model` passes twelve runs: the hop protocol model in nine
+`make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
 the transmit pipeline model with and without the tentative flit of
 cut-through, and a trace check that replays random traces of mrt_txs and
-mrt_rply in the pipeline model cycle by cycle. Each check takes under two
-and a half minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
+mrt_rply in the pipeline model cycle by cycle, seven of its thirteen traces
+with cut-through on. Eleven pass. The trace check fails on its last trace,
+where mrt_txs sends a cut-through flit good after a NAK accepted in the
+cycle that loads its beat 3 (known issues). Each check takes under three
+minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
 a worst replay of 10 cycles at 16 lanes and 11 at 8 lanes from the NAK's
 acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 
