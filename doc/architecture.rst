@@ -1292,7 +1292,9 @@ and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
 registered every cycle. In the cycle beat 3 is loaded the flit passes when it
 was decided kept, not corrected and under its starting stack, every beat was
 in the buffer in time, and no NAK, replay timeout or replay start came since
-beat 0 was taken. A passing flit keeps the received CRC field with the
+beat 0 was taken, that cycle included. The events of that cycle go from the
+inputs straight into the last gate of the verdict, so they cost no cycle on
+the replay or the cut-through path. A passing flit keeps the received CRC field with the
 header delta, is pushed on the ring with the entry from ``sfb_ct_entry``,
 spends a credit and the round robin turn as a take of its stack would, and
 counts in FLITS_TX. Any other flit gets the complement of our CRC, with the

@@ -868,6 +868,7 @@ module mrt_txs (
   wire txs_ct_end;
   wire txs_ct_stop;
   wire txs_ct_event;
+  wire txs_ct_intact;
   wire txs_ct_start_load;
   wire txs_ct_beat_load;
   wire txs_ct_data_ok;
@@ -910,11 +911,16 @@ module mrt_txs (
   assign txs_src_zero = txs_ct_beat_load & ~txs_ct_data_ok;
 
   // last beat
+  // A NAK, timeout or replay start in the cycle that loads beat 3 spoils the
+  // verdict too, so it goes from the inputs straight into txs_ct_pass. The
+  // same inputs already reach the ring push and the CRC field select through
+  // txs_withdraw and txs_load_next, a longer path, so no input path grows.
   assign txs_ct_event = (lrx_rxack_valid & lrx_rxack_nak) | lrx_timeout | rply_replay_start;
   assign txs_ct_last = txs_ct_beat_load & (txs_out_idx_q == IDX_BEFORE_LAST);
-  assign txs_ct_pass = sfb_ct_decided & sfb_ct_clean & (&txs_ct_sent_q) &
+  assign txs_ct_intact = sfb_ct_decided & sfb_ct_clean & (&txs_ct_sent_q) &
       txs_ct_last_data_q & ~txs_ct_abort_q;
-  assign txs_ct_push = txs_ct_last & txs_ct_pass & ~txs_ct_stop;
+  assign txs_ct_pass = txs_ct_intact & ~txs_ct_event & ~txs_ct_stop;
+  assign txs_ct_push = txs_ct_last & txs_ct_pass;
   assign txs_ct_end = ((txs_ct_state_q == CT_PEND) & ~txs_ct_taken & (~txs_ct_pend_ok | txs_ct_stop)) |
       ((txs_ct_state_q == CT_SEND) & (txs_ct_last | txs_ct_stop));
 
