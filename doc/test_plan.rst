@@ -369,14 +369,17 @@ is corrected (the streamed bytes differ from the kept flit), fails its CRC
 of its bytes as the next first transmission and a copy with the complement
 as nothing, and expects the kept flit of a nullified copy to go out again
 from the head of its queue with the same sequence number. mrt_txs_chk
-recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
-runs drive txs_ct_want from a transmit model that arms now and then, gives
-streams up and settles decided copies good or not. They check every stream
-beat against the receive beat of the cycle before, the decision flags
-against the model's decision, the queues against a held entry, and its
+recomputes the CRC field of every copy on its way to mrt_ftx, and
+a_ct_event_spoils requires a nullified copy after any NAK, replay timeout or
+replay start from its first beat on, the cycle that loads beat 3 included.
+The tb_sfb ct runs drive txs_ct_want from a transmit model that arms now and
+then, gives streams up and settles decided copies good or not. They check
+every stream beat against the receive beat of the cycle before, the decision
+flags against the model's decision, the queues against a held entry, and its
 return at the queue head, once at a live flush as well. The runs column of
 these points was measured on four tb_txs ct runs and three tb_sfb ct runs
-alone, built with coverage.
+alone, built with coverage, except for cp_ct_event_at_last, which was
+measured on every tb_txs run.
 
 .. list-table::
    :header-rows: 1
@@ -394,6 +397,10 @@ alone, built with coverage.
      - a cut-through copy is nullified at its last beat
      - mrt_txs_chk
      - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_event_at_last``
+     - a NAK, timeout or replay start in the cycle that loads beat 3 of a copy
+     - mrt_txs_chk
+     - tb_txs/ct_faults16, tb_txs/ct_link_down, tb_txs/ct16
    * - ``cp_ct_front``
      - a held entry goes back to the head of its queue
      - mrt_sfb_chk
@@ -676,7 +683,9 @@ since a commit (``--since``), and the table records the command of each
 draw. M035 to M042 cover the NOP hold of mrt_lrx and mrt_txs and the start
 phase of mrt_ftx. The run tb_txs hold_drops8 was added for them, because no
 other run keeps holds back to back long enough for the NOP owed after a
-dropped flit to matter.
+dropped flit to matter. M043 takes the NAK, timeout and replay start of the
+cycle that loads beat 3 out of the cut-through verdict, and
+a_ct_event_spoils fails it in tb_txs ct16.
 
 Nullified flits at the ports
 ----------------------------

@@ -476,6 +476,30 @@ module mrt_txs_chk #(
   cp_ct_null :
   cover property (@(posedge clk) disable iff (!rst_n) ct_last && !ct_pass);
 
+  // NAK, timeout or replay start while the copy is sent, the cycle that
+  // loads beat 3 included
+  logic ct_event;
+  logic ct_spoiled;
+
+  assign ct_event = (lrx_rxack_valid && lrx_rxack_nak) || lrx_timeout || rply_replay_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_spoiled <= 1'b0;
+    end else if (ct_beat_taken && txs_beat_idx == 2'd0) begin
+      ct_spoiled <= 1'b0;
+    end else if (ct_event) begin
+      ct_spoiled <= 1'b1;
+    end
+  end
+
+  a_ct_event_spoils :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_last && (ct_event || ct_spoiled) |-> !ct_pass)
+  else $error("mrt_txs: cut-through copy passed after a NAK, timeout or replay start while it was sent");
+
+  cp_ct_event_at_last :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_last && ct_event);
+
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
