@@ -322,9 +322,15 @@ failing.
        list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
-       their test column names one of those runs. No row is waived.
+       their test column names one of those runs. No row is waived. M043
+       was added by hand with the fix of the NAK in the cycle that loads
+       beat 3 of a cut-through flit, and drops that cycle's NAK, timeout
+       and replay start from the verdict. tb_txs itself accepts a good copy
+       after such a NAK, so only a_ct_event_spoils of mrt_txs_chk kills it
+       (in ct16). Such an event meets the cycle in seven of the nine tb_txs
+       ct runs, all but ct_clean16 and ct_clean8, which send no NAK.
    * - Mutant rows of the NOP hold and the transmit start phase
-     - The table holds 36 rows. M035 to M040 were drawn two per file from
+     - The table holds 37 rows. M035 to M040 were drawn two per file from
        the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
        commit 571b776, with the --since option of scripts/mutants.py, and
        M041 (ACK news of mrt_txs) and M042 (sequence number compare of the
@@ -483,10 +489,14 @@ failing.
        slot phase. Still missing for the feature: make synth and make pnr of
        the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
        which have not timed the new paths (the CRC tree behind sfb_rd_data,
-       the registered CRC sum and the verdict into the CRC field of beat 3),
-       a mrt_sfb proof with txs_ct_want free (it is tied low), mutant rows for the cut-through and nullified-flit lines (none
-       drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
-       and the latency figures of both modes in the README.
+       the registered CRC sum, and the verdict into the CRC field of beat 3
+       and the ring push, which takes the NAK, replay timeout and replay
+       start of its own cycle straight from the inputs of mrt_txs), a
+       mrt_sfb proof with txs_ct_want free (it is tied low), mutant rows
+       drawn from the cut-through and nullified-flit lines (only the
+       hand-picked M043 on the verdict so far, and scripts/mutants.py draw
+       --since can narrow a draw to them), and the latency figures of both
+       modes in the README.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and
@@ -497,29 +507,6 @@ failing.
        is never cut through, so its copy is never on the wire, and a copy
        cut off by a retrain or link down of its hop counts in neither
        CT_GOOD nor CT_NULL.
-   * - NAK in the cycle of a cut-through verdict
-     - mrt_txs registers the NAK, replay timeout or replay start that
-       spoils a cut-through flit, so the verdict in the cycle that loads
-       beat 3 does not see one accepted in that same cycle, and the flit
-       goes out good. The specification nullifies a cut-through flit for a
-       NAK that comes while it is sent, and applies a NAK before the
-       decisions of the cycle in which it is accepted, so the RTL is at
-       fault. The transmit pipeline model follows the specification.
-
-       Trace 13 of make model run txpipe_trace meets the case at 16 lanes
-       with nothing unacknowledged. A flit streams from cycle 1,710, its
-       first beat is taken in 1,714 and it is decided clean in 1,715. In
-       1,716, the cycle that loads its beat 3, a NAK naming the flit before
-       the oldest is accepted. Expected: the flit goes out nullified and
-       then from the head of its queue. Seen: mrt_txs pushes it on the ring
-       and sends it good. The trace fails and stays in the run, which
-       therefore fails, and it is listed in dv/tests/known_failing.txt.
-       Traces 7 to 12 hold NAKs in that cycle back so that they check the
-       rest. No flit is lost or delivered twice, because the flit is on the
-       ring when the replay starts. The replay sends it again and the
-       receiver drops the copy it does not need. A fix would count the
-       event of the current cycle in txs_ct_pass, on the path into the CRC
-       field of beat 3 that make synth has not timed.
    * - Runs of the model cases that depend on a timing window
      - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
        by sweeping an offset, and ct_nak times one flit against each NAK.

@@ -400,7 +400,7 @@ that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 
 We count a NAK accepted in the cycle that loads beat 3 before the verdict,
 as the specification has a NAK applied before the slot decision of its
-cycle. ``mrt_txs`` does not, which is a known issue. A decision may come at
+cycle, and ``mrt_txs`` does the same. A decision may come at
 any time while the stream is on. One that comes after the last beat finds
 the stream given up, and the flit then simply joins its queue.
 
@@ -479,10 +479,9 @@ kept streamed flit out of the queue and puts it back at the head when
 that ``mrt_txs`` sends and its NAK request stay constant, so the far
 receiver's hold is never cut short for news.
 
-A NAK accepted in the cycle that loads beat 3 of a cut-through flit parts
-``mrt_txs`` from the model (see the known issues). The testbench can hold
-such NAKs back (plusarg ``settle_nak=0``) so that a trace checks everything
-else, and traces 7 to 12 hold back 34.
+The testbench counts the NAKs accepted in the cycle that loads beat 3 of a
+cut-through flit, where the verdict must see them, and the run prints their
+sum over the traces (37 in the last run).
 
 .. list-table::
    :header-rows: 1
@@ -491,49 +490,47 @@ else, and traces 7 to 12 hold back 34.
      - cut-through
      - skip interval
      - ACK or NAK, new flit (% of cycles)
-     - NAKs in the beat 3 load cycle
    * - 1 to 6, two per start state
      - off
      - 11, 20
      - 10 and 40, 25 and 70
-     - none
    * - 7 to 12, two per start state
      - on
      - 11, 20
      - 50 and 15, 70 and 8
-     - held back
    * - 13, at 16 lanes
      - on
      - 11
      - 50 and 15
-     - let through
 
-Each trace is 3,000 cycles. The first twelve are followed to the end. They
-hold 2,815 first beats of payload flits from the queue and 3,324 NAKs, and
-traces 7 to 12 hold 242 cut-through flits. The copies with the cut-through
-covers put back reach these outcomes over the six traces.
+Each trace is 3,000 cycles, and all thirteen are followed to the end. They
+hold 3,062 first beats of payload flits from the queue and 3,787 NAKs, and
+traces 7 to 13 hold 278 cut-through flits. The copies with the cut-through
+covers put back reach these outcomes over those seven traces.
 
 =================================== =====
 outcome                             count
 =================================== =====
-sent good                           124
-kept flit nullified                 61
-dropped flit nullified              13
-undecided flit nullified            44
-start lined up behind a skip set    123
-stream given up before its start    6
-nullified flit sent from its queue  67
+sent good                           126
+kept flit nullified                 84
+dropped flit nullified              17
+undecided flit nullified            50
+start lined up behind a skip set    135
+stream given up before its start    9
+nullified flit sent from its queue  92
 replay read during the flit         0
 =================================== =====
 
 No trace has a replay read while a cut-through flit is on the wire, and in
 none does a flit commit while a stream waits for its start, so those are
-checked by run ``txpipe_ct`` alone. Trace 13 fails at cycle 1,716, where
-``mrt_txs`` sends the flit good and the model nullifies it. A copy of the
-model that lets a NAK in that cycle pass follows trace 13 to the end.
+checked by run ``txpipe_ct`` alone. In trace 13 a flit decided clean meets
+a NAK in cycle 1,716, the cycle that loads its beat 3, and both the model
+and ``mrt_txs`` nullify it.
 
 We took one rule at a time out of copies of the model and checked each copy
-against traces 7 to 12.
+against traces 7 to 12, at a time when those traces held back every NAK in
+the cycle that loads beat 3. The two NAK rows were checked again against
+traces 7 to 13 as they are now, and the others were not.
 
 ==================================================== ========================
 rule taken out                                       traces that failed
@@ -541,7 +538,8 @@ rule taken out                                       traces that failed
 start only after beat 0 has been here 2 or 3 cycles   6 of 6
 far receiver's hold keeps NOPs back                   6 of 6
 kept flit joins its queue when the stream ends        6 of 6
-NAK from the take on spoils the flit                  3 of 3 tried
+NAK from the take on spoils the flit                  7 of 7
+NAK of the beat 3 load cycle spoils the verdict       5 of 7
 lost beat spoils the flit                             4 of 6
 no choice in the cycle after the flit ends            4 of 6
 stream enters only while the slot is free             1 of 6

@@ -74,22 +74,20 @@ case " $models " in
 *" txpipe_trace "*)
   # The transmit pipeline model must follow mrt_txs and mrt_rply cycle for cycle
   # on random traces: lanes, mrt_ftx ready phase, seed, skip interval, feedback
-  # and arrival percentages, cut-through, and whether a NAK may fall in the
-  # cycle that loads beat 3 of a cut-through flit. The last trace lets it and
-  # fails on the known issue of that cycle.
-  traces="16 1 1 11 10 40 0 1
-16 1 2 20 25 70 0 1
-8 1 1 11 10 40 0 1
-8 1 2 20 25 70 0 1
-8 0 1 11 10 40 0 1
-8 0 2 20 25 70 0 1
-16 1 1 11 50 15 1 0
-16 1 2 20 70 8 1 0
-8 1 1 11 50 15 1 0
-8 1 2 20 70 8 1 0
-8 0 1 11 50 15 1 0
-8 0 2 20 70 8 1 0
-16 1 3 11 50 15 1 1"
+  # and arrival percentages, and cut-through.
+  traces="16 1 1 11 10 40 0
+16 1 2 20 25 70 0
+8 1 1 11 10 40 0
+8 1 2 20 25 70 0
+8 0 1 11 10 40 0
+8 0 2 20 25 70 0
+16 1 1 11 50 15 1
+16 1 2 20 70 8 1
+8 1 1 11 50 15 1
+8 1 2 20 70 8 1
+8 0 1 11 50 15 1
+8 0 2 20 70 8 1
+16 1 3 11 50 15 1"
   trace_out="$out/txpipe_trace"
   log="$trace_out/build.log"
   mkdir -p "$trace_out"
@@ -104,14 +102,14 @@ case " $models " in
     followed=0
     count=0
     missed=""
-    while read -r lanes ready seed interval feedback arrive ct settle_nak; do
+    while read -r lanes ready seed interval feedback arrive ct; do
       count=$((count + 1))
       dir="$trace_out/$count"
       mkdir -p "$dir"
       log="$dir/check.log"
       (cd "$dir" && timeout 300 ../obj/sim +lanes="$lanes" +ready_odd="$ready" +seed="$seed" \
         +cycles=3000 +skip_interval="$interval" +feedback_pct="$feedback" \
-        +arrive_pct="$arrive" +ct="$ct" +settle_nak="$settle_nak" >sim.log 2>&1) &&
+        +arrive_pct="$arrive" +ct="$ct" >sim.log 2>&1) &&
         grep -q "^PASS" "$dir/sim.log" &&
         python3 dv/model/replay_trace.py dv/model/mrt_txpipe.m "$dir/trace.txt" "$dir/check.m" \
           --lanes "$lanes" --ready-odd "$ready" --cut-through "$ct" >"$log" 2>&1 &&
@@ -123,8 +121,10 @@ case " $models " in
         missed="$missed $count"
     done <<<"$traces"
     took=$(($(date +%s) - start))
+    settle_naks=$(cat "$trace_out"/*/sim.log | sed -n 's/.* \([0-9]*\) NAKs in the cycle that loads beat 3$/\1/p' |
+      awk '{ sum += $1 } END { print sum + 0 }')
     if [ $followed -eq $count ]; then
-      echo "PASS txpipe_trace ($count traces of 3000 cycles, ${took} s)"
+      echo "PASS txpipe_trace ($count traces of 3000 cycles, $settle_naks NAKs in the cycle that loads beat 3 of a cut-through flit, ${took} s)"
       passed=$((passed + 1))
     else
       echo "FAIL txpipe_trace ($followed of $count traces followed, ${took} s, see $trace_out/*/check.log)"

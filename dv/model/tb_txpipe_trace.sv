@@ -18,7 +18,6 @@ module tb_txpipe_trace;
   int ct = 0;
   int ct_bad_pct = 30;
   int ct_lost_pct = 10;
-  int settle_nak = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -240,7 +239,7 @@ module tb_txpipe_trace;
   int held_entry = 0;
   int cut_good = 0;
   int cut_null = 0;
-  int naks_spared = 0;
+  int naks_at_settle = 0;
 
   // One line per cycle: the model's inputs of the cycle, then what mrt_ftx took
   // (0 nothing, 1 skip set, 2 NOP, 3 new flit, 4 replay, 5 later beat, 6 first
@@ -305,6 +304,7 @@ module tb_txpipe_trace;
       if (ftx_beat_ready && txs_beat_kind == 2'd1 && txs_beat_idx == 2'd2 &&
           u_txs.txs_out_unit_q == 2'd3) begin
         settle = (txs_push_valid && !txs_q_pop) ? 1 : 2;
+        if (lrx_rxack_valid && lrx_rxack_nak) naks_at_settle++;
         if (settle == 1) cut_good++;
         else cut_null++;
         if (settle == 1 && !cut_lose && cut_seq == rx_expected) rx_expected = rx_expected + 1'b1;
@@ -427,23 +427,13 @@ module tb_txpipe_trace;
         $display("FAIL ACK outside the window at cycle %0d", cyc);
         $fatal(1, "trace");
       end
-      // With settle_nak at 0 no NAK is accepted in the cycle that loads beat 3
-      // of a cut-through flit, where the RTL and the model part (known issue).
       if (below(100) < feedback_pct) begin
         logic [SEQ_W-1:0] oldest_next;
-        bit ready_next;
-        bit settle_next;
         oldest_next = u_rply.rply_oldest_next;
         committed = rx_expected - oldest_next;
-        ready_next = lanes == 16 || ((cyc + 1) % 2 == ready_odd);
-        settle_next = txs_beat_kind == 2'd1 && u_txs.txs_out_unit_q == 2'd3 && ready_next &&
-            ((ftx_beat_ready && txs_beat_idx == 2'd1) || (!ftx_beat_ready && txs_beat_idx == 2'd2));
         lrx_rxack_valid <= 1'b1;
         lrx_rxack_seq   <= oldest_next - 1'b1 + SEQ_W'(below(int'(committed) + 1));
-        if (below(100) < nak_pct) begin
-          if (settle_nak != 0 || !settle_next) lrx_rxack_nak <= 1'b1;
-          else naks_spared++;
-        end
+        if (below(100) < nak_pct) lrx_rxack_nak <= 1'b1;
         oldest_then = oldest_next;
       end else begin
         oldest_then = u_rply.rply_oldest_next;
@@ -465,7 +455,6 @@ module tb_txpipe_trace;
     void'($value$plusargs("ct=%d", ct));
     void'($value$plusargs("ct_bad_pct=%d", ct_bad_pct));
     void'($value$plusargs("ct_lost_pct=%d", ct_lost_pct));
-    void'($value$plusargs("settle_nak=%d", settle_nak));
     rng = seed * 32'h9E37_79B9 + 32'h1234_5678;
     fd = $fopen("trace.txt", "w");
     oldest_then = '0;
@@ -479,8 +468,8 @@ module tb_txpipe_trace;
       $fatal(1, "trace");
     end
     $display(
-        "PASS trace of %0d cycles, %0d cut-through flits good and %0d nullified, %0d NAKs held back",
-        cycles, cut_good, cut_null, naks_spared);
+        "PASS trace of %0d cycles, %0d cut-through flits good and %0d nullified, %0d NAKs in the cycle that loads beat 3",
+        cycles, cut_good, cut_null, naks_at_settle);
     $finish;
   end
 

@@ -221,7 +221,7 @@ in the last column.
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
-| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed | the run named in each row | make mutants | yes |
+| Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 36 of 36 killed, and M043, added since, killed in make mutants UNITS=mrt_txs | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 24 of 24 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
@@ -231,10 +231,10 @@ configurations (five with nullified flits, four of those with cut-through),
 the transmit pipeline model with and without the tentative flit of
 cut-through, and a trace check that replays random traces of mrt_txs and
 mrt_rply in the pipeline model cycle by cycle, seven of its thirteen traces
-with cut-through on. Eleven pass. The trace check fails on its last trace,
-where mrt_txs sends a cut-through flit good after a NAK accepted in the
-cycle that loads its beat 3 (known issues). Each check takes under three
-minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
+with cut-through on. All twelve pass. The trace check follows every trace to
+the end, and its traces meet 37 NAKs in the cycle that loads beat 3 of a
+cut-through flit, where the flit must be nullified. Each check takes under
+three minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
 a worst replay of 10 cycles at 16 lanes and 11 at 8 lanes from the NAK's
 acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 
