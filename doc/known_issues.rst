@@ -358,10 +358,14 @@ failing.
        list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
-       their test column names one of those runs. The table holds 42 rows.
+       their test column names one of those runs. The table holds 43 rows.
        M037 and M046 are waived as equivalent, which uses both waivers
-       allowed, and the other 40 were killed by the run they name when they
-       were last run (rows below).
+       allowed, and the other 41 were killed by the run they name when they
+       were last run (rows below). M047 was added by hand with the fix of
+       the NAK in the cycle that loads beat 3 of a cut-through flit, and
+       drops that cycle's NAK, timeout and replay start from the verdict.
+       tb_txs itself accepts a good copy after such a NAK, so only
+       a_ct_event_spoils of mrt_txs_chk kills it (in ct16).
    * - Mutant rows of the NOP hold and the transmit start phase
      - M035 to M040 were drawn two per file from
        the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
@@ -607,11 +611,10 @@ failing.
        slot phase. Still missing for the feature: make synth and make pnr of
        the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
        which have not timed the new paths (the CRC tree behind sfb_rd_data,
-       the registered CRC sum and the verdict into the CRC field of beat 3),
-       the trace check
-       of the transmit pipeline model with the tentative flit (it still runs
-       with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
-       low) and the latency figures of both modes in the README.
+       the registered CRC sum, and the verdict into the CRC field of beat 3
+       and the ring push, which takes the NAK, replay timeout and replay
+       start of its own cycle straight from the inputs of mrt_txs), and
+       the latency figures of both modes in the README.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and
