@@ -274,6 +274,7 @@
       bit after_backlog;
       int gap;
       int phase;
+      int limit;
 
       // NAKs on the wire, each needs a bad arrival at this port not yet used
       if (rec.flit[20] && rec.flit[31:0] != 0) begin
@@ -290,6 +291,9 @@
       end
       slot_start(2 + port, slot_begin(rec, fix_out[port].width));
       if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+
+      // A nullified cut-through copy is not a transmission of its flit, which goes out later.
+      if (flit_nullified(rec.flit)) return;
       key  = tag_key(rec.flit);
       from = 1 - port;
       if (fix_gone.exists(key) || !fix_arrive[from].exists(key)) return;
@@ -337,10 +341,9 @@
       if (latency > fix_worst[kind]) fix_worst[kind] = latency;
       fix_hist[kind][(latency>63)?63 : (latency<0?0 : latency)]++;
       if (!fix_check_latency) return;
-      phase_note(port, kind, phase, latency);
-      if (latency <= ((kind >= LAT_CORRECTED) ? LATENCY_CORRECTED :
-                      (kind == 1) ? LATENCY_SKIP : LATENCY_CLEAN))
-        return;
+      limit = (kind >= LAT_CORRECTED) ? LATENCY_CORRECTED : (kind == 1) ? LATENCY_SKIP : LATENCY_CLEAN;
+      phase_note(port, kind, phase, latency, limit);
+      if (latency <= limit) return;
       fix_over++;
       if (kind >= LAT_CORRECTED)
         latency_fail($sformatf(
@@ -442,7 +445,8 @@
       fix_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
       fix_deskew[1].route[lane] = u_ch_b_rx.route[lane];
     end
-    if (test == "errors" || test.substr(0, 3) == "fix_" || test == "marginal_lane")
+    if (test == "errors" || test.substr(0, 3) == "fix_" || test == "marginal_lane" ||
+        test == "ct_fix_latency")
       fix_watch = 1'b1;
   end
 

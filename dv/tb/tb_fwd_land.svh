@@ -184,7 +184,7 @@
         land_count[port][phase]++;
       end
       if (!land_check_latency) return;
-      phase_note(port, kind, phase, latency);
+      phase_note(port, kind, phase, latency, (kind == LAND_SKIP) ? LATENCY_SKIP : clean_limit);
       if ((kind == LAND_CLEAN && latency > clean_limit) ||
           (kind == LAND_SKIP && latency > LATENCY_SKIP)) begin
         land_over++;
@@ -257,11 +257,16 @@
       end
     end
     land_over = 0;
+    for (int mode = 0; mode < PHASE_MODES; mode++) phase_noted[mode] = 1'b0;
+    for (int mode = 0; mode < PHASE_MODES; mode++)
     for (int p = 0; p < 2; p++)
-    for (int k = 0; k < PHASE_CLASSES; k++)
-    for (int phase = 0; phase < LAND_PHASES; phase++) begin
-      phase_flits[p][k][phase] = 0;
-      phase_worst[p][k][phase] = 0;
+    for (int k = 0; k < PHASE_CLASSES; k++) begin
+      phase_limit[mode][p][k] = 0;
+      for (int phase = 0; phase < LAND_PHASES; phase++) begin
+        phase_flits[mode][p][k][phase] = 0;
+        phase_best[mode][p][k][phase] = 0;
+        phase_worst[mode][p][k][phase] = 0;
+      end
     end
     #(1ns);
     for (int lane = 0; lane < 18; lane++) begin
@@ -274,42 +279,64 @@
     if (test == "land_header") fix_watch = 1'b1;
   end
 
-  // Worst latency of first transmissions by transmit port, class and slot phase, printed at
-  // the end of the latency runs. Classes 0 to 3 are those of the correction tests (clean, skip
-  // set met, corrected, behind a correction), and the landing tests fill the first two.
+  // Latency of first transmissions by mode, transmit port, class and slot phase, printed at
+  // the end of the latency runs one line per mode, port and class. Classes 0 to 3 are those of
+  // the correction tests (clean, skip set met, corrected, behind a correction), and the landing
+  // tests fill the first two. The test sets phase_mode, 1 while its flits may be cut through.
   localparam int PHASE_CLASSES = 4;
-  int phase_flits[2][PHASE_CLASSES][LAND_PHASES];
-  int phase_worst[2][PHASE_CLASSES][LAND_PHASES];
-  bit phase_noted = 1'b0;
+  localparam int PHASE_MODES = 2;
+  int phase_mode = 0;
+  int phase_flits[PHASE_MODES][2][PHASE_CLASSES][LAND_PHASES];
+  int phase_best[PHASE_MODES][2][PHASE_CLASSES][LAND_PHASES];
+  int phase_worst[PHASE_MODES][2][PHASE_CLASSES][LAND_PHASES];
+  int phase_limit[PHASE_MODES][2][PHASE_CLASSES];
+  bit phase_noted[PHASE_MODES];
 
-  function automatic void phase_note(int port, int kind, int phase, int latency);
-    if (phase_flits[port][kind][phase] == 0 || latency > phase_worst[port][kind][phase])
-      phase_worst[port][kind][phase] = latency;
-    phase_flits[port][kind][phase]++;
-    phase_noted = 1'b1;
+  function automatic void phase_note(int port, int kind, int phase, int latency, int limit);
+    int mode;
+    mode = phase_mode;
+    if (phase_flits[mode][port][kind][phase] == 0 || latency > phase_worst[mode][port][kind][phase])
+      phase_worst[mode][port][kind][phase] = latency;
+    if (phase_flits[mode][port][kind][phase] == 0 || latency < phase_best[mode][port][kind][phase])
+      phase_best[mode][port][kind][phase] = latency;
+    phase_flits[mode][port][kind][phase]++;
+    if (limit > phase_limit[mode][port][kind]) phase_limit[mode][port][kind] = limit;
+    phase_noted[mode] = 1'b1;
   endfunction
 
+  // A class with no flit names the limit of the specification, or the goal in cut-through mode.
   function automatic void report_phase_worst();
+    string modes[PHASE_MODES];
     string names[PHASE_CLASSES];
     int limits[PHASE_CLASSES];
+    int limit;
     string line;
-    if (!phase_noted) return;
+    modes  = '{"store-and-forward", "cut-through"};
     names  = '{"clean", "skip set met", "corrected", "behind a correction"};
     limits = '{LATENCY_CLEAN, LATENCY_SKIP, LATENCY_CORRECTED, LATENCY_CORRECTED};
-    for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < PHASE_CLASSES; k++) begin
-        line = "";
-        for (int phase = 0; phase < LAND_PHASES; phase++)
-        if (phase_flits[p][k][phase] == 0) line = {line, $sformatf(" %0d: none", phase)};
-        else
-          line = {
-            line,
-            $sformatf(
-                " %0d: %0d (%0d flits)", phase, phase_worst[p][k][phase], phase_flits[p][k][phase]
-            )
-          };
-        $display("worst latency to port %s at %0d lanes, %0s (limit %0d), by slot phase:%s",
-                 port_name(p), mon_out[p].width, names[k], limits[k], line);
+    for (int mode = 0; mode < PHASE_MODES; mode++) begin
+      if (!phase_noted[mode]) continue;
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 0; k < PHASE_CLASSES; k++) begin
+          line = "";
+          for (int phase = 0; phase < LAND_PHASES; phase++)
+          if (phase_flits[mode][p][k][phase] == 0) line = {line, $sformatf(" %0d: none", phase)};
+          else
+            line = {
+              line,
+              $sformatf(
+                  " %0d: %0d to %0d (%0d flits)",
+                  phase,
+                  phase_best[mode][p][k][phase],
+                  phase_worst[mode][p][k][phase],
+                  phase_flits[mode][p][k][phase]
+              )
+            };
+          limit = phase_limit[mode][p][k];
+          if (limit == 0) limit = (mode == 1 && k == 0) ? ct_limit(p) : limits[k];
+          $display("latency by slot phase, %0s, port %s, %0d lanes, %0s, limit %0d, best to worst:%s",
+                   modes[mode], port_name(p), mon_out[p].width, names[k], limit, line);
+        end
       end
     end
   endfunction
