@@ -77,6 +77,7 @@ longint ct_nulls_fixed[2];
 longint ct_nulls_null[2];
 longint ct_first[2];
 longint ct_fast[2];
+longint ct_near[2];
 longint ct_slow_skip[2];
 longint ct_saf_fast[2];
 longint ct_fixed_fast[2];
@@ -118,6 +119,7 @@ initial begin
     ct_nulls_null[p] = 0;
     ct_first[p] = 0;
     ct_fast[p] = 0;
+    ct_near[p] = 0;
     ct_slow_skip[p] = 0;
     ct_saf_fast[p] = 0;
     ct_fixed_fast[p] = 0;
@@ -202,7 +204,7 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   if (good) begin
     if (rec.flit[1:0] != TYPE_PAYLOAD) return;
     key = tag_key(rec.flit);
-    if (ct_arrive.exists(key)) return;
+    if (ct_arrive.exists(key) || forwarded.exists(key)) return;
     ct_arrive[key] = rec.time_first;
     ct_arrive_skip[key] = rec.skip_near;
     ct_arrive_fixed[key] = 1'b0;
@@ -220,7 +222,7 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   if (flit_nullified(fixed)) ct_null_in[port]++;
   if (!flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
   key = tag_key(fixed);
-  if (ct_arrive.exists(key)) return;
+  if (ct_arrive.exists(key) || forwarded.exists(key)) return;
   ct_arrive[key] = rec.time_first;
   ct_arrive_skip[key] = rec.skip_near;
   ct_arrive_fixed[key] = 1'b1;
@@ -254,10 +256,30 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
 endfunction
 
+// At 8 lanes the store-and-forward path can meet the goal with a flit that arrived behind
+// another flit of its direction (20 cycles in fix_latency_width8), so there a flit counts as
+// cut through by its latency only when every earlier flit of its direction had left before it
+// arrived. The latest first transmissions are kept by port for this.
+localparam int CT_LEFT_KEPT = 64;
+real ct_left_arrive[2][$];
+real ct_left_leave[2][$];
+
+function automatic bit ct_alone(input int port, input longint key);
+  real arrive;
+  arrive = ct_arrive[key];
+  foreach (ct_arrive[other])
+  if (other != key && (other >> 40) == (key >> 40) && ct_arrive[other] < arrive) return 1'b0;
+  foreach (ct_left_arrive[port][k])
+  if (ct_left_arrive[port][k] < arrive && ct_left_leave[port][k] >= arrive) return 1'b0;
+  return 1'b1;
+endfunction
+
 // First good transmission of a payload flit. The store-and-forward path can't reach the
-// cut-through goal, so a flit within it was cut through, and that must be allowed and must not
-// be a corrected flit. A cut-through flit that met a skip set may take longer, so those are
-// counted apart.
+// cut-through goal at 16 lanes, or at 8 lanes with a flit alone, so such a flit within it was
+// cut through, and that must be allowed. A corrected flit within the goal fails, because it is
+// never sent good as a cut-through flit. A flit within the goal behind another one at 8 lanes
+// may have been either, and a cut-through flit that met a skip set may take longer, so those
+// are counted apart.
 function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   int latency;
@@ -278,6 +300,8 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
         check(1'b0, $sformatf(
               "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
               port_name(port), latency, rec.flit[31:0]));
+    end else if (mon_out[port].width == 8 && !ct_alone(port, key)) begin
+      if (ct_allowed(port, rec.time_first)) ct_near[port]++;
     end else if (ct_allowed(port, rec.time_first)) begin
       ct_fast[port]++;
     end else begin
@@ -289,6 +313,12 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
     end
   end else if (skip && ct_allowed(port, rec.time_first)) begin
     ct_slow_skip[port]++;
+  end
+  ct_left_arrive[port].push_back(ct_arrive[key]);
+  ct_left_leave[port].push_back(rec.time_first);
+  if (ct_left_arrive[port].size() > CT_LEFT_KEPT) begin
+    void'(ct_left_arrive[port].pop_front());
+    void'(ct_left_leave[port].pop_front());
   end
   ct_arrive.delete(key);
   ct_arrive_skip.delete(key);
@@ -377,11 +407,12 @@ class ct_tests;
     apb_read(CT_GOOD[p], good);
     apb_read(CT_NULL[p], nulled);
     read_counter(p, CT_CNT_FLITS_TX, sent);
-    upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
+    upper = tight ? ct_fast[p] + ct_near[p] + ct_slow_skip[p] : ct_first[p];
     $display(
-        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
-        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
-        ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d alone and %0d behind another flit within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_near[p],
+        ct_limit(p), ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p],
+        ct_nulls_null[p]);
     check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
           $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
                     nulled, port_name(p), ct_nulls[p],
@@ -398,6 +429,7 @@ class ct_tests;
     ct_nulls_null[p] = 0;
     ct_first[p] = 0;
     ct_fast[p] = 0;
+    ct_near[p] = 0;
     ct_slow_skip[p] = 0;
   endtask
 
@@ -469,9 +501,9 @@ class ct_tests;
   // steady traffic with both directions cut through
   // ------------------------------------------------------------------------------------------
   // Light traffic first in store-and-forward mode, which must show no flit within the
-  // cut-through goal, then the same with CT_CTRL = 3, where every clean flit must meet the goal
-  // at each slot phase, then saturating traffic. No flit may be nullified, because nothing
-  // goes wrong on either hop.
+  // cut-through goal and meet the limits of 24 and 28, then the same with CT_CTRL = 3, where
+  // every clean flit must meet the goal at each slot phase, then saturating traffic. No flit
+  // may be nullified, because nothing goes wrong on either hop.
   static task automatic run_ct_flow();
     int slack[2];
     int lat_over_start;
@@ -485,9 +517,18 @@ class ct_tests;
     gap_skips_on(1'b1);
     la.min_gap = 9;
     lb.min_gap = 9;
+    phase_mode = 0;
+    clean_limit = LATENCY_CLEAN;
+    land_over = 0;
+    check_latency = 1'b1;
+    land_check_latency = 1'b1;
     ct_rates(25, 25);
     wait_delivered(flits / 4);
     ct_quiet();
+    check_latency = 1'b0;
+    land_check_latency = 1'b0;
+    report_land_latency();
+    check(land_over == 0, {"store-and-forward, ", latency_listed(land_over)});
     ct_read_counters("store-and-forward", slack, 1'b1);
 
     // cut-through at low load
@@ -501,6 +542,7 @@ class ct_tests;
       land_skip_min[p] = 0;
       land_skip_max[p] = 0;
     end
+    phase_mode = 1;
     ct_write(2'b11);
     apb_read(CT_CTRL, value);
     check(value == 32'h3, $sformatf("CT_CTRL reads 0x%08h after a write of 3", value));
@@ -545,6 +587,31 @@ class ct_tests;
       end
     end
     ct_check_neighbors("ct_flow");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // corrected flits and the flits behind them with both directions cut through
+  // ------------------------------------------------------------------------------------------
+  // The bursts of fix_latency with CT_CTRL = 3. A corrected flit at the head of a burst is
+  // started as a cut-through copy, nullified at its last beat and sent again from its queue,
+  // and it and the flits behind it must still leave within 36 cycles, the others within 24
+  // and 28. Each port must show a nullified copy of a corrected flit, so that the slow path
+  // was taken, and a flit within the goal.
+  static task automatic run_ct_fix_latency();
+    int slack[2];
+    ct_no_slack(slack);
+    null_tests::nl_check_offer("link-up");
+    phase_mode = 1;
+    ct_write(2'b11);
+    fix_tests::run_fix_latency();
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_fixed_total[p] > 0, $sformatf(
+            "no cut-through copy of a corrected flit was seen nullified on port %s", port_name(p)));
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    end
+    ct_read_counters("ct_fix_latency", slack, 1'b0);
+    ct_check_neighbors("ct_fix_latency");
     ct_check_nullified_in();
   endtask
 
@@ -1223,6 +1290,7 @@ class ct_tests;
     found = 1'b1;
     case (name)
       "ct_flow": run_ct_flow();
+      "ct_fix_latency": run_ct_fix_latency();
       "ct_errors": run_ct_errors();
       "ct_null_ok_off": run_ct_null_ok_off();
       "ct_toggle": run_ct_toggle();
