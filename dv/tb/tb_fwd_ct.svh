@@ -14,6 +14,10 @@ localparam int CT_CNT_FLITS_TX = 11;
 localparam int CT_LIMIT_16 = 18;
 localparam int CT_LIMIT_8 = 20;
 
+// A store-and-forward flit takes 19 cycles or more at 16 lanes, but at 8 lanes it can take 20
+// (fix_latency_width8), so there only a flit within 19 is surely cut through.
+localparam int CT_CUT_8 = 19;
+
 // A cleared enable still covers a flit whose first beat leaves up to this many cycles after
 // the write, because the flit may have started before it.
 localparam int CT_GRACE = 64;
@@ -146,6 +150,11 @@ function automatic int ct_limit(input int port);
   return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
 endfunction
 
+// latency that only a cut-through flit meets
+function automatic int ct_cut_limit(input int port);
+  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_LIMIT_16;
+endfunction
+
 function automatic bit ct_enabled_at(input int port, input real at);
   foreach (ct_on_since[port][k])
   if (ct_on_since[port][k] < at &&
@@ -204,7 +213,7 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   if (good) begin
     if (rec.flit[1:0] != TYPE_PAYLOAD) return;
     key = tag_key(rec.flit);
-    if (ct_arrive.exists(key) || forwarded.exists(key)) return;
+    if (ct_arrive.exists(key)) return;
     ct_arrive[key] = rec.time_first;
     ct_arrive_skip[key] = rec.skip_near;
     ct_arrive_fixed[key] = 1'b0;
@@ -222,7 +231,7 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   if (flit_nullified(fixed)) ct_null_in[port]++;
   if (!flit_crc_ok(fixed) || fixed[1:0] != TYPE_PAYLOAD) return;
   key = tag_key(fixed);
-  if (ct_arrive.exists(key) || forwarded.exists(key)) return;
+  if (ct_arrive.exists(key)) return;
   ct_arrive[key] = rec.time_first;
   ct_arrive_skip[key] = rec.skip_near;
   ct_arrive_fixed[key] = 1'b1;
@@ -256,30 +265,11 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
 endfunction
 
-// At 8 lanes the store-and-forward path can meet the goal with a flit that arrived behind
-// another flit of its direction (20 cycles in fix_latency_width8), so there a flit counts as
-// cut through by its latency only when every earlier flit of its direction had left before it
-// arrived. The latest first transmissions are kept by port for this.
-localparam int CT_LEFT_KEPT = 64;
-real ct_left_arrive[2][$];
-real ct_left_leave[2][$];
-
-function automatic bit ct_alone(input int port, input longint key);
-  real arrive;
-  arrive = ct_arrive[key];
-  foreach (ct_arrive[other])
-  if (other != key && (other >> 40) == (key >> 40) && ct_arrive[other] < arrive) return 1'b0;
-  foreach (ct_left_arrive[port][k])
-  if (ct_left_arrive[port][k] < arrive && ct_left_leave[port][k] >= arrive) return 1'b0;
-  return 1'b1;
-endfunction
-
-// First good transmission of a payload flit. The store-and-forward path can't reach the
-// cut-through goal at 16 lanes, or at 8 lanes with a flit alone, so such a flit within it was
-// cut through, and that must be allowed. A corrected flit within the goal fails, because it is
-// never sent good as a cut-through flit. A flit within the goal behind another one at 8 lanes
-// may have been either, and a cut-through flit that met a skip set may take longer, so those
-// are counted apart.
+// First good transmission of a payload flit. A flit faster than the store-and-forward path
+// was cut through, and that must be allowed. A corrected flit within the goal fails, because
+// it is never sent good as a cut-through flit. At 8 lanes the store-and-forward path can take
+// 20 cycles, the goal itself, so a flit at exactly 20 may have been either, and a cut-through
+// flit that met a skip set may take longer, so those are counted apart.
 function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   int latency;
@@ -300,7 +290,7 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
         check(1'b0, $sformatf(
               "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
               port_name(port), latency, rec.flit[31:0]));
-    end else if (mon_out[port].width == 8 && !ct_alone(port, key)) begin
+    end else if (latency > ct_cut_limit(port)) begin
       if (ct_allowed(port, rec.time_first)) ct_near[port]++;
     end else if (ct_allowed(port, rec.time_first)) begin
       ct_fast[port]++;
@@ -313,12 +303,6 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
     end
   end else if (skip && ct_allowed(port, rec.time_first)) begin
     ct_slow_skip[port]++;
-  end
-  ct_left_arrive[port].push_back(ct_arrive[key]);
-  ct_left_leave[port].push_back(rec.time_first);
-  if (ct_left_arrive[port].size() > CT_LEFT_KEPT) begin
-    void'(ct_left_arrive[port].pop_front());
-    void'(ct_left_leave[port].pop_front());
   end
   ct_arrive.delete(key);
   ct_arrive_skip.delete(key);
@@ -409,10 +393,10 @@ class ct_tests;
     read_counter(p, CT_CNT_FLITS_TX, sent);
     upper = tight ? ct_fast[p] + ct_near[p] + ct_slow_skip[p] : ct_first[p];
     $display(
-        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d alone and %0d behind another flit within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
-        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_near[p],
-        ct_limit(p), ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p],
-        ct_nulls_null[p]);
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles and %0d more within %0d, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_cut_limit(p),
+        ct_near[p], ct_limit(p), ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p],
+        ct_nulls_fixed[p], ct_nulls_null[p]);
     check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
           $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
                     nulled, port_name(p), ct_nulls[p],
