@@ -478,18 +478,25 @@ failing.
      - The transmit start is in mrt_txs and mrt_sfb, CT_CTRL and the
        CT_GOOD and CT_NULL counters are in mrt_csr, and mrt_top wires AB_EN
        to port B, BA_EN to port A and each port's events to its own
-       counters. In make test, tb_fwd ct_flow and ct_flow_width8 hold every
-       clean flit within 18 cycles at 16 lanes and 20 at 8 lanes at each
-       slot phase. Still missing for the feature: make synth and make pnr of
-       the changed units (mrt_txs, mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz,
-       which have not timed the new paths (the CRC tree behind sfb_rd_data,
+       counters. In make test, the tb_fwd ct_flow runs hold every clean flit
+       within 18 cycles at 16 lanes and 20 at 8 lanes at each slot phase, at
+       EB_DEPTH 4, 8 and 16 and at zero and the largest skew, and
+       ct_fix_latency and ct_fix_latency_width8 hold corrected flits and
+       those behind them within 36 with the mode on. The README gives the
+       figures of both modes by slot phase. At 8 lanes the goal has no
+       margin at the largest skew (20 cycles at slot phase 2 in
+       ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
+       corrected flits take up to 35 cycles at 8 lanes against 33 with it
+       off, with their nullified copy sent first. Still missing for the
+       feature: make synth and make pnr of the changed units (mrt_txs,
+       mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz, which have not timed the new
+       paths (the CRC tree behind sfb_rd_data,
        the registered CRC sum and the verdict into the CRC field of beat 3),
        the trace check
        of the transmit pipeline model with the tentative flit (it still runs
        with it left out), a mrt_sfb proof with txs_ct_want free (it is tied
        low), mutant rows for the cut-through and nullified-flit lines (none
-       drawn yet, scripts/mutants.py draw --since can narrow a draw to them),
-       and the latency figures of both modes in the README.
+       drawn yet, scripts/mutants.py draw --since can narrow a draw to them).
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and
@@ -535,10 +542,21 @@ failing.
        counts a good first transmission as one when it leaves within the
        cut-through goal (18 cycles at 16 lanes, 20 at 8 lanes) and checks
        x_CT_GOOD against that count with bounds (test plan). This holds only
-       while the store-and-forward path is slower than the goal (19 cycles
-       or more at 16 lanes and 22 or more at 8 lanes today). A flit within
-       the goal with its direction off fails the cut-through runs, so a
-       faster store-and-forward path would show there first. A cut-through
-       flit over the goal is counted as store-and-forward, so outside
-       ct_flow at low load the upper bound on x_CT_GOOD is only the number
-       of first transmissions.
+       while the store-and-forward path is slower than the goal. It takes 19
+       cycles or more at 16 lanes, but at 8 lanes it can take 20, the goal
+       itself. ct_fix_latency_width8 first failed on this, with A_CT_GOOD
+       at 207 against 226 flits within 20 cycles. The 19 extra flits all
+       took exactly 20 cycles, each sent right behind another flit of its
+       burst, and a temporary probe of txs_ev_ct_good (not kept) showed no
+       good copy for any of them. fix_latency_width8 has
+       clean flits at 20 cycles with the mode off as well, some behind
+       another flit and some alone. The specification bounds the latency of
+       a store-and-forward flit from above only, so the testbench was at
+       fault and not the RTL. At 8 lanes only a flit within 19 cycles now
+       counts as a cut-through flit, and a flit at exactly 20 only widens
+       the upper bound. That leaves the flits cut through in 20 cycles out
+       of the lower bound on x_CT_GOOD and out of the check that no flit
+       meets the goal with its direction off. A cut-through flit over the
+       goal is counted as store-and-forward, so outside ct_flow at low load
+       the upper bound on x_CT_GOOD is only the number of first
+       transmissions.

@@ -542,11 +542,17 @@ retimer already holds.
 The slot phase of a flit is the beat time in which it arrives, counted
 back from the next start of a flit or skip set on the transmit port, so
 phase 3 is the last beat time before a slot starts and phase 0 the first
-one after it. At the end of every latency_*, land_phase_* and fix_latency*
-run the log gives, for each transmit port, the worst latency and the
-number of flits at each of the 4 phases for clean flits, flits meeting a
-skip set, corrected flits and flits behind a correction (a line reads
-``none`` where no flit was measured). Only the first 10 latency failures
+one after it. At the end of every latency_*, land_phase_*, fix_latency*,
+ct_flow* and ct_fix_latency* run the log gives one line per mode, transmit
+port and class (clean, skip set met, corrected, behind a correction) with
+the limit checked and, at each of the 4 phases, the best and worst latency
+and the number of flits. A phase reads ``none`` where no flit was
+measured. For example::
+
+  latency by slot phase, cut-through, port B, 16 lanes, clean, limit 18, best to worst: 0: 16 to 16 (183 flits) 1: 14 to 15 (190 flits) 2: 14 to 15 (162 flits) 3: 14 to 17 (187 flits)
+
+The mode is the one the test had set while the flits were measured, so
+ct_flow gives lines of both modes. Only the first 10 latency failures
 of a run are printed one by one, and each latency check then gives its
 count of flits over the limit.
 
@@ -824,16 +830,20 @@ lanes, 20 at 8 lanes), counted from the first arrival of the flit. That
 holds while the store-and-forward path stays slower than the goal, and every
 cut-through run checks this on its own flits: a flit within the goal while
 its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
-run. A corrected flit within the goal fails as well, because a corrected
-flit is never sent good as a cut-through flit. x_CT_GOOD must lie between
-the flits counted this way and, in ct_flow at low load, that count plus the
-flits over the goal that met a skip set, or else the number of first
-transmissions. x_CT_NULL must equal the nullified flits seen on port x. A
-retrain can cut a flit on the wire, so in ct_retrain each retrain of the hop
-adds one to the upper bound. FLITS_TX counts a good cut-through flit, and a
-nullified one only when it goes out again from its queue, so it must equal
-the first transmissions seen on the port. The counters are read only when
-both neighbors are idle, so every flit they count has reached the port.
+run. At 8 lanes a store-and-forward flit can itself leave after 20 cycles,
+as some clean flits of fix_latency_width8 do with the mode off, so there
+only a flit within 19 cycles counts this way and a flit at exactly 20 is
+counted apart. A corrected flit within the goal fails as well, because a
+corrected flit is never sent good as a cut-through flit. x_CT_GOOD must lie
+between the flits counted this way and, in ct_flow at low load, that count
+plus the flits at 20 cycles at 8 lanes and those over the goal that met a
+skip set, or else the number of first transmissions. x_CT_NULL must equal
+the nullified flits seen on port x. A retrain can cut a flit on the wire,
+so in ct_retrain each retrain of the hop adds one to the upper bound.
+FLITS_TX counts a good cut-through flit, and a nullified one only when it
+goes out again from its queue, so it must equal the first transmissions
+seen on the port. The counters are read only when both neighbors are idle,
+so every flit they count has reached the port.
 
 .. list-table::
    :header-rows: 1
@@ -853,8 +863,33 @@ both neighbors are idle, so every flit they count has reached the port.
        flit meeting a skip set within 28. Saturating traffic follows. Nothing
        is nullified on these clean hops, the neighbors see no failed flit, gap
        or NAK, x_NULLIFIED, CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT
-       stay 0. Both receive clocks run at +300 ppm, and ct_flow_width8 runs
-       both hops at 8 lanes.
+       stay 0. In the store-and-forward part every clean flit must leave
+       within 24 cycles and one meeting a skip set within 28, at whatever
+       phases it reaches. Both receive clocks run at +300 ppm, and
+       ct_flow_width8 runs both hops at 8 lanes.
+   * - ct_flow_skew_max, ct_flow_width8_skew_max
+     - Latency goal at the largest skew
+     - ct_flow with both hops at the largest skew and bit offsets, neighbor
+       A at -300 ppm and B at +300 ppm, at 16 and at 8 lanes.
+   * - ct_flow_eb4, ct_flow_eb4_width8, ct_flow_eb16, ct_flow_eb16_width8
+     - Latency goal at EB_DEPTH 4 and 16
+     - ct_flow at EB_DEPTH 4 and 16 (16 with RPLY_DEPTH 128, as
+       latency_eb16), both hops at the largest skew, the receive clocks at
+       -300 and +300 ppm (EB_DEPTH 4) or +300 and -300 ppm (EB_DEPTH 16),
+       at 16 and at 8 lanes. The goal is checked at each of the 4 slot
+       phases with at least 20 flits per phase and port, as in ct_flow.
+   * - ct_fix_latency, ct_fix_latency_width8
+     - Corrected flits with cut-through on
+     - The bursts of fix_latency and fix_latency_width8 (200 and 60) with
+       CT_CTRL = 3. A corrected flit that leads a burst is started as a
+       cut-through copy and nullified, and then goes out from its queue.
+       Corrected flits and the flits behind them must leave within 36
+       cycles, other clean flits within 24 and flits meeting a skip set
+       within 28, and the corrected and clean flits must reach all 4 slot
+       phases. Each port
+       must send a nullified copy of a corrected flit and a flit counted as
+       cut through, no NAK or replay may occur, and x_CT_GOOD and x_CT_NULL
+       are checked as above.
    * - ct_errors, ct_errors_width8
      - CT-1, CT-3
      - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways. Every
