@@ -89,9 +89,12 @@ CT_CTRL set per direction a transmit port starts a flit that is still
 arriving on the other port and nullifies it at its last beat if the retimer
 does not keep it clean. The mode is off after reset. Its RTL and tests are
 in the tree, and make test checks its latency goal of 18 cycles at 16 lanes
-and 20 at 8 lanes for a clean flit with empty queues (tb_fwd ct_flow and
-ct_flow_width8). Its timing and layout are not measured yet, and Measured
-results covers the store-and-forward mode only (doc/known_issues.rst).
+and 20 at 8 lanes for a clean flit with empty queues at every slot phase,
+at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
+runs), and the limits of the store-and-forward mode with the mode on
+(ct_fix_latency runs). Measured results gives the latency of both modes
+side by side, phase by phase. Its timing and layout are not measured yet
+(doc/known_issues.rst).
 
 ## Layout
 
@@ -185,7 +188,13 @@ The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
 needs `LONG=1` as well. The make test figures are those of the last `.ci/run`,
 on the present RTL with the cut-through mode off, and the release RTL gave the
-same latency histograms in the run before. The make test-long runs were made
+same latency histograms in the run before. The rows by slot phase and the
+rows with cut-through on come from runs of tb_fwd alone
+(`scripts/run_tests.sh tb_fwd`, without coverage) on the present RTL, and
+were read from the `latency by slot phase` lines of their logs
+(doc/test_plan.rst). Each gives the best to worst latency over both
+transmit ports at slot phases 0, 1, 2 and 3 in turn, as one figure where
+the two agree. The make test-long runs were made
 on the RTL just before the flop-driven deletion select of mrt_rxeb, which
 tb_rxeb shows to give the same port values in every cycle, and are marked "no"
 in the last column.
@@ -205,6 +214,28 @@ in the last column.
 | Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 21 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 30 to 33 corrected, 20 to 33 behind | tb_fwd/fix_latency_width8 | make test | yes |
+| Clean flit by slot phase 0, 1, 2 and 3, store-and-forward, 16 lanes, EB_DEPTH 8, zero skew | 24 | 19 to 20, 19 to 21, 20 to 21, 19 to 21 | tb_fwd/latency_skew0, land_phase_skew0 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, zero skew | 18 (goal) | 16, 14 to 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 8, largest skew | 24 | 19 to 21, 19 to 21, 20, 19 to 21 | tb_fwd/latency_skew_max, land_phase_skew_max | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, largest skew | 18 (goal) | 15 to 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_skew_max | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 4, largest skew | 24 | 19 to 20, 19 to 21, 20, 19 to 21 | tb_fwd/latency_eb4 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 4, largest skew | 18 (goal) | 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_eb4 | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 16, largest skew | 24 | 19 to 20, 19 to 21, 20, 19 to 21 | tb_fwd/latency_eb16 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 16, largest skew | 18 (goal) | 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_eb16 | make test | yes |
+| Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 8, zero skew | 24 | 21 to 23 at each phase | tb_fwd/land_phase_width8_skew0 | make test | yes |
+| Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 8, zero skew | 20 (goal) | 16 to 17, 15 to 17, 15 to 17, 15 to 19 | tb_fwd/ct_flow_width8 | make test | yes |
+| Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 8, largest skew | 24 | 22 to 24 at each phase | tb_fwd/land_phase_width8_skew_max | make test | yes |
+| Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 8, largest skew | 20 (goal) | 16 to 17, 14 to 16, 13 to 20, 13 to 19 | tb_fwd/ct_flow_width8_skew_max | make test | yes |
+| Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 4, largest skew | 24 | 21 to 24 at each phase | tb_fwd/latency_eb4_width8 | make test | yes |
+| Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 4, largest skew | 20 (goal) | 16 to 17, 14 to 16, 13 to 20, 13 to 19 | tb_fwd/ct_flow_eb4_width8 | make test | yes |
+| Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 16, largest skew | 24 | 21 to 24 at each phase | tb_fwd/latency_eb16_width8 | make test | yes |
+| Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 16, largest skew | 20 (goal) | 16 to 17, 14 to 16, 13 to 15, 13 to 19 | tb_fwd/ct_flow_eb16_width8 | make test | yes |
+| Clean flit by slot phase in the store-and-forward part of the cut-through runs, EB_DEPTH 4, 8 and 16 | 24 | 19 to 20, 19 to 21, 19 to 21, 19 to 21 at 16 lanes, 21 to 24, 21 to 24, 21 to 24, 21 to 23 at 8 | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
+| Cut-through on, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 14 to 16 at 16 lanes, 13 to 16 at 8, none met at phase 0 | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
+| Cut-through on, flit with a corrected codeword and flits behind it, 16 lanes | 36 | 28 to 31 corrected, 14 to 31 behind | tb_fwd/ct_fix_latency | make test | yes |
+| Cut-through on, flit with a corrected codeword and flits behind it, 8 lanes | 36 | 32 to 35 corrected, 16 to 35 behind | tb_fwd/ct_fix_latency_width8 | make test | yes |
+| Cut-through on, other clean flits of the correction bursts | 24 | 14 to 23 at 16 and at 8 lanes | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
+| Cut-through on, skip set met in the correction bursts | 28 | 14 to 23 at 16 lanes, 15 to 22 at 8 | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header | make test | yes |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a | make test | yes |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 | make test | yes |
