@@ -14,6 +14,10 @@ localparam int CT_CNT_FLITS_TX = 11;
 localparam int CT_LIMIT_16 = 18;
 localparam int CT_LIMIT_8 = 20;
 
+// A store-and-forward flit takes 19 cycles or more at 16 lanes, but at 8 lanes it can take 20
+// (fix_latency_width8), so there only a flit within 19 is surely cut through.
+localparam int CT_CUT_8 = 19;
+
 // A cleared enable still covers a flit whose first beat leaves up to this many cycles after
 // the write, because the flit may have started before it.
 localparam int CT_GRACE = 64;
@@ -77,6 +81,7 @@ longint ct_nulls_fixed[2];
 longint ct_nulls_null[2];
 longint ct_first[2];
 longint ct_fast[2];
+longint ct_near[2];
 longint ct_slow_skip[2];
 longint ct_saf_fast[2];
 longint ct_fixed_fast[2];
@@ -118,6 +123,7 @@ initial begin
     ct_nulls_null[p] = 0;
     ct_first[p] = 0;
     ct_fast[p] = 0;
+    ct_near[p] = 0;
     ct_slow_skip[p] = 0;
     ct_saf_fast[p] = 0;
     ct_fixed_fast[p] = 0;
@@ -142,6 +148,11 @@ endfunction
 
 function automatic int ct_limit(input int port);
   return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
+endfunction
+
+// latency that only a cut-through flit meets
+function automatic int ct_cut_limit(input int port);
+  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_LIMIT_16;
 endfunction
 
 function automatic bit ct_enabled_at(input int port, input real at);
@@ -254,10 +265,11 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
 endfunction
 
-// First good transmission of a payload flit. The store-and-forward path can't reach the
-// cut-through goal, so a flit within it was cut through, and that must be allowed and must not
-// be a corrected flit. A cut-through flit that met a skip set may take longer, so those are
-// counted apart.
+// First good transmission of a payload flit. A flit faster than the store-and-forward path
+// was cut through, and that must be allowed. A corrected flit within the goal fails, because
+// it is never sent good as a cut-through flit. At 8 lanes the store-and-forward path can take
+// 20 cycles, the goal itself, so a flit at exactly 20 may have been either, and a cut-through
+// flit that met a skip set may take longer, so those are counted apart.
 function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   int latency;
@@ -278,6 +290,8 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
         check(1'b0, $sformatf(
               "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
               port_name(port), latency, rec.flit[31:0]));
+    end else if (latency > ct_cut_limit(port)) begin
+      if (ct_allowed(port, rec.time_first)) ct_near[port]++;
     end else if (ct_allowed(port, rec.time_first)) begin
       ct_fast[port]++;
     end else begin
@@ -377,11 +391,12 @@ class ct_tests;
     apb_read(CT_GOOD[p], good);
     apb_read(CT_NULL[p], nulled);
     read_counter(p, CT_CNT_FLITS_TX, sent);
-    upper = tight ? ct_fast[p] + ct_slow_skip[p] : ct_first[p];
+    upper = tight ? ct_fast[p] + ct_near[p] + ct_slow_skip[p] : ct_first[p];
     $display(
-        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
-        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_limit(p),
-        ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p], ct_nulls_fixed[p], ct_nulls_null[p]);
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles and %0d more within %0d, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
+        $realtime, when, port_name(p), good, nulled, ct_first[p], ct_fast[p], ct_cut_limit(p),
+        ct_near[p], ct_limit(p), ct_slow_skip[p], ct_nulls[p], ct_nulls_crc[p],
+        ct_nulls_fixed[p], ct_nulls_null[p]);
     check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
           $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits%s", when, port_name(p),
                     nulled, port_name(p), ct_nulls[p],
@@ -398,6 +413,7 @@ class ct_tests;
     ct_nulls_null[p] = 0;
     ct_first[p] = 0;
     ct_fast[p] = 0;
+    ct_near[p] = 0;
     ct_slow_skip[p] = 0;
   endtask
 
@@ -469,9 +485,9 @@ class ct_tests;
   // steady traffic with both directions cut through
   // ------------------------------------------------------------------------------------------
   // Light traffic first in store-and-forward mode, which must show no flit within the
-  // cut-through goal, then the same with CT_CTRL = 3, where every clean flit must meet the goal
-  // at each slot phase, then saturating traffic. No flit may be nullified, because nothing
-  // goes wrong on either hop.
+  // cut-through goal and meet the limits of 24 and 28, then the same with CT_CTRL = 3, where
+  // every clean flit must meet the goal at each slot phase, then saturating traffic. No flit
+  // may be nullified, because nothing goes wrong on either hop.
   static task automatic run_ct_flow();
     int slack[2];
     int lat_over_start;
@@ -485,9 +501,18 @@ class ct_tests;
     gap_skips_on(1'b1);
     la.min_gap = 9;
     lb.min_gap = 9;
+    phase_mode = 0;
+    clean_limit = LATENCY_CLEAN;
+    land_over = 0;
+    check_latency = 1'b1;
+    land_check_latency = 1'b1;
     ct_rates(25, 25);
     wait_delivered(flits / 4);
     ct_quiet();
+    check_latency = 1'b0;
+    land_check_latency = 1'b0;
+    report_land_latency();
+    check(land_over == 0, {"store-and-forward, ", latency_listed(land_over)});
     ct_read_counters("store-and-forward", slack, 1'b1);
 
     // cut-through at low load
@@ -501,6 +526,7 @@ class ct_tests;
       land_skip_min[p] = 0;
       land_skip_max[p] = 0;
     end
+    phase_mode = 1;
     ct_write(2'b11);
     apb_read(CT_CTRL, value);
     check(value == 32'h3, $sformatf("CT_CTRL reads 0x%08h after a write of 3", value));
@@ -545,6 +571,31 @@ class ct_tests;
       end
     end
     ct_check_neighbors("ct_flow");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // corrected flits and the flits behind them with both directions cut through
+  // ------------------------------------------------------------------------------------------
+  // The bursts of fix_latency with CT_CTRL = 3. A corrected flit at the head of a burst is
+  // started as a cut-through copy, nullified at its last beat and sent again from its queue,
+  // and it and the flits behind it must still leave within 36 cycles, the others within 24
+  // and 28. Each port must show a nullified copy of a corrected flit, so that the slow path
+  // was taken, and a flit within the goal.
+  static task automatic run_ct_fix_latency();
+    int slack[2];
+    ct_no_slack(slack);
+    null_tests::nl_check_offer("link-up");
+    phase_mode = 1;
+    ct_write(2'b11);
+    fix_tests::run_fix_latency();
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_fixed_total[p] > 0, $sformatf(
+            "no cut-through copy of a corrected flit was seen nullified on port %s", port_name(p)));
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    end
+    ct_read_counters("ct_fix_latency", slack, 1'b0);
+    ct_check_neighbors("ct_fix_latency");
     ct_check_nullified_in();
   endtask
 
@@ -1223,6 +1274,7 @@ class ct_tests;
     found = 1'b1;
     case (name)
       "ct_flow": run_ct_flow();
+      "ct_fix_latency": run_ct_fix_latency();
       "ct_errors": run_ct_errors();
       "ct_null_ok_off": run_ct_null_ok_off();
       "ct_toggle": run_ct_toggle();
