@@ -801,7 +801,7 @@ module tb_fwd #(
   // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
   // the methods of the *_tests classes without optimization. Each group runs from its own
   // initial block, started once setup is done.
-  localparam int TEST_GROUPS = 10;
+  localparam int TEST_GROUPS = 11;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -878,6 +878,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     ct_tests::run_ct_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    ct_fault_tests::run_ct_fault_group(test, found);
     end_test_group(found);
   end
 

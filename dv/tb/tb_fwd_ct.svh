@@ -140,7 +140,14 @@ function automatic int ct_enable_bit(input int port);
   return (port == 0) ? 1 : 0;
 endfunction
 
+// From a 16-lane hop to an 8-lane one the store-and-forward path comes within the 8-lane goal,
+// so while the hops differ in width no flit is told as cut through by its latency. Nor is one
+// after a neighbor clock outside the specified offset, whose elastic buffer may then run at a
+// lower fill and take cycles off the store-and-forward path (ct_latency_off).
+bit ct_latency_off = 1'b0;
+
 function automatic int ct_limit(input int port);
+  if (ct_latency_off || mon_out[port].width != mon_in[1-port].width) return 0;
   return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
 endfunction
 
@@ -1235,6 +1242,657 @@ class ct_tests;
       "ct_hold": run_ct_hold();
       "ct_ring_full": run_ct_ring_full();
       "ct_lp_copy": run_ct_lp_copy();
+      default: found = 1'b0;
+    endcase
+  endtask
+endclass
+
+// ------------------------------------------------------------------------------------------
+// faults in mid-flit, stalls and long runs with cut-through on
+// ------------------------------------------------------------------------------------------
+// mid-flit faults: rounds, and the sweep of the fault time after beat 0 reached the pins
+localparam int CT_FAULT_ROUNDS = 40;
+localparam int CT_FAULT_FROM = 4;
+localparam int CT_FAULT_SPAN = 10;
+localparam int CT_RX_RESET_CYCLES = 20;
+localparam int CT_DOWN_WAIT = 20000;
+localparam bit [31:0] CT_RETRAIN_LIMIT_ZERO = 32'h1000_0008;
+
+// traffic per 1,000 slots per stack, and the lanes that die in the degrade
+localparam int CT_FAULT_RATE = 40;
+localparam int CT_EB_RATE = 80;
+localparam int CT_BER_RATE = 60;
+localparam int CT_STALL_RATE = 60;
+localparam int CT_BER_PHASES = 10;
+localparam int CT_DEGRADE_LANES[3] = '{3, 9, 12};
+
+// Link down of the hop at ct_down_port, as irq shows it with only its link-down bit enabled.
+// Between the retimer's link down and the TRN_DOWN reaching the neighbor, the entries given
+// back show as credit at the other neighbor while the model still counts the dropped flits, so
+// the credit check waits, as in the link_down runs.
+bit ct_down_on = 1'b0;
+bit ct_down_armed = 1'b0;
+int ct_down_port = 0;
+longint ct_down_at = -1;
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  bit quiet;
+  if (ct_down_armed && irq) begin
+    ct_down_armed = 1'b0;
+    ct_down_at = cycles;
+    sb.hop_down(ct_down_port);
+  end
+  if (ct_down_on) begin
+    quiet = (ct_down_port == 0) ? a_tx_idle == '1 : b_tx_idle == '1;
+    if (quiet && nbr_state(ct_down_port) == ST_ACTIVE) sb.credit_check = 1'b0;
+    else if (nbr_state(ct_down_port) != ST_ACTIVE) sb.credit_check = 1'b1;
+  end
+end
+/* verilator lint_on BLKSEQ */
+
+class ct_fault_tests;
+  static task automatic ct_start(input int rate);
+    ct_tests::ct_write(2'b11);
+    la.min_gap = 2;
+    lb.min_gap = 2;
+    ct_tests::ct_rates(rate, rate);
+  endtask
+
+  // neighbor check of one hop, for runs that disturb the other
+  static task automatic ct_check_neighbor(input int p, input string when);
+    check(links[p].rx_bad == 0 && links[p].gaps == 0 && links[p].naks_sent == 0, $sformatf(
+          "%s: neighbor %s received %0d failing flits and %0d gaps and sent %0d NAKs", when,
+          port_name(p), links[p].rx_bad, links[p].gaps, links[p].naks_sent));
+  endtask
+
+  // nullified copies on port p of flits that reached the retimer intact
+  static function automatic longint ct_inner_nulls(input int p);
+    return ct_nulls_total[p] - ct_nulls_crc_total[p] - ct_nulls_fixed_total[p] -
+        ct_nulls_null_total[p];
+  endfunction
+
+  static task automatic ct_report_nulls(input string when);
+    for (int p = 0; p < 2; p++)
+      $display("%s: port %s nullified %0d copies, %0d of flits with a CRC error, %0d of corrected flits, %0d of nullified ones, %0d of flits that arrived intact",
+               when, port_name(p), ct_nulls_total[p], ct_nulls_crc_total[p],
+               ct_nulls_fixed_total[p], ct_nulls_null_total[p], ct_inner_nulls(p));
+  endtask
+
+  // Waits for the next new payload flit whose beat 0 is complete at the receive pins of port.
+  static task automatic ct_arrival_wait(input int port, output longint key, output real at,
+                                        output bit found);
+    real seen;
+    longint since;
+    seen = mon_in[port].time_first;
+    since = cycles;
+    found = 1'b0;
+    key = 0;
+    at = 0.0;
+    while (cycles - since < CT_REPLAY_WAIT) begin
+      @(posedge clk);
+      if (mon_in[port].state != tb_port_mon::DATA || mon_in[port].beat_index == 0 ||
+          mon_in[port].time_first == seen)
+        continue;
+      seen = mon_in[port].time_first;
+      if (mon_in[port].flit[1:0] != TYPE_PAYLOAD) continue;
+      key = tag_key(mon_in[port].flit);
+      if (ct_first_time.exists(key) || ct_null_time.exists(key)) continue;
+      at = seen;
+      found = 1'b1;
+      return;
+    end
+  endtask
+
+  // what became of the flit that was arriving at the fault
+  static function automatic string ct_outcome(input longint key, input real at);
+    if (ct_null_time.exists(key))
+      return $sformatf("copy nullified %0d cycles after beat 0 reached the pins",
+                       cycles_between(at, ct_null_time[key]));
+    if (ct_first_time.exists(key))
+      return $sformatf("sent good %0d cycles after beat 0 reached the pins%s",
+                       cycles_between(at, ct_first_time[key]),
+                       ct_first_fast[key] ? ", within the cut-through goal" : "");
+    return "not sent yet";
+  endfunction
+
+  static task automatic ct_wait_back(input int port, input int ups, input string when);
+    longint since;
+    since = cycles;
+    while (((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) == ups &&
+           cycles - since < NL_RETRAIN_WAIT)
+      @(posedge clk);
+    check(((port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups) > ups, $sformatf(
+          "%s: hop %s not up again after %0d cycles", when, port_name(port), NL_RETRAIN_WAIT));
+    wait_active();
+    repeat (CT_SETTLE) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // elastic buffer errors of one port under traffic both ways
+  // ------------------------------------------------------------------------------------------
+  // The neighbor's clock runs far off for a while, as in frame_eb, so the elastic buffer of
+  // its port overflows or underflows again and again. A restart drops or delays beats of the
+  // flit in flight. The port decoder sees that flit intact at the pins, so a nullified copy of
+  // it on the far port shows the break, and at least one must be seen. The counters are read
+  // once before the clock moves, with the bounds of ct_errors, and after it with the loose
+  // ones, because the buffer fill left by the restarts changes the store-and-forward latency.
+  static task automatic run_ct_eb();
+    int port;
+    int swing;
+    int ppm;
+    int grace;
+    int slack[2];
+    real back;
+    longint naks_start;
+    longint timeouts_start;
+    bit [31:0] eb_err[2];
+    bit [31:0] proto_err;
+    bit [31:0] nak_sent;
+    bit [31:0] word;
+    ct_tests::ct_no_slack(slack);
+    if (!$value$plusargs("ct_port=%d", port)) port = 0;
+    if (!$value$plusargs("swing=%d", swing)) swing = 12000;
+    if (!$value$plusargs("swing_ppm=%d", ppm)) ppm = 10000;
+    grace = 2 * (frame_tests::frame_skip_interval(port) + 4) * (frame_width8(port) ? 2 : 1);
+    ct_start(CT_EB_RATE);
+    wait_delivered(flits / 8);
+    ct_tests::ct_quiet();
+    for (int p = 0; p < 2; p++)
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    ct_tests::ct_read_counters("ct_eb before the clock moves", slack, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      read_counter(p, FRAME_CNT_EB_ERR, word);
+      read_counter(p, CNT_PROTO_ERR, word);
+      read_counter(p, CNT_NAK_SENT, word);
+    end
+    naks_start = links[port].naks_received;
+    timeouts_start = links[port].timeouts;
+
+    // far off for swing cycles, then back where the run started
+    ct_tests::ct_rates(CT_EB_RATE, CT_EB_RATE);
+    repeat (CT_SETTLE) @(posedge clk);
+    ct_latency_off = 1'b1;
+    back = ppm_offset[port];
+    swing_port = port;
+    swing_back = back;
+    swing_end = cycles + longint'(swing);
+    ppm_offset[port] = real'(ppm);
+    swing_on = 1'b1;
+    $display("%0t neighbor %s clock at %0d ppm for %0d cycles", $realtime, port_name(port), ppm,
+             swing);
+    repeat (swing + grace) @(posedge clk);
+
+    wait_delivered(flits);
+    drain();
+    for (int p = 0; p < 2; p++) read_counter(p, FRAME_CNT_EB_ERR, eb_err[p]);
+    read_counter(port, CNT_PROTO_ERR, proto_err);
+    read_counter(port, CNT_NAK_SENT, nak_sent);
+    $display("port %s: EB_ERR %0d PROTO_ERR %0d NAK_SENT %0d", port_name(port), eb_err[port],
+             proto_err, nak_sent);
+    ct_report_nulls("ct_eb");
+    check(eb_err[port] > 0, $sformatf("no elastic buffer error at port %s", port_name(port)));
+    check(eb_err[1-port] == 0, $sformatf(
+          "%0d elastic buffer errors at port %s", eb_err[1-port], port_name(1 - port)));
+    check(nak_sent <= eb_err[port] && proto_err <= eb_err[port], $sformatf(
+          "port %s: NAK_SENT %0d and PROTO_ERR %0d with %0d buffer errors", port_name(port),
+          nak_sent, proto_err, eb_err[port]));
+    check(links[port].naks_received - naks_start == longint'(nak_sent), $sformatf(
+          "neighbor %s received %0d NAKs, NAK_SENT %0d", port_name(port),
+          links[port].naks_received - naks_start, nak_sent));
+    check(links[port].timeouts == timeouts_start, $sformatf(
+          "neighbor %s fell back on its replay timer %0d times", port_name(port),
+          links[port].timeouts - timeouts_start));
+    check(ct_inner_nulls(1 - port) > 0, $sformatf(
+          "no copy on port %s of a flit broken by an elastic buffer error of port %s was nullified",
+          port_name(1 - port), port_name(port)));
+    for (int p = 0; p < 2; p++) begin
+      ct_read_loose(p, "ct_eb", 0, 0, word);
+      check(word > 0, $sformatf("%s_CT_GOOD is 0 with the clock moved", port_name(p)));
+    end
+    ct_tests::ct_check_neighbors("ct_eb");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // receive resets and link downs in mid-flit
+  // ------------------------------------------------------------------------------------------
+  // Counters of port p as in ct_read_port, for runs in which that check does not hold as it
+  // stands. A link down can cut a first transmission on the wire, which FLITS_TX counts but the
+  // port never shows whole, so FLITS_TX may exceed the first transmissions by sent_slack. With
+  // the hops at different widths no flit is told as cut through by its latency, so CT_GOOD is
+  // bounded by the first transmissions alone.
+  static task automatic ct_read_loose(input int p, input string when, input int null_slack,
+                                      input int sent_slack, output bit [31:0] good);
+    bit [31:0] nulled;
+    bit [31:0] sent;
+    apb_read(CT_GOOD[p], good);
+    apb_read(CT_NULL[p], nulled);
+    read_counter(p, CT_CNT_FLITS_TX, sent);
+    $display(
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d FLITS_TX %0d, seen %0d first transmissions, %0d within the cut-through goal, %0d nullified",
+        $realtime, when, port_name(p), good, nulled, sent, ct_first[p], ct_fast[p], ct_nulls[p]);
+    check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
+          $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits and had %0d faults",
+                    when, port_name(p), nulled, port_name(p), ct_nulls[p], null_slack));
+    check(longint'(sent) >= ct_first[p] && longint'(sent) <= ct_first[p] + sent_slack,
+          $sformatf("%s: FLITS_TX of port %s %0d, %0d first transmissions seen and %0d link downs",
+                    when, port_name(p), sent, ct_first[p], sent_slack));
+    check(longint'(good) >= ct_fast[p] && longint'(good) <= ct_first[p], $sformatf(
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and %0d first transmissions",
+          when, port_name(p), good, port_name(p), ct_fast[p], ct_first[p]));
+    ct_nulls[p] = 0;
+    ct_nulls_crc[p] = 0;
+    ct_nulls_fixed[p] = 0;
+    ct_nulls_null[p] = 0;
+    ct_first[p] = 0;
+    ct_fast[p] = 0;
+    ct_slow_skip[p] = 0;
+  endtask
+
+  static function automatic longint ct_lost_from(input int p);
+    return sb.lost[p][0] + sb.lost[p][1] + sb.lost[p][2] + sb.lost[p][3];
+  endfunction
+
+  // One fault of port in mid-flit: a new payload flit reaches the pins, and offset cycles after
+  // its beat 0 was complete there the port's receive front end is reset, or its hop taken down.
+  static task automatic ct_fault_round(input bit down, input int round, input int port,
+                                       input int offset, inout int hits[2]);
+    int ups;
+    int clears_at;
+    longint key;
+    longint since;
+    real at;
+    bit found;
+    // Both ports drain first, so that the far port is idle and cuts the flit through. The
+    // backlog of a retrain or link down keeps it busy for several hundred cycles.
+    ct_tests::ct_rates(0, 0);
+    ct_tests::ct_wait_idle($sformatf("round %0d", round));
+    ct_tests::ct_rates(CT_FAULT_RATE, CT_FAULT_RATE);
+    repeat (CT_SETTLE) @(posedge clk);
+
+    ups = (port == 0) ? u_nbr_a.link_ups : u_nbr_b.link_ups;
+    clears_at = links[port].clears;
+    if (down) begin
+      ct_down_port = port;
+      apb_write(RT_IRQ_ENABLE, 32'h1 << (IRQ_LINK_DOWN + port));
+      apb_write(RT_RETRAIN_CFG, CT_RETRAIN_LIMIT_ZERO);
+    end
+    ct_arrival_wait(port, key, at, found);
+    check(found, $sformatf("round %0d: no new payload flit reached port %s", round,
+                           port_name(port)));
+    if (!found) return;
+    repeat (offset) @(posedge clk);
+
+    if (down) begin
+      // RETRAIN_LIMIT 0 takes the hop down at the retrain request
+      ct_down_armed = 1'b1;
+      apb_write(RT_CTRL, CT_RETRAIN[port]);
+      since = cycles;
+      while (ct_down_armed && cycles - since < CT_DOWN_WAIT) @(posedge clk);
+      check(!ct_down_armed, $sformatf("round %0d: no link down of hop %s", round,
+                                      port_name(port)));
+      ct_down_armed = 1'b0;
+      out_high_valid[port] = 1'b0;
+      apb_write(RT_RETRAIN_CFG, RT_RETRAIN_CFG_DEFAULT);
+      apb_write(RT_IRQ_ENABLE, 32'h0);
+      apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+      while (links[port].clears == clears_at && cycles - since < CT_DOWN_WAIT) @(posedge clk);
+      check(links[port].clears > clears_at, $sformatf(
+            "round %0d: neighbor %s kept its state after the link down", round, port_name(port)));
+    end else begin
+      @(negedge clk);
+      if (port == 0) a_rx_rst_n = 1'b0;
+      else b_rx_rst_n = 1'b0;
+      repeat (CT_RX_RESET_CYCLES) @(negedge clk);
+      if (port == 0) a_rx_rst_n = 1'b1;
+      else b_rx_rst_n = 1'b1;
+    end
+    ct_wait_back(port, ups, $sformatf("round %0d", round));
+    if (down) sb.hop_up(port);
+    else
+      check(la.clears == 1 && lb.clears == 1, $sformatf(
+            "round %0d: a hop lost its link-layer state at a receive reset", round));
+    if (ct_null_time.exists(key)) hits[port]++;
+    $display("%0t round %0d: %s of port %s %0d cycles after beat 0 reached the pins, %s",
+             $realtime, round, down ? "link down" : "receive reset", port_name(port), offset,
+             ct_outcome(key, at));
+  endtask
+
+  // Receive resets of port A and B in turn, or link downs of hop A and then of hop B, each in
+  // mid-flit. The fault time is swept over the rounds from beat 0 at the pins to past the
+  // copy's last beat. A copy on the far port whose flit lost beats, or that is on the wire when
+  // the fault comes, must be nullified, and every port must nullify at least one. A fault can
+  // also cut a flit on the wire of its own hop, which then counts in CT_NULL at most once per
+  // fault. Flits may be lost only at a link down, and toward the downed hop only from the
+  // retimer's queue and replay ring, so each hop's link downs are drained apart.
+  static task automatic run_ct_mid_fault(input bit down);
+    int rounds;
+    int from;
+    int span;
+    int port;
+    int hits[2];
+    int faults[2];
+    longint since;
+    longint lost_at;
+    longint lost;
+    string name;
+    bit [31:0] word;
+    bit [31:0] dropped;
+    name = down ? "ct_link_down" : "ct_rx_reset";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = CT_FAULT_ROUNDS;
+    if (!$value$plusargs("fault_from=%d", from)) from = CT_FAULT_FROM;
+    if (!$value$plusargs("fault_span=%d", span)) span = CT_FAULT_SPAN;
+    hits = '{0, 0};
+    faults = '{0, 0};
+    for (int p = 0; p < 2; p++) begin
+      read_counter(p, CNT_RETRAINS, word);
+      read_counter(p, CNT_DROPPED, word);
+    end
+    if (down) begin
+      apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+      ct_down_on = 1'b1;
+    end
+    ct_start(CT_FAULT_RATE);
+    repeat (2000) @(posedge clk);
+
+    if (!down) begin
+      for (int round = 0; round < rounds; round++) begin
+        port = round % 2;
+        ct_fault_round(1'b0, round, port, from + (round / 2) % span, hits);
+        faults[port]++;
+      end
+      wait_delivered(flits);
+      drain();
+    end else begin
+      for (int phase = 0; phase < 2; phase++) begin
+        ct_down_port = phase;
+        lost_at = ct_lost_from(1 - phase);
+        for (int round = 0; round < rounds / 2; round++) begin
+          ct_fault_round(1'b1, round, phase, from + round % span, hits);
+          faults[phase]++;
+        end
+
+        // everything that was not allowed to be lost has arrived
+        stop_traffic();
+        since = cycles;
+        while (!(la.idle() && lb.idle() &&
+                 sb.outstanding_all() == retrain_tests::lossy_total()) &&
+               cycles - since < NL_RETRAIN_WAIT)
+          @(posedge clk);
+        repeat (400) @(posedge clk);
+        sb.final_check("drain");
+        read_counter(phase, CNT_DROPPED, dropped);
+        lost = ct_lost_from(1 - phase) - lost_at;
+        $display("%s: %0d flits toward %s lost at its link downs, DROPPED %0d", name, lost,
+                 port_name(phase), dropped);
+        check(lost <= longint'(dropped), $sformatf(
+              "%0d flits toward %s lost at its link downs with DROPPED %0d", lost,
+              port_name(phase), dropped));
+        if (phase == 0) ct_tests::ct_rates(CT_FAULT_RATE, CT_FAULT_RATE);
+      end
+      ct_down_on = 1'b0;
+      sb.credit_check = 1'b1;
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      $display("%s: %0d faults of port %s, %0d with a nullified copy on port %s", name,
+               faults[p], port_name(p), hits[p], port_name(1 - p));
+      check(hits[p] > 0, $sformatf(
+            "no copy on port %s of a flit in mid-arrival at port %s was nullified in %0d faults",
+            port_name(1 - p), port_name(p), faults[p]));
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+      read_counter(p, CNT_RETRAINS, word);
+      if (!down)
+        check(word == 32'(faults[p]), $sformatf(
+              "RETRAINS of port %s is %0d after %0d receive resets", port_name(p), word,
+              faults[p]));
+      read_counter(p, CNT_PROTO_ERR, word);
+      check(word == 0, $sformatf("PROTO_ERR %0d at port %s", word, port_name(p)));
+      if (!down) begin
+        read_counter(p, CNT_DROPPED, word);
+        check(word == 0, $sformatf("DROPPED %0d at port %s", word, port_name(p)));
+      end
+    end
+    ct_report_nulls(name);
+    if (!down) check(sb.lost_all() == 0, "flits lost at a receive reset");
+    for (int p = 0; p < 2; p++) ct_read_loose(p, name, faults[p], down ? faults[p] : 0, word);
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // hop B degrades from 16 to 8 lanes in mid-traffic
+  // ------------------------------------------------------------------------------------------
+  // Three receive lanes of hop B lose detect at once, so the retrain finds 15 good lanes and the
+  // hop comes back at 8. With the hops at different widths the ports cannot tell a cut-through
+  // flit, so after the degrade B_CT_GOOD must just count some. Flits from the 8-lane hop toward
+  // A are left to ct_mixed, which checks clean traffic across the two widths.
+  static task automatic run_ct_degrade8();
+    bit [31:0] good;
+    longint left_at;
+    longint back_at;
+    bit [17:0] dead;
+    int slack[2];
+    ct_tests::ct_no_slack(slack);
+    ct_start(CT_BER_RATE);
+    wait_delivered(flits / 4);
+    ct_tests::ct_quiet();
+    for (int p = 0; p < 2; p++)
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s at 16 lanes",
+                                      port_name(p)));
+    ct_tests::ct_read_counters("ct_degrade8 at 16 lanes", slack, 1'b0);
+
+    // the degrade under traffic
+    ct_tests::ct_rates(CT_BER_RATE, CT_BER_RATE);
+    wait_delivered(int'(sb.delivered_all()) + flits / 8);
+    retrain_tests::retrain_prepare(1);
+    retrain_kind = "degrade";
+    dead = '0;
+    foreach (CT_DEGRADE_LANES[k]) dead[CT_DEGRADE_LANES[k]] = 1'b1;
+    u_ch_b_rx.set_dead(dead, 0);
+    $display("%0t lanes %0d, %0d and %0d of hop B fail", $realtime, CT_DEGRADE_LANES[0],
+             CT_DEGRADE_LANES[1], CT_DEGRADE_LANES[2]);
+    retrain_tests::follow_retrain(1, 1'b1, 200000, left_at, back_at);
+    retrain_tests::retrain_report(1, 1);
+    retrain_tests::expect_lanes(1, 18'h3FFFF & ~dead, 1'b1);
+    retrain_tests::watch_stop();
+    ct_tests::ct_quiet();
+    ct_report_nulls("ct_degrade8 through the degrade");
+    ct_read_loose(0, "ct_degrade8 through the degrade", 0, 0, good);
+    ct_read_loose(1, "ct_degrade8 through the degrade", 1, 0, good);
+
+    // 8 lanes on hop B
+    ct_tests::ct_rates(CT_BER_RATE, CT_BER_RATE);
+    wait_delivered(int'(sb.delivered_all()) + flits / 2);
+    drain();
+    check(mon_out[1].width == 8 && mon_in[1].width == 8, $sformatf(
+          "hop B runs at %0d lanes out and %0d in after the degrade", mon_out[1].width,
+          mon_in[1].width));
+    ct_read_loose(0, "ct_degrade8 at 8 lanes", 0, 0, good);
+    ct_read_loose(1, "ct_degrade8 at 8 lanes", 0, 0, good);
+    check(good > 0, "B_CT_GOOD is 0 with hop B at 8 lanes");
+    ct_report_nulls("ct_degrade8");
+    ct_check_neighbor(0, "ct_degrade8");
+    ct_tests::ct_check_nullified_in();
+    retrain_tests::credits_back();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // one stack of neighbor B stalled beside three flowing ones
+  // ------------------------------------------------------------------------------------------
+  // Neighbor B grants no more credit on stack 1, so flits of stack 1 wait in the retimer toward
+  // B. A stack without credit does not hold the port, so flits of the other stacks must still
+  // be cut through toward B and delivered while stack 1 waits.
+  static task automatic run_ct_stall();
+    int slack[2];
+    int share;
+    longint held;
+    longint from_index[4];
+    longint upto_index[4];
+    longint fast;
+    longint total;
+    longint key;
+    ct_tests::ct_no_slack(slack);
+    ct_start(CT_STALL_RATE);
+    lb.stall[1] = 1'b1;
+    wait_delivered_from(0, flits / 8);
+    check(sb.outstanding(0, 1) > 0, "no stack 1 flit waits in the retimer toward B");
+    for (int s = 0; s < NUM_STACKS; s++) from_index[s] = la.tag_index[s];
+    held = sb.delivered[0][1];
+
+    wait_delivered_from(0, flits / 2);
+    for (int s = 0; s < NUM_STACKS; s++) upto_index[s] = la.tag_index[s];
+    check(sb.outstanding(0, 1) > 0, "stack 1 no longer waits in the retimer toward B");
+    check(sb.delivered[0][1] == held, $sformatf(
+          "stack 1 delivered %0d flits to B without credit", sb.delivered[0][1] - held));
+    check(held <= longint'(lb.buffer_size[1]), $sformatf(
+          "stack 1 delivered %0d with %0d credits", held, lb.buffer_size[1]));
+    share = flits / (8 * NUM_STACKS);
+    fast = 0;
+    total = 0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (s == 1) continue;
+      check(sb.delivered[0][s] > longint'(share), $sformatf(
+            "stack %0d held up behind the stalled stack (%0d delivered)", s, sb.delivered[0][s]));
+      for (longint i = from_index[s]; i < upto_index[s]; i++) begin
+        key = ct_tag(0, s, i);
+        if (!ct_first_time.exists(key)) continue;
+        total++;
+        if (ct_first_fast[key]) fast++;
+      end
+    end
+    $display("ct_stall: stack 1 held at %0d delivered, %0d of %0d flits of the other stacks cut through toward B meanwhile",
+             held, fast, total);
+    check(fast > 0, "no flit of a flowing stack was cut through toward B while stack 1 waited");
+
+    lb.stall[1] = 1'b0;
+    wait_delivered(flits);
+    drain();
+    ct_report_nulls("ct_stall");
+    ct_tests::ct_read_counters("ct_stall", slack, 1'b0);
+    ct_tests::ct_check_neighbors("ct_stall");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // payload share of the transmit slots under saturating traffic
+  // ------------------------------------------------------------------------------------------
+  // The flow test with CT_CTRL = 3. Both hops are clean, so nothing may be nullified and the
+  // payload share must meet the same target as in store-and-forward mode.
+  static task automatic run_ct_throughput();
+    int slack[2];
+    bit [31:0] value;
+    ct_tests::ct_no_slack(slack);
+    ct_tests::ct_write(2'b11);
+    forwarding_tests::run_flow();
+    for (int p = 0; p < 2; p++) begin
+      $display("ct_throughput: %0d of %0d first transmissions to %s within the cut-through goal",
+               ct_fast[p], ct_first[p], port_name(p));
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+      foreach (QUIET_INDEX[i]) begin
+        read_counter(p, QUIET_INDEX[i], value);
+        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+      end
+    end
+    ct_tests::ct_read_counters("ct_throughput", slack, 1'b0);
+    ct_tests::ct_check_neighbors("ct_throughput");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // random bit errors and bursts on hop A
+  // ------------------------------------------------------------------------------------------
+  // The errors test with CT_CTRL = 3. Saturating traffic would leave little to cut through,
+  // so it alternates with light traffic in CT_BER_PHASES phases. Hop B is clean, so neighbor B
+  // must see nothing wrong, and flits must be cut through both ways.
+  static task automatic run_ct_ber();
+    int slack[2];
+    int phase;
+    ct_tests::ct_no_slack(slack);
+    ct_tests::ct_write(2'b11);
+    watch_corrections();
+    la.min_gap = 0;
+    lb.min_gap = 0;
+    phase = 0;
+    while (sb.delivered_all() < longint'(flits)) begin
+      if (phase % 2 == 0) set_saturate(1'b1);
+      else begin
+        set_saturate(1'b0);
+        ct_tests::ct_rates(CT_BER_RATE, CT_BER_RATE);
+      end
+      wait_delivered(int'(sb.delivered_all()) + flits / CT_BER_PHASES);
+      phase++;
+    end
+    drain();
+    check_corrections();
+    check(u_ch_a_rx.bit_errors + u_ch_a_tx.bit_errors > 0, "no bit error was injected");
+    $display("ct_ber: %0d and %0d bit errors on hop A in and out, %0d phases", u_ch_a_rx.bit_errors,
+             u_ch_a_tx.bit_errors, phase);
+    for (int p = 0; p < 2; p++) begin
+      $display("ct_ber: %0d of %0d first transmissions to %s within the cut-through goal",
+               ct_fast[p], ct_first[p], port_name(p));
+      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+    end
+    ct_report_nulls("ct_ber");
+    ct_tests::ct_read_counters("ct_ber", slack, 1'b0);
+    ct_check_neighbor(1, "ct_ber");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // hops at different widths from link-up
+  // ------------------------------------------------------------------------------------------
+  // Light traffic and then saturating traffic on clean hops, hop B at 8 lanes and hop A at 16.
+  // As in ct_flow nothing may be nullified, and flits must be cut through both ways.
+  static task automatic run_ct_mixed();
+    bit [31:0] good;
+    bit [31:0] value;
+    check(mon_out[0].width != mon_out[1].width, "ct_mixed needs the hops at different widths");
+    ct_tests::ct_write(2'b11);
+    la.min_gap = 9;
+    lb.min_gap = 9;
+    ct_tests::ct_rates(25, 25);
+    wait_delivered(flits / 2);
+    ct_tests::ct_quiet();
+    ct_report_nulls("ct_mixed at low load");
+    for (int p = 0; p < 2; p++) begin
+      ct_read_loose(p, "ct_mixed at low load", 0, 0, good);
+      check(good > 0, $sformatf("%s_CT_GOOD is 0 at low load", port_name(p)));
+    end
+
+    la.min_gap = 0;
+    lb.min_gap = 0;
+    set_saturate(1'b1);
+    wait_delivered(int'(sb.delivered_all()) + flits / 2);
+    drain();
+    ct_report_nulls("ct_mixed");
+    for (int p = 0; p < 2; p++) begin
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+      ct_read_loose(p, "ct_mixed under load", 0, 0, good);
+      foreach (QUIET_INDEX[i]) begin
+        read_counter(p, QUIET_INDEX[i], value);
+        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+      end
+    end
+    ct_tests::ct_check_neighbors("ct_mixed");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
+  static task automatic run_ct_fault_group(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "ct_eb": run_ct_eb();
+      "ct_rx_reset": run_ct_mid_fault(1'b0);
+      "ct_link_down": run_ct_mid_fault(1'b1);
+      "ct_degrade8": run_ct_degrade8();
+      "ct_mixed": run_ct_mixed();
+      "ct_stall": run_ct_stall();
+      "ct_throughput": run_ct_throughput();
+      "ct_ber": run_ct_ber();
       default: found = 1'b0;
     endcase
   endtask

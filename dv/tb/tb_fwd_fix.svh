@@ -290,6 +290,9 @@
       end
       slot_start(2 + port, slot_begin(rec, fix_out[port].width));
       if (rec.flit[1:0] != TYPE_PAYLOAD) return;
+
+      // a nullified cut-through copy is not the flit's departure
+      if (rec.flit == rs_fill(rec.flit) && flit_nullified(rec.flit)) return;
       key  = tag_key(rec.flit);
       from = 1 - port;
       if (fix_gone.exists(key) || !fix_arrive[from].exists(key)) return;
@@ -442,7 +445,8 @@
       fix_deskew[1].delay[lane] = u_ch_b_rx.delay[lane];
       fix_deskew[1].route[lane] = u_ch_b_rx.route[lane];
     end
-    if (test == "errors" || test.substr(0, 3) == "fix_" || test == "marginal_lane")
+    if (test == "errors" || test == "ct_ber" || test.substr(0, 3) == "fix_" ||
+        test == "marginal_lane")
       fix_watch = 1'b1;
   end
 
@@ -543,7 +547,7 @@
         if (lanes[lane] != 0 || exp_lane[port][lane] != 0)
           line = {line, $sformatf(" %0d:%0d/%0d", lane, lanes[lane], exp_lane[port][lane])};
         // in the bit error runs every corrected symbol needs a channel error on its lane
-        if (test == "errors")
+        if (test == "errors" || test == "ct_ber")
           check(exp_lane[port][lane] <= channel_errors(port, lane) - channel_base[port][lane],
               $sformatf("testbench places %0d corrected symbols on lane %0d of port %s, which had %0d bit errors",
                         exp_lane[port][lane], lane, port_name(port),

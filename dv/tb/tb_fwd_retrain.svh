@@ -55,7 +55,8 @@ endfunction
 
 // tests after which a hop has lost its link-layer state on purpose
 function automatic bit retrain_clears_hop(input string name);
-  return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals";
+  return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals" ||
+      name == "ct_link_down";
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
