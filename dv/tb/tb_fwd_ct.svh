@@ -1306,7 +1306,8 @@ class ct_fault_tests;
           port_name(p), links[p].rx_bad, links[p].gaps, links[p].naks_sent));
   endtask
 
-  // nullified copies on port p of flits that reached the retimer intact
+  // Nullified copies on port p of flits seen at the pins with no CRC error, correction or
+  // nullification. Without errors on the wires those were broken inside the retimer.
   static function automatic longint ct_inner_nulls(input int p);
     return ct_nulls_total[p] - ct_nulls_crc_total[p] - ct_nulls_fixed_total[p] -
         ct_nulls_null_total[p];
@@ -1314,7 +1315,7 @@ class ct_fault_tests;
 
   static task automatic ct_report_nulls(input string when);
     for (int p = 0; p < 2; p++)
-      $display("%s: port %s nullified %0d copies, %0d of flits with a CRC error, %0d of corrected flits, %0d of nullified ones, %0d of flits that arrived intact",
+      $display("%s: port %s nullified %0d copies, %0d of flits with a CRC error, %0d of corrected flits, %0d of nullified ones, %0d others",
                when, port_name(p), ct_nulls_total[p], ct_nulls_crc_total[p],
                ct_nulls_fixed_total[p], ct_nulls_null_total[p], ct_inner_nulls(p));
   endtask
