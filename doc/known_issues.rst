@@ -541,4 +541,53 @@ failing.
        faster store-and-forward path would show there first. A cut-through
        flit over the goal is counted as store-and-forward, so outside
        ct_flow at low load the upper bound on x_CT_GOOD is only the number
-       of first transmissions.
+       of first transmissions. With the hops at different widths, and once
+       a neighbor clock has run outside the specified offset (ct_eb), the
+       store-and-forward path can come within the goal, so there no flit is
+       counted as cut through and x_CT_GOOD is only bounded above.
+   * - Cut-through from an 8-lane hop to a 16-lane hop (RTL at fault)
+     - tb_fwd ct_mixed_b8 fails. With hop B at 8 lanes and hop A at 16, on
+       clean hops and at low load, port A sent a nullified copy of every
+       flit it cut through (A_CT_NULL 484 for 484 first transmissions,
+       A_CT_GOOD 0), and each flit then left from its queue 24 cycles after
+       its arrival. Port B cut through 1,071 of 1,074 flits good in the same
+       run. The specification starts a copy so that its last beat reaches
+       the CRC stage no earlier than the flit's decision, and by then every
+       beat of a flit arriving at 8 lanes has landed, so a clean flit must
+       go out good. A copy nullified every time means the port starts it as
+       for a flit arriving at 16 lanes, or reads a beat before it lands.
+       This was found at the ports only, the RTL was not read. Nothing is
+       lost or sent twice, but each such flit takes two slots on port A and
+       the store-and-forward latency. ct_degrade8 shows the same once hop B
+       is down to 8 lanes (435 copies toward A nullified) and checks only
+       the direction toward the 8-lane hop.
+   * - Faults in mid-flit that meet a copy
+     - At 16 lanes the far port sends the first beat of a copy 14 to 16
+       cycles after beat 0 of its flit was complete at the pins, when the
+       last beat has already left the receive front end. A receive reset or
+       elastic buffer restart cuts the flit only while its beats are in the
+       front end, so it meets a started copy only when it comes just after
+       beat 0 has landed. In a trial sweep over 0 to 31 cycles a receive
+       reset 7 to 10 cycles after beat 0 reached the pins, and a link down
+       requested 6 to 9 cycles after it, gave a nullified copy. An earlier
+       fault lost the flit before its copy started, and the neighbor sent it
+       again. A later one left the flit whole, and its copy went out good
+       even with the reset still asserted or the hop going down while the
+       copy was on the wire. We take that as correct, since the flit was
+       committed and the conditions of the last beat name only events of
+       the transmit hop, but Mode changes and resets in the specification
+       can be read to nullify it as well. ct_rx_reset and ct_link_down sweep
+       4 to 13 cycles and reached the case in 5 of 20 faults per port and in
+       5 and 6 of 16. ct_eb_over_a nullified 2 copies in 200 buffer errors
+       and ct_eb_under_b 1 in 42. A change of the
+       receive pipeline depth can move the window out of these ranges, and
+       a failing reach check may then mean the range is wrong.
+   * - Cut-through under saturating traffic
+     - ct_throughput_plus_long and ct_throughput_minus_long (make test-long)
+       held a payload share of 100 % with CT_CTRL = 3, but cut nothing
+       through (x_CT_GOOD 0 at both ports), because under saturating traffic
+       a stack queue always holds a flit the round robin can pick. They show
+       only that the mode being on costs no throughput. ct_ber and
+       ct_ber_long alternate saturating and light traffic so that flits are
+       cut through between bit errors (12,520 and 12,532 of about 50,000 per
+       port in ct_ber_long).

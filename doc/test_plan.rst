@@ -835,6 +835,17 @@ nullified one only when it goes out again from its queue, so it must equal
 the first transmissions seen on the port. The counters are read only when
 both neighbors are idle, so every flit they count has reached the port.
 
+Three cases loosen these bounds. From a 16-lane hop to an 8-lane one the
+store-and-forward path can come within the 8-lane goal of 20 cycles
+(ct_degrade8 saw 1,132 flits within it on port B and B_CT_GOOD 436). The
+same holds once a neighbor clock has run outside the specified offset,
+because the elastic buffer may then be left at a lower fill, which takes
+cycles off the store-and-forward path. In both cases no flit is counted as cut
+through and x_CT_GOOD is bounded by the first transmissions alone. A link down
+can cut a first transmission on the wire of its hop, which FLITS_TX counts but
+the port never shows whole, so in ct_link_down FLITS_TX may exceed the first
+transmissions by one per link down of the hop.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
@@ -914,6 +925,87 @@ both neighbors are idle, so every flit they count has reached the port.
        CRC error. Flits to B often take the last
        credit of their stack while cut through and must still be delivered
        exactly once, with flits to B cut through.
+   * - ct_eb_over_a, ct_eb_under_b
+     - Elastic buffer error in mid-flit
+     - CT_CTRL = 3 and 80 flits per 1,000 slots per stack both ways. The
+       counters are first read with the bounds of ct_errors. Then, as in
+       frame_eb, the clock of neighbor A runs at +30,000 ppm (neighbor B at
+       -3,000 ppm in ct_eb_under_b) for 40,000 cycles, so the elastic buffer
+       of that port overflows (underflows) again and again and drops or
+       delays beats of the flit in flight. That port must count at least one
+       buffer error and the other none, NAK_SENT and PROTO_ERR must not
+       exceed EB_ERR, and the neighbor must receive every NAK counted and
+       never replay on its timer. Only a buffer error can break a flit that
+       reached the pins intact, and the far port must send at least one
+       nullified copy of such a flit. Delivery, the neighbors and
+       x_NULLIFIED are checked as in ct_errors, and the counters with the
+       loose bounds, with both x_CT_GOOD above 0.
+   * - ct_rx_reset
+     - Receive reset in mid-flit
+     - CT_CTRL = 3 and 40 flits per 1,000 slots per stack both ways. In 40
+       rounds a_rx_rst_n and b_rx_rst_n in turn are held low for 20 cycles,
+       4 to 13 cycles after beat 0 of a new payload flit was complete at the
+       pins, two passes per port. Both ports drain before each round, so the
+       far port is idle and starts the copy. Each reset retrains its hop
+       with its state kept and counts one in RETRAINS, nothing may be lost
+       or dropped, and the far neighbor must see no failing flit. The far
+       port must nullify at least one copy of a flit the reset cut, for each
+       port. x_CT_NULL may exceed the nullified flits seen by one per reset
+       of hop x, for a flit cut on its own wire.
+   * - ct_link_down
+     - Link down in mid-flit
+     - The same faults as ct_rx_reset, with RETRAIN_CFG.RETRAIN_LIMIT = 0
+       and CTRL.x_RETRAIN in place of the reset, so the hop goes down. Hop A
+       goes down 16 times and then hop B 16 times. The reference model takes
+       the flits toward the hop as lossy when irq rises with only that
+       hop's link-down bit enabled. After each hop's rounds every other flit
+       must arrive, in order and once, and the flits toward the hop that
+       were lost must not exceed its DROPPED. Each port must nullify at
+       least one copy of a flit the link down cut.
+   * - ct_degrade8
+     - Degrade to 8 lanes
+     - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways. After a
+       part at 16 lanes, checked as in ct_errors, three receive lanes of hop
+       B lose detect at once and the hop retrains to 8 lanes under traffic.
+       Hop A must keep running with no gap over 32 cycles, and RETRAINS,
+       IRQ_STATUS, RX_LANES and STATUS are checked as in degrade8. Traffic
+       then goes on with hop B at 8 lanes, B_CT_GOOD must count some flits,
+       and the bounds for hops of different widths apply.
+   * - ct_mixed_b8
+     - Hops of different widths
+     - Hop B at 8 lanes from link-up and hop A at 16, CT_CTRL = 3, light
+       traffic as in ct_flow and then saturating traffic on clean hops.
+       Nothing may be nullified, both x_CT_GOOD must count some flits at low
+       load, and CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT stay 0.
+       Known failing (known issues).
+   * - ct_stall
+     - Stalled stack
+     - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways, and
+       neighbor B grants no more credit on stack 1. While flits of stack 1
+       wait in the retimer toward B, stack 1 must deliver no more than B's
+       credits allow, every other stack must keep delivering, and at least
+       one flit of stacks 0, 2 and 3 from A must leave port B within the
+       cut-through goal. B then frees stack 1 and everything is delivered,
+       with the checks of ct_errors.
+   * - ct_ber, ct_ber_long
+     - Bit errors
+     - The errors run with CT_CTRL = 3, random bit errors at 1e-6 and
+       bursts on both directions of hop A, 6,000 flits (100,000 in
+       ct_ber_long, make test-long). ct_errors places its errors on chosen
+       flits and has no random bit errors. Saturating traffic leaves little
+       to cut through, so it alternates with 60 flits per 1,000 slots per
+       stack in ten phases. The correction counters are checked as in
+       errors, flits must be cut through both ways, neighbor B must see
+       nothing wrong, and x_CT_NULL must equal the nullified flits seen.
+   * - ct_throughput_plus_long, ct_throughput_minus_long
+     - Throughput
+     - throughput_plus_long and throughput_minus_long with CT_CTRL = 3, in
+       make test-long. Under saturating traffic with both receive clocks at
+       +200 ppm (-200 ppm) the payload share of the transmit slots must be
+       at least 97 % at each port over 50,000 measured slots. Nothing may be
+       nullified on these clean hops, and the counters and neighbors are
+       checked as in ct_flow under load. No flit is cut through in these
+       runs (known issues).
 
 Cases from the protocol models
 ------------------------------
