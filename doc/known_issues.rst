@@ -559,7 +559,7 @@ failing.
        This was found at the ports only, the RTL was not read. Nothing is
        lost or sent twice, but each such flit takes two slots on port A and
        the store-and-forward latency. ct_degrade8 shows the same once hop B
-       is down to 8 lanes (435 copies toward A nullified) and checks only
+       is down to 8 lanes (515 copies toward A nullified) and checks only
        the direction toward the 8-lane hop.
    * - Faults in mid-flit that meet a copy
      - At 16 lanes the far port sends the first beat of a copy 14 to 16

@@ -837,7 +837,8 @@ both neighbors are idle, so every flit they count has reached the port.
 
 Three cases loosen these bounds. From a 16-lane hop to an 8-lane one the
 store-and-forward path can come within the 8-lane goal of 20 cycles
-(ct_degrade8 saw 1,132 flits within it on port B and B_CT_GOOD 436). The
+(in a trial of ct_degrade8 port B sent 1,132 flits within it while
+B_CT_GOOD counted 436). The
 same holds once a neighbor clock has run outside the specified offset,
 because the elastic buffer may then be left at a lower fill, which takes
 cycles off the store-and-forward path. In both cases no flit is counted as cut
