@@ -41,6 +41,7 @@ module mrt_port #(
     txbuf_q_head,
     txbuf_hold_valid,
     txbuf_hold_stack,
+    txbuf_width8,
     txs_q_pop,
     txs_q_stack,
     txs_rd_valid,
@@ -151,6 +152,7 @@ module mrt_port #(
   input wire [NUM_STACKS*ENTRY_W-1:0] txbuf_q_head;
   input wire txbuf_hold_valid;
   input wire [MRT_STACK_W-1:0] txbuf_hold_stack;
+  input wire txbuf_width8;
   output wire txs_q_pop;
   output wire [MRT_STACK_W-1:0] txs_q_stack;
   output wire txs_rd_valid;
@@ -546,6 +548,7 @@ module mrt_port #(
       .txs_cr_count     (rxbuf_cr_count),
       .cfg_ct_en        (cfg_ct_en),
       .trn_nbr_null_ok  (sts_null_ok),
+      .trn_far_width8   (txbuf_width8),
       .lrx_hold_valid   (txbuf_hold_valid),
       .lrx_hold_stack   (txbuf_hold_stack),
       .sfb_q_valid      (txbuf_q_valid),

@@ -28,6 +28,7 @@ module mrt_txs (
     txs_cr_count,
     cfg_ct_en,
     trn_nbr_null_ok,
+    trn_far_width8,
     lrx_hold_valid,
     lrx_hold_stack,
     sfb_q_valid,
@@ -129,9 +130,10 @@ module mrt_txs (
   input wire lrx_timeout;
   input wire [NS*CW-1:0] txs_cr_count;
 
-  // cut-through enable and the neighbor's NULL_OK
+  // cut-through enable, the neighbor's NULL_OK and the far port's width
   input wire cfg_ct_en;
   input wire trn_nbr_null_ok;
+  input wire trn_far_width8;
 
   // far receiver: a flit for this port has landed and is not decided yet
   input wire lrx_hold_valid;
@@ -845,12 +847,28 @@ module mrt_txs (
   // for two cycles (three when mrt_ftx takes it in the very next cycle at 8
   // lanes). That puts every later beat and the decision a cycle ahead of the
   // load that needs it, so beat 3 can carry the verdict.
-  localparam AGE_W = 2;
-  localparam [AGE_W-1:0] AGE_START = 2'd1;
-  localparam [AGE_W-1:0] AGE_READY = 2'd2;
-  localparam [AGE_W-1:0] AGE_MAX = 2'd3;
+  // A flit that lands at 8 lanes while we send at 16 comes in at half our
+  // pace and waits five cycles instead, which lines its beat 3 up the same
+  // way. The far port's width is registered first to keep it off the start
+  // path, and it only changes while a hop retrains.
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_START = 3'd1;
+  localparam [AGE_W-1:0] AGE_READY = 3'd2;
+  localparam [AGE_W-1:0] AGE_LATE = 3'd3;
+  localparam [AGE_W-1:0] AGE_SLOW = 3'd5;
+  localparam [AGE_W-1:0] AGE_MAX = AGE_SLOW;
 
   reg [AGE_W-1:0] txs_ct_age_q;
+  reg txs_ct_slow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txs_ct_slow_q <= 1'b0;
+    end else begin
+      txs_ct_slow_q <= trn_far_width8 & ~txs_width8;
+    end
+  end
+
   localparam EARLY = MRT_BEATS - 1;
 
   reg [EARLY-1:0] txs_ct_loaded_q;
@@ -891,8 +909,8 @@ module mrt_txs (
       (sfb_ct_decided ? sfb_ct_clean :
        (sfb_ct_first & lrx_hold_valid & (lrx_hold_stack == txs_ct_stack)));
 
-  assign txs_ct_age_ok = (txs_width8 & ~ftx_beat_ready) ? (txs_ct_age_q == AGE_MAX) :
-      (txs_ct_age_q >= AGE_READY);
+  assign txs_ct_age_ok = (txs_width8 & ~ftx_beat_ready) ? (txs_ct_age_q >= AGE_LATE) :
+      (txs_ct_age_q >= (txs_ct_slow_q ? AGE_SLOW : AGE_READY));
   assign txs_ct_ready = (txs_ct_state_q == CT_PEND) & txs_ct_pend_ok;
   assign txs_ct_go = txs_ct_ready & txs_ct_age_ok;
 
