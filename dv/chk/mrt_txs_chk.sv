@@ -49,6 +49,7 @@ module mrt_txs_chk #(
     // cut-through
     input logic                    cfg_ct_en,
     input logic                    trn_nbr_null_ok,
+    input logic                    trn_far_width8,
     input logic [             1:0] ct_state,
     input logic                    ct_push,
     input logic                    ct_last,
@@ -476,6 +477,9 @@ module mrt_txs_chk #(
   cp_ct_null :
   cover property (@(posedge clk) disable iff (!rst_n) ct_last && !ct_pass);
 
+  cp_ct_good_far8 :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_push && trn_far_width8 && !txs_width8);
+
   a_kind_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftx_beat_ready && txs_enable |-> txs_beat_kind != 2'd0);
@@ -587,6 +591,7 @@ bind mrt_txs mrt_txs_chk #(
     .cfg_skip_interval(cfg_skip_interval),
     .cfg_ct_en        (cfg_ct_en),
     .trn_nbr_null_ok  (trn_nbr_null_ok),
+    .trn_far_width8   (trn_far_width8),
     .ct_state         (txs_ct_state_q),
     .ct_push          (txs_ct_push),
     .ct_last          (txs_ct_last),

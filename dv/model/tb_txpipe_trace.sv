@@ -97,6 +97,7 @@ module tb_txpipe_trace;
       .txs_cr_count     (8'd0),
       .cfg_ct_en        (1'b0),
       .trn_nbr_null_ok  (1'b0),
+      .trn_far_width8   (1'b0),
       .lrx_hold_valid   (1'b0),
       .lrx_hold_stack   (2'd0),
       .sfb_q_valid      (sfb_q_valid),

@@ -18,6 +18,7 @@ module tb_txs;
   int unsigned seed = 1;
   int cycles = 20000;
   int lanes = 16;
+  int land_lanes = 0;
   int load_pct = 60;
   int loss_pct = 2;
   int nak_every = 0;
@@ -51,6 +52,7 @@ module tb_txs;
   bit ct_mode = 0;
   int ct_bad_pct = 0;
   int ct_min = 20;
+  int ct_lat_least = 0;
 
   // clock and reset
   logic clk;
@@ -159,6 +161,7 @@ module tb_txs;
       .txs_cr_count     (txs_cr_count),
       .cfg_ct_en        (cfg_ct_en),
       .trn_nbr_null_ok  (trn_nbr_null_ok),
+      .trn_far_width8   (land_lanes == 8),
       .lrx_hold_valid   (lrx_hold_valid),
       .lrx_hold_stack   (lrx_hold_stack),
       .sfb_q_valid      (sfb_q_valid),
@@ -771,7 +774,7 @@ module tb_txs;
       if (stack_q[stack].size() < SFB_DEPTH / NS - 2) begin
         land_on = 1;
         land_t0 = cyc + 1;
-        land_step = (lanes == 8) ? 2 : 1;
+        land_step = (land_lanes == 8) ? 2 : 1;
         land_stack = int'(stack);
         land_flit = make_flit(8'(stack), 24'(next_id[stack]));
         land_wire = land_flit;
@@ -1714,6 +1717,8 @@ module tb_txs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("lanes=%d", lanes));
+    land_lanes = lanes;
+    void'($value$plusargs("land_lanes=%d", land_lanes));
     void'($value$plusargs("load_pct=%d", load_pct));
     void'($value$plusargs("loss_pct=%d", loss_pct));
     void'($value$plusargs("nak_every=%d", nak_every));
@@ -1746,6 +1751,7 @@ module tb_txs;
     void'($value$plusargs("ct=%d", ct_mode));
     void'($value$plusargs("ct_bad_pct=%d", ct_bad_pct));
     void'($value$plusargs("ct_min=%d", ct_min));
+    void'($value$plusargs("ct_lat_least=%d", ct_lat_least));
     cfg_ct_en = ct_mode;
     trn_nbr_null_ok = ct_mode;
     sfb_ct_first = 1'b1;
@@ -1907,8 +1913,11 @@ module tb_txs;
       $display("cut-through: %0d streams, %0d copies good, %0d nullified (%0d corrected, %0d failed, %0d with a lost beat), %0d queued at the head",
                ct_streams, ct_wire_good, ct_wire_null, ct_kind_null[LAND_FIXED],
                ct_kind_null[LAND_FAILED], ct_kind_null[LAND_LOST], ct_fronts);
-      $display("cut-through: beat 0 taken %0d to %0d cycles after beat 0 landed", ct_lat_best,
-               ct_lat_worst);
+      $display("cut-through: beat 0 taken %0d to %0d cycles after beat 0 landed, landing at %0d lanes",
+               ct_lat_best, ct_lat_worst, land_lanes);
+      if (ct_lat_least > 0 && ct_lat_best != ct_lat_least)
+        fail($sformatf("least cut-through latency %0d cycles, expected %0d", ct_lat_best,
+                       ct_lat_least));
       if (ct_wire_good > ct_pushes || ct_ev_good != ct_pushes)
         fail($sformatf("%0d good copies on the wire, %0d ring pushes, %0d CT_GOOD events",
                        ct_wire_good, ct_pushes, ct_ev_good));
