@@ -99,6 +99,9 @@ real ct_nak_at[2];
 bit [7:0] ct_first_seq[longint];
 bit ct_first_fast[longint];
 
+// latency of first transmissions per transmit port, in cycles from the arrival, for the report
+longint ct_lat_hist[2][64];
+
 // A port that goes to electrical idle in the middle of a payload flit. A NOP may be cut, since
 // every flit in flight is dropped at low-power entry.
 bit ct_watch_cut = 1'b0;
@@ -233,6 +236,24 @@ function automatic void ct_take_in(input int port, input tb_port_mon::flit_rec_t
   ct_arrive_fixed[key] = 1'b1;
 endfunction
 
+function automatic void ct_latency_restart();
+  for (int p = 0; p < 2; p++) for (int c = 0; c < 64; c++) ct_lat_hist[p][c] = 0;
+endfunction
+
+// One line per transmit port with the latency histogram since the last restart, at the widths
+// the hops have now.
+function automatic void ct_report_latency(input string when);
+  string line;
+  for (int p = 0; p < 2; p++) begin
+    line = "";
+    for (int c = 0; c < 64; c++)
+    if (ct_lat_hist[p][c] > 0) line = {line, $sformatf(" %0d:%0d", c, ct_lat_hist[p][c])};
+    $display("%s: latency of first transmissions from %0d lanes to port %s at %0d lanes, histogram%s",
+             when, mon_in[1-p].width, port_name(p), mon_out[p].width, line);
+  end
+  ct_latency_restart();
+endfunction
+
 function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   ct_nulls[port]++;
@@ -276,6 +297,7 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
   ct_first_fast[key] = 1'b0;
   if (!ct_arrive.exists(key)) return;
   latency = cycles_between(ct_arrive[key], rec.time_first);
+  ct_lat_hist[port][(latency > 63) ? 63 : ((latency < 0) ? 0 : latency)]++;
   ct_first_fast[key] = latency <= ct_limit(port) && !ct_arrive_fixed[key];
   skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
   if (latency <= ct_limit(port)) begin
@@ -1682,6 +1704,7 @@ class ct_fault_tests;
       check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s at 16 lanes",
                                       port_name(p)));
     ct_tests::ct_read_counters("ct_degrade8 at 16 lanes", slack, 1'b0);
+    ct_report_latency("ct_degrade8 at 16 lanes");
 
     // the degrade under traffic
     ct_tests::ct_rates(CT_BER_RATE, CT_BER_RATE);
@@ -1699,6 +1722,7 @@ class ct_fault_tests;
     retrain_tests::watch_stop();
     ct_tests::ct_quiet();
     ct_report_nulls("ct_degrade8 through the degrade");
+    ct_latency_restart();
     ct_read_loose(0, "ct_degrade8 through the degrade", 0, 0, good);
     ct_read_loose(1, "ct_degrade8 through the degrade", 1, 0, good);
 
@@ -1713,6 +1737,7 @@ class ct_fault_tests;
     ct_read_loose(1, "ct_degrade8 at 8 lanes", 0, 0, good);
     check(good > 0, "B_CT_GOOD is 0 with hop B at 8 lanes");
     ct_report_nulls("ct_degrade8");
+    ct_report_latency("ct_degrade8 at 8 lanes");
     ct_check_neighbor(0, "ct_degrade8");
     ct_tests::ct_check_nullified_in();
     retrain_tests::credits_back();
@@ -1858,6 +1883,7 @@ class ct_fault_tests;
     wait_delivered(flits / 2);
     ct_tests::ct_quiet();
     ct_report_nulls("ct_mixed at low load");
+    ct_report_latency("ct_mixed at low load");
     for (int p = 0; p < 2; p++) begin
       ct_read_loose(p, "ct_mixed at low load", 0, 0, good);
       check(good > 0, $sformatf("%s_CT_GOOD is 0 at low load", port_name(p)));
