@@ -1274,18 +1274,33 @@ Start and last beat
 
 The beat register may load beat 0 of the streamed flit two cycles after the
 stream's beat 0 reached ``mrt_txs``, or three at 8 lanes when ``mrt_ftx``
-would take it in the very next cycle. Since the receive side delivers the
-beats of a flit back to back (every other cycle at 8 lanes) and the transmit
-side takes them at the same rate, every beat is then in the buffer a cycle
-before it is loaded, and the decision of a clean flit, registered in
-``mrt_sfb`` one cycle after the commit, is there when beat 3 is loaded. For
-example, at 16 lanes with beat 0 landing in cycle 0, the stream beat is in
-``mrt_txs`` in cycle 1, beat 0 is loaded in cycle 3 and taken in 4, beat 3
-lands in 3 and is decided in 5, and beat 3 is loaded in 6 with the verdict
-of cycle 5. The header takes the next sequence number without a ring push.
-In tb_txs (make test, runs ct_clean16 and ct_clean8) beat 0 of a copy is taken
-4 to 6 cycles after the flit's beat 0 lands at 16 lanes and 5 to 9 at 8
-lanes. Copies above the least wait for a NOP or skip set already under way.
+would take it in the very next cycle. The receive side delivers the beats of
+a flit back to back (every other cycle at 8 lanes). When the transmit side
+takes them no faster, every beat is then in the buffer a cycle before it is
+loaded, and the decision of a clean flit, registered in ``mrt_sfb`` one
+cycle after the commit, is there when beat 3 is loaded. For example, at 16
+lanes with beat 0 landing in cycle 0, the stream beat is in ``mrt_txs`` in
+cycle 1, beat 0 is loaded in cycle 3 and taken in 4, beat 3 lands in 3 and is
+decided in 5, and beat 3 is loaded in 6 with the verdict of cycle 5. The
+header takes the next sequence number without a ring push.
+
+A flit that lands at 8 lanes and leaves at 16 comes in at half the pace it
+goes out, so we line its start up with its last beat and wait five cycles
+instead of two. Its beat 3 lands in cycle 6 and is decided in 8, beat 0 is
+loaded in 6 and beat 3 in 9. The start cannot come earlier without changing
+the verdict at beat 3, which reads the landing of beat 3 from a register. We
+chose this over leaving such flits to store-and-forward, which takes 24
+cycles from arrival to first transmission in tb_fwd ct_mixed_b8 against 18
+for the copy. ``mrt_top`` hands each port the other port's ``trn_width8``,
+and ``mrt_txs`` registers it on entry (``trn_far_width8``), so a signal from
+the other port never reaches the start path. The width only changes while a
+hop retrains, when nothing lands. Synthesis has not been run on this change.
+
+In tb_txs (make test) beat 0 of a copy is taken 4 to 6 cycles after the
+flit's beat 0 lands at 16 lanes (ct_clean16), 5 to 9 at 8 lanes (ct_clean8)
+and 7 from 8 lanes to 16 (ct_clean8to16). These runs require the least of
+them to be exactly 4, 5 and 7. Copies above the least wait for a NOP or skip
+set already under way.
 
 While a streamed flit waits or is on the wire no round robin choice is made,
 and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
@@ -1323,6 +1338,8 @@ Signal              Width  Dir Meaning (at mrt_txs)
 =================== ====== === ====================================================
 cfg_ct_en           1      in  CT_CTRL bit of the direction this port sends
 trn_nbr_null_ok     1      in  the neighbor's NULL_OK, kept by mrt_trn
+trn_far_width8      1      in  the other port runs at 8 lanes (its trn_width8),
+                               registered on entry
 txs_ct_want         1      out level: stream the next landing flit, held until the
                                copy is settled or given up
 txs_ct_good         1      out pulse with the fall of txs_ct_want: the copy went
@@ -1339,9 +1356,9 @@ txs_ev_ct_null      1      out
 =================== ====== === ====================================================
 
 CT_CTRL and the CT_GOOD and CT_NULL counters are in ``mrt_csr``. ``mrt_top``
-gives AB_EN to port B and BA_EN to port A as ``cfg_ct_en``, and ``mrt_port``
-passes the good and nullified pulses of ``mrt_txs`` to the counters of its
-own port.
+gives AB_EN to port B and BA_EN to port A as ``cfg_ct_en``, and each port the
+other port's width as ``txbuf_width8``. ``mrt_port`` passes the good and
+nullified pulses of ``mrt_txs`` to the counters of its own port.
 
 Wrappers
 --------

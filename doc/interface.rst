@@ -1230,9 +1230,14 @@ go only between flits. The start is therefore fixed by one rule: the last beat
 must reach the stage in which the transmitter finalizes the CRC field no
 earlier than the flit's decision. To line the start up, the transmitter may
 hold back a NOP and send one-beat skip sets instead, as it already does in
-store-and-forward mode at 8 lanes. The flit goes out with the next sequence
-number of the hop, the current ACK and credit fields, and the header delta
-applied to its CRC, like any new flit.
+store-and-forward mode at 8 lanes. The start depends on the receive width of
+the other port as well. A flit that arrives at 8 lanes and is sent at 16
+arrives at half the pace it is sent, so its start is lined up with the
+arrival of its last beat and comes later than for a flit arriving at 16
+lanes. Such a flit is still cut through, because that gives a lower latency
+than store-and-forward. The flit goes out with the next sequence number of
+the hop, the current ACK and credit fields, and the header delta applied to
+its CRC, like any new flit.
 No other new flit is chosen until its last beat, because the sequence
 number and replay ring slot of the next flit depend on how the cut-through
 flit ends. A NAK still starts a replay as usual. If the NAK comes before the

@@ -545,22 +545,22 @@ failing.
        a neighbor clock has run outside the specified offset (ct_eb), the
        store-and-forward path can come within the goal, so there no flit is
        counted as cut through and x_CT_GOOD is only bounded above.
-   * - Cut-through from an 8-lane hop to a 16-lane hop (RTL at fault)
-     - tb_fwd ct_mixed_b8 fails. With hop B at 8 lanes and hop A at 16, on
+   * - Cut-through from an 8-lane hop to a 16-lane hop (fixed)
+     - tb_fwd ct_mixed_b8 failed. With hop B at 8 lanes and hop A at 16, on
        clean hops and at low load, port A sent a nullified copy of every
        flit it cut through (A_CT_NULL 484 for 484 first transmissions,
        A_CT_GOOD 0), and each flit then left from its queue 24 cycles after
-       its arrival. Port B cut through 1,071 of 1,074 flits good in the same
-       run. The specification starts a copy so that its last beat reaches
-       the CRC stage no earlier than the flit's decision, and by then every
-       beat of a flit arriving at 8 lanes has landed, so a clean flit must
-       go out good. A copy nullified every time means the port starts it as
-       for a flit arriving at 16 lanes, or reads a beat before it lands.
-       This was found at the ports only, the RTL was not read. Nothing is
-       lost or sent twice, but each such flit takes two slots on port A and
-       the store-and-forward latency. ct_degrade8 shows the same once hop B
-       is down to 8 lanes (515 copies toward A nullified) and checks only
-       the direction toward the 8-lane hop.
+       its arrival. mrt_txs started every copy two cycles after its beat 0
+       arrived, which holds only while the flit arrives no slower than the
+       port sends. A flit arriving at 8 lanes comes in at half the pace of a
+       16-lane port, so its later beats were not there when they were
+       loaded and went out as zeros. mrt_txs now takes the other port's
+       width and starts such a copy three cycles later, lined up with its
+       last beat. ct_mixed_b8 now passes with A_CT_GOOD 484 of 484 and every
+       one of those flits 18 cycles from its arrival. The new ct_mixed_a8
+       shows the same toward port B (513 of 513), and ct_degrade8 cut 511 of
+       511 flits through good toward A once hop B was at 8 lanes. tb_txs
+       ct_clean8to16 and ct8to16 cover the case at the unit.
    * - Faults in mid-flit that meet a copy
      - At 16 lanes the far port sends the first beat of a copy 14 to 16
        cycles after beat 0 of its flit was complete at the pins, when the

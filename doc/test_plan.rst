@@ -363,11 +363,14 @@ The tb_txs ct runs put a landing model in front of mrt_txs. Each payload
 flit lands beat by beat, streams to the read port while mrt_txs asks for it,
 holds the port from two cycles after its beat 0 until its decision, and is
 decided 2 cycles after its closing beat (11 for a corrected one), kept out of
-its queue while the stream is on. With ``+ct_bad_pct`` a share of the flits
-is corrected (the streamed bytes differ from the kept flit), fails its CRC
-(not kept) or loses one stream beat. The testbench takes a copy with the CRC
-of its bytes as the next first transmission and a copy with the complement
-as nothing, and expects the kept flit of a nullified copy to go out again
+its queue while the stream is on. The flit lands at the width of the port
+unless ``+land_lanes`` sets the other one, and ``+ct_lat_least`` requires the
+least latency from landing to the take of the copy's beat 0. With
+``+ct_bad_pct`` a share of the flits is corrected (the streamed bytes differ
+from the kept flit), fails its CRC (not kept) or loses one stream beat. The
+testbench takes a copy with the CRC of its bytes as the next first
+transmission and a copy with the complement as nothing, and expects the kept
+flit of a nullified copy to go out again
 from the head of its queue with the same sequence number. mrt_txs_chk
 recomputes the CRC field of every copy on its way to mrt_ftx. The tb_sfb ct
 runs drive txs_ct_want from a transmit model that arms now and then, gives
@@ -394,6 +397,11 @@ alone, built with coverage.
      - a cut-through copy is nullified at its last beat
      - mrt_txs_chk
      - tb_txs/ct16, tb_txs/ct_faults16, tb_txs/ct8
+   * - ``cp_ct_good_far8``
+     - a copy of a flit landing at 8 lanes passes on a port at 16 lanes
+     - mrt_txs_chk
+     - tb_txs/ct_clean8to16, tb_txs/ct8to16 (the only ones of a full tb_txs
+       run with coverage, measured apart from the rest of this table)
    * - ``cp_ct_front``
      - a held entry goes back to the head of its queue
      - mrt_sfb_chk
@@ -972,13 +980,14 @@ transmissions by one per link down of the hop.
        IRQ_STATUS, RX_LANES and STATUS are checked as in degrade8. Traffic
        then goes on with hop B at 8 lanes, B_CT_GOOD must count some flits,
        and the bounds for hops of different widths apply.
-   * - ct_mixed_b8
+   * - ct_mixed_b8, ct_mixed_a8
      - Hops of different widths
-     - Hop B at 8 lanes from link-up and hop A at 16, CT_CTRL = 3, light
-       traffic as in ct_flow and then saturating traffic on clean hops.
-       Nothing may be nullified, both x_CT_GOOD must count some flits at low
-       load, and CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT stay 0.
-       Known failing (known issues).
+     - Hop B (A) at 8 lanes from link-up and the other hop at 16, CT_CTRL =
+       3, light traffic as in ct_flow and then saturating traffic on clean
+       hops. Nothing may be nullified, both x_CT_GOOD must count some flits
+       at low load, and CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT stay
+       0. The log gives the latency of first transmissions per port at low
+       load, and ct_degrade8 gives it before and after the degrade.
    * - ct_stall
      - Stalled stack
      - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways, and
