@@ -358,14 +358,18 @@ failing.
        list (scripts/mutants.py run). M031 failed all 25 tb_sfb runs on the
        landing overflow assertion, M032 the four corrected runs of tb_lrx,
        and M033 and M034 all 29 tb_sfb runs, so no new test was needed, and
-       their test column names one of those runs. The table holds 43 rows.
+       their test column names one of those runs. The table holds 45 rows.
        M037 and M046 are waived as equivalent, which uses both waivers
-       allowed, and the other 41 were killed by the run they name when they
+       allowed, and the other 43 were killed by the run they name when they
        were last run (rows below). M047 was added by hand with the fix of
        the NAK in the cycle that loads beat 3 of a cut-through flit, and
        drops that cycle's NAK, timeout and replay start from the verdict.
        tb_txs itself accepts a good copy after such a NAK, so only
        a_ct_event_spoils of mrt_txs_chk kills it (in ct16).
+       M048 and M049 were drawn from the lines of the cut-through start
+       that take the other port's width (scripts/mutants.py draw 2 --seed 7
+       --since e3f6b57 on mrt_txs.v), and tb_txs ct_clean16 and ct_clean8to16
+       kill them.
    * - Mutant rows of the NOP hold and the transmit start phase
      - M035 to M040 were drawn two per file from
        the lines of mrt_txs.v, mrt_lrx.v and mrt_ftx.v that changed since
@@ -685,3 +689,53 @@ failing.
        goal is counted as store-and-forward, so outside ct_flow at low load
        the upper bound on x_CT_GOOD is only the number of first
        transmissions.
+       With the hops at different widths, and once a neighbor clock has
+       run outside the specified offset (ct_eb), the store-and-forward
+       path can come within the goal, so there no flit is counted as cut
+       through and x_CT_GOOD is only bounded above.
+   * - Cut-through from an 8-lane hop to a 16-lane hop (fixed)
+     - tb_fwd ct_mixed_b8 failed. With hop B at 8 lanes and hop A at 16, on
+       clean hops and at low load, port A sent a nullified copy of every
+       flit it cut through (A_CT_NULL 484 for 484 first transmissions,
+       A_CT_GOOD 0), and each flit then left from its queue 24 cycles after
+       its arrival. mrt_txs started every copy two cycles after its beat 0
+       arrived, which holds only while the flit arrives no slower than the
+       port sends. A flit arriving at 8 lanes comes in at half the pace of a
+       16-lane port, so its later beats were not there when they were
+       loaded and went out as zeros. mrt_txs now takes the other port's
+       width and starts such a copy three cycles later, lined up with its
+       last beat. ct_mixed_b8 now passes with A_CT_GOOD 484 of 484 and every
+       one of those flits 18 cycles from its arrival. The new ct_mixed_a8
+       shows the same toward port B (513 of 513), and ct_degrade8 cut 511 of
+       511 flits through good toward A once hop B was at 8 lanes. tb_txs
+       ct_clean8to16 and ct8to16 cover the case at the unit.
+   * - Faults in mid-flit that meet a copy
+     - At 16 lanes the far port sends the first beat of a copy 14 to 16
+       cycles after beat 0 of its flit was complete at the pins, when the
+       last beat has already left the receive front end. A receive reset or
+       elastic buffer restart cuts the flit only while its beats are in the
+       front end, so it meets a started copy only when it comes just after
+       beat 0 has landed. In a trial sweep over 0 to 31 cycles a receive
+       reset 7 to 10 cycles after beat 0 reached the pins, and a link down
+       requested 6 to 9 cycles after it, gave a nullified copy. An earlier
+       fault lost the flit before its copy started, and the neighbor sent it
+       again. A later one left the flit whole, and its copy went out good
+       even with the reset still asserted or the hop going down while the
+       copy was on the wire. We take that as correct, since the flit was
+       committed and the conditions of the last beat name only events of
+       the transmit hop, but Mode changes and resets in the specification
+       can be read to nullify it as well. ct_rx_reset and ct_link_down sweep
+       4 to 13 cycles and reached the case in 5 of 20 faults per port and in
+       5 and 6 of 16. ct_eb_over_a nullified 2 copies in 200 buffer errors
+       and ct_eb_under_b 1 in 42. A change of the
+       receive pipeline depth can move the window out of these ranges, and
+       a failing reach check may then mean the range is wrong.
+   * - Cut-through under saturating traffic
+     - ct_throughput_plus_long and ct_throughput_minus_long (make test-long)
+       held a payload share of 100 % with CT_CTRL = 3, but cut nothing
+       through (x_CT_GOOD 0 at both ports), because under saturating traffic
+       a stack queue always holds a flit the round robin can pick. They show
+       only that the mode being on costs no throughput. ct_ber and
+       ct_ber_long alternate saturating and light traffic so that flits are
+       cut through between bit errors (12,520 and 12,532 of about 50,000 per
+       port in ct_ber_long).
