@@ -305,7 +305,9 @@ known-issues list carries the feature it waits for.
        later flits of its stack. A flit kept with a correction or by a
        broken stream cannot go out good and is queued at its commit.
      - transmit pipeline model run txpipe_ct (no flit chosen before the
-       last beat, a kept flit sent good once). The hop model cannot reach
+       last beat, a kept flit sent good once) and its trace check
+       txpipe_trace, whose seven cut-through traces mrt_txs follows cycle
+       by cycle, the kept flit rejoining its queue included. The hop model cannot reach
        this case, because its port chooses nothing while a copy is on the
        wire. make formal mrt_sfb ct (bounded at depth 20: a held flit is
        never handed out from its queue, a good copy counts as a pop in the

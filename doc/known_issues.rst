@@ -70,17 +70,16 @@ failing.
    * - Layout of most units not routed
      - The release asks for every unit up to about 60,000 cells routed with no
        DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
-       mrt_txs, mrt_rply, mrt_lrx and mrt_fdec, and took every other unit
-       through global route with no negative slack (README, Place and route).
-       The detailed router needs far more memory than the rest of the flow on
-       this machine of 24 GB: 8.7 GB for mrt_txs, 12.1 GB for mrt_ftx and 17.3
-       GB for mrt_rxln, so only one or two routes could run at a time beside
-       make synth and make gate, and the time set aside for the layout ran
-       out. The route of mrt_rxeb was stopped in its first pass to let make
-       gate build, and the routes of mrt_csr and mrt_trn were started last and
-       stopped unfinished. A route takes 20 to 30 minutes a pass for units of
-       25,000 cells with 3 to 5 threads, and mrt_trn took 2 hours 41 minutes
-       in an earlier run.
+       mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn and mrt_rxeb, and took
+       every other unit through global route with no negative slack (README,
+       Place and route). The detailed router needs far more memory than the
+       rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
+       for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
+       or three routes could run at a time. The route of mrt_csr was killed
+       for memory once in its first pass, which does not count as an attempt,
+       and was restarted from its global route. A route takes 20 to 35
+       minutes a pass for units of 10,000 to 30,000 cells with 3 threads
+       beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
    * - Detailed route of mrt_ftx
      - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
        after 2 hours 20 minutes with 7,048 violations left. Its global route
@@ -102,10 +101,12 @@ failing.
        left 16,068 violations after a first pass of 26 minutes, mostly on
        M2, and was stopped in its second pass at 17.3 GB. It is now placed
        like mrt_ftx and has reached global route at those settings, with
-       its detailed route not yet run. mrt_sfb (66,841 cells with its 8
-       macros) reached global route from a fresh run in 66 minutes. Its
-       detailed route was not tried, because a unit of its size would need
-       about as much memory as the whole machine beside anything else.
+       its detailed route not yet run, because at that size it needs most of
+       the machine for some hours and could not run beside the other routes.
+       mrt_sfb (66,841 cells with its 8 macros) reached global route from a
+       fresh run in 66 minutes. Its detailed route was not tried for the
+       same reason. Both rows stay at global route until a route of each can
+       run with nothing else on the machine.
    * - Timing of the landing read path
      - In make synth the worst path timed against the clk period runs from the
        mrt_trn active flag through the mrt_txs round robin, the read entry,
@@ -481,8 +482,12 @@ failing.
        nullified_outages reach two queued flits at E across the wrap as well,
        but passed before the fix, since none kept a flit that the hold had
        passed over. The timing of the fix is open. The pick adds a 2:1 select
-       on the path from sfb_credit_ok to lrx_hold_stack, and no synthesis has
-       been run on it, so its slack against the 2,222 ps period is not known.
+       on the path from sfb_credit_ok to lrx_hold_stack. make pnr of mrt_lrx
+       on the present RTL gives +109 ps at global route (README, Place and
+       route). The release RTL has the old pick. There a hold can stand for
+       the younger flit's stack, which changes only which downstream credit
+       mrt_txs weighs before it holds NOPs back, so it costs latency at most
+       and never order or delivery.
    * - Top-level parameter range
      - lint and elab cover every end of the ranges (NUM_STACKS 1 and 4,
        SFB_DEPTH 16 and 64, RPLY_DEPTH 32 and 128, EB_DEPTH 4 and 16) at
@@ -620,12 +625,15 @@ failing.
        ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
        corrected flits take up to 35 cycles at 8 lanes against 33 with it
        off, with their nullified copy sent first. Still missing for the
-       feature: make synth and make pnr of the changed units (mrt_txs,
-       mrt_sfb, mrt_lrx, mrt_csr) at 450 MHz, which have not timed the new
-       paths (the CRC tree behind sfb_rd_data, the registered CRC sum, and
-       the verdict into the CRC field of beat 3 and the ring push, which
-       takes the NAK, replay timeout and replay start of its own cycle
-       straight from the inputs of mrt_txs).
+       feature: make synth of the present RTL and a detailed route of
+       mrt_txs and mrt_lrx. make pnr of the changed units on the present RTL
+       reached global route with no negative slack (README, Place and
+       route), mrt_txs with +14 ps on a path from the input rply_replay_start
+       to the output txs_push_entry, but their detailed routes were stopped
+       for memory. So the new paths of mrt_txs (the CRC tree behind
+       sfb_rd_data, the registered CRC sum, the verdict into the CRC field
+       of beat 3 and the ring push, and the registered width of the other
+       port) are timed at global route only.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

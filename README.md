@@ -24,14 +24,16 @@ mrt_top and adds constants to two include files, and the mode is off after
 reset.
 
 The release misses the layout target. make pnr from the release RTL routed
-mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec with no DRC violation
-and no negative slack. mrt_ftx, mrt_rxln, mrt_rxeb, mrt_csr and mrt_trn were
-taken through global route with no negative slack, but their detailed routes
-were stopped unfinished or not started, because on a machine of 24 GB the
-router took up to 17 GB per unit and the time set aside for the layout ran out.
-mrt_sfb reached global route, and its detailed route was not tried. The
-figures and the state of every unit are under Place and route, and
-doc/known_issues.rst gives the reasons.
+mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn and mrt_rxeb
+with no DRC violation and no negative slack. mrt_csr, mrt_ftx and mrt_rxln
+reached global route with no negative slack, but their detailed routes were
+stopped unfinished. mrt_ftx left thousands of violations in two detailed
+routes at two placement settings, and mrt_rxln took 17.3 GB in its only one,
+at the first settings. mrt_sfb reached global route, and its detailed route
+was not tried. On this machine of 24 GB the router took up to 17 GB per
+unit, so only two or three routes could run at a time. The figures and the
+state of every unit are under Place and route, and doc/known_issues.rst
+gives the reasons.
 
 At 8 lanes clean flits now take at most 24 cycles, the limit, at every
 transmit slot phase and elastic buffer depth, with no margin at the largest
@@ -93,8 +95,9 @@ and 20 at 8 lanes for a clean flit with empty queues at every slot phase,
 at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
 runs), and the limits of the store-and-forward mode with the mode on
 (ct_fix_latency runs). Measured results gives the latency of both modes
-side by side, phase by phase. Its timing and layout are not measured yet
-(doc/known_issues.rst).
+side by side, phase by phase. make pnr took the units it changed through
+global route with no negative slack, but no unit of it is routed yet and
+make synth has not been run on it (Place and route, doc/known_issues.rst).
 
 ## Layout
 
@@ -503,16 +506,17 @@ of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports and fails like the synthesis table.
 
 Every row below is a fresh make pnr of the release RTL, from synthesis on,
-with the syn/config.mk and syn/constraints.sdc of the release. The rows of
-mrt_txs, mrt_lrx, mrt_trn, mrt_csr and mrt_sfb are therefore not of the present
-RTL, which has the cut-through mode. The runs
-shared the machine with each other, a make synth, a make gate and test
-builds. The detailed router took up to 17 GB per unit, so detailed routes
-were paused while memory ran short and several were stopped to let make gate
-finish. A route that was paused or restarted from its own global route result
-is still one run. The figures of a routed unit are after extraction, and
-those of the other units from global route with parasitics estimated from
-it, as scripts/pnr_table.py reads them from the flow's reports.
+with the syn/config.mk and syn/constraints.sdc of the release, which the
+present tree still has. The rows of mrt_trn, mrt_rxeb and mrt_csr are from a
+later layout of the release commit with the syn/pnr_blocks.txt of the present
+tree, whose lines for these units are those of the release. The runs shared
+the machine with each other, a make synth, a make gate and test builds. The
+detailed router took up to 17 GB per unit, so detailed routes were paused
+while memory ran short, and several were stopped to let other runs finish.
+A route that was paused or restarted from its own global route result is
+still one run. The figures of a routed unit are after extraction, and those
+of the other units from global route with parasitics estimated from it, as
+scripts/pnr_table.py reads them from the flow's reports.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|
@@ -520,10 +524,10 @@ it, as scripts/pnr_table.py reads them from the flow's reports.
 | mrt_lpc | routed | 499 | 61 | 47 % | +1,101 | 0 | +38 | 0 | 3 passes, 1.2 GB |
 | mrt_txs | routed | 25,378 | 3,766 | 41 % | +75 | 0 | +33 | 0 | 4 passes, 8.7 GB |
 | mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
-| mrt_trn | global route | 10,065 | 1,358 | 40 % | +755 | 0 | +31 | not routed | stopped in its first pass at 50 % with 4,212 violations |
+| mrt_trn | routed | 10,065 | 1,358 | 40 % | +781 | 0 | +29 | 0 | 8 passes, 4.6 GB, 1 h 50 min beside two other routes |
 | mrt_fdec | routed | 16,992 | 2,169 | 40 % | +961 | 0 | +26 | 0 | 4 passes, 6.0 GB |
 | mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
-| mrt_rxeb | global route | 30,880 | 4,269 | 44 % | +134 (clk), +858 (rx_clk) | 0 | +27 (clk), +32 (rx_clk) | not routed | stopped in its first pass at 20 %, 7.6 GB |
+| mrt_rxeb | routed | 30,880 | 4,269 | 44 % | +138 (clk), +871 (rx_clk) | 0 | +27 (clk), +31 (rx_clk) | 0 | 7 passes, 9.9 GB |
 | mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped in its first pass at 50 % with 4,438 violations |
 | mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 12.1 GB |
 | mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
@@ -535,6 +539,24 @@ starts at the 8-lane mode flag, which fans out through six buffers to the
 with +163 ps at global route (+84 ps at the first settings). It is therefore
 not registered. mrt_sfb took 66 minutes to global route. Its worst path runs
 from txs_rd_entry to the write data of a RAM macro, with +1 ps.
+
+The cut-through mode changed mrt_txs, mrt_sfb, mrt_lrx, mrt_trn and mrt_csr
+after the release. The rows below are make pnr of those units on the present
+RTL, with the syn/config.mk and syn/constraints.sdc above. mrt_trn and
+mrt_csr were run to grt (their step changed in a copy of
+syn/pnr_blocks.txt), because their release rows stood at global route when
+the mode was added. The detailed routes of mrt_txs and mrt_lrx were started
+and then stopped, to leave memory for the release routes and a CI run, so no
+row of the present RTL is routed yet. The worst path of mrt_txs runs from
+the input rply_replay_start to the output txs_push_entry, against the input
+and output budgets, as in the release.
+
+| Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
+|---|---|---|---|---|---|---|---|---|---|
+| mrt_txs | global route | 30,975 | 4,731 | 41 % | +14 | 0 | +35 | not routed | stopped in its first pass |
+| mrt_lrx | global route | 24,243 | 3,197 | 40 % | +109 | 0 | +34 | not routed | stopped in its second pass, 7,522 violations after the first |
+| mrt_trn | global route | 9,983 | 1,351 | 40 % | +767 | 0 | +32 | not routed | not run |
+| mrt_csr | global route | 29,200 | 3,674 | 43 % | +310 | 0 | +33 | not routed | not run |
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The worst setup path of most units starts or ends at a port,
