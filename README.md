@@ -557,6 +557,7 @@ and output budgets, as in the release.
 | mrt_lrx | global route | 24,243 | 3,197 | 40 % | +109 | 0 | +34 | not routed | stopped in its second pass, 7,522 violations after the first |
 | mrt_trn | global route | 9,983 | 1,351 | 40 % | +767 | 0 | +32 | not routed | not run |
 | mrt_csr | global route | 29,200 | 3,674 | 43 % | +310 | 0 | +33 | not routed | not run |
+| mrt_sfb | global route | 68,044 (8 macros) | 25,653 | 43 % | +1 | 0 | +34 | not routed | not tried |
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The worst setup path of most units starts or ends at a port,
