@@ -148,7 +148,8 @@ module mrt_txs_m046_fv #(
     end
   end
 
-  // the two places txs_ct_sent_q is read
+  // the two places txs_ct_sent_q is read, the first through the intact term
+  // of the verdict, which the events of the last cycle then qualify
   wire       pass_real = u_txs.sfb_ct_decided & u_txs.sfb_ct_clean & (&sent) & u_txs.txs_ct_last_data_q &
       ~u_txs.txs_ct_abort_q;
   wire       pass_row = u_txs.sfb_ct_decided & u_txs.sfb_ct_clean & (&row_sent_q) &
@@ -158,7 +159,7 @@ module mrt_txs_m046_fv #(
   always @(*) begin
     if (rst_n) begin
       assert (unit_sent_q == sent);
-      assert (pass_real == u_txs.txs_ct_pass);
+      assert (pass_real == u_txs.txs_ct_intact);
       assert (!last || (pass_row == pass_real));
       assert (used_row == u_txs.txs_ct_used[2:0]);
     end
