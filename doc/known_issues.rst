@@ -70,14 +70,16 @@ failing.
    * - Layout of most units not routed
      - The release asks for every unit up to about 60,000 cells routed with no
        DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
-       mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn and mrt_rxeb, and took
-       every other unit through global route with no negative slack (README,
+       mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr,
+       and took mrt_ftx, mrt_rxln and mrt_sfb through global route with no
+       negative slack (README,
        Place and route). The detailed router needs far more memory than the
        rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
        for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
        or three routes could run at a time. The route of mrt_csr was killed
        for memory once in its first pass, which does not count as an attempt,
-       and was restarted from its global route. A route takes 20 to 35
+       and was restarted from its global route, which then routed it in 5
+       passes at 8.5 GB. A route takes 20 to 35
        minutes a pass for units of 10,000 to 30,000 cells with 3 threads
        beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
    * - Detailed route of mrt_ftx

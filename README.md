@@ -24,10 +24,10 @@ mrt_top and adds constants to two include files, and the mode is off after
 reset.
 
 The release misses the layout target. make pnr from the release RTL routed
-mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn and mrt_rxeb
-with no DRC violation and no negative slack. mrt_csr, mrt_ftx and mrt_rxln
-reached global route with no negative slack, but their detailed routes were
-stopped unfinished. mrt_ftx left thousands of violations in two detailed
+mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb
+and mrt_csr with no DRC violation and no negative slack. mrt_ftx and
+mrt_rxln reached global route with no negative slack, but their detailed
+routes were stopped unfinished. mrt_ftx left thousands of violations in two detailed
 routes at two placement settings, and mrt_rxln took 17.3 GB in its only one,
 at the first settings. mrt_sfb reached global route, and its detailed route
 was not tried. On this machine of 24 GB the router took up to 17 GB per
@@ -258,7 +258,7 @@ in the last column.
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31: 22 in the last whole run, the 5 mrt_sfb tasks run alone after the fix of the rejoin order, and the 4 tasks of the mutant proofs run alone | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx and mrt_fdec routed with 0 DRC and no negative slack, the other 6 units at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
+| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -528,7 +528,7 @@ scripts/pnr_table.py reads them from the flow's reports.
 | mrt_fdec | routed | 16,992 | 2,169 | 40 % | +961 | 0 | +26 | 0 | 4 passes, 6.0 GB |
 | mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
 | mrt_rxeb | routed | 30,880 | 4,269 | 44 % | +138 (clk), +871 (rx_clk) | 0 | +27 (clk), +31 (rx_clk) | 0 | 7 passes, 9.9 GB |
-| mrt_csr | global route | 27,727 | 3,474 | 43 % | +229 | 0 | +36 | not routed | stopped in its first pass at 50 % with 4,438 violations |
+| mrt_csr | routed | 27,727 | 3,474 | 43 % | +273 | 0 | +38 | 0 | 5 passes, 8.5 GB, restarted from its global route after the first start was killed for memory |
 | mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 12.1 GB |
 | mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
 | mrt_sfb | global route | 66,841 (8 macros) | 25,492 | 43 % | +1 | 0 | +12 | not routed | not tried |
