@@ -67,7 +67,7 @@ failing.
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.
-   * - Layout of most units not routed
+   * - Layout of mrt_ftx, mrt_rxln and mrt_sfb not routed
      - The release asks for every unit up to about 60,000 cells routed with no
        DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
        mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr,
