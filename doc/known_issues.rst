@@ -627,15 +627,16 @@ failing.
        ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
        corrected flits take up to 35 cycles at 8 lanes against 33 with it
        off, with their nullified copy sent first. Still missing for the
-       feature: make synth of the present RTL and a detailed route of
-       mrt_txs and mrt_lrx. make pnr of the changed units on the present RTL
-       reached global route with no negative slack (README, Place and
-       route), mrt_txs with +14 ps on a path from the input rply_replay_start
-       to the output txs_push_entry, but their detailed routes were stopped
-       for memory. So the new paths of mrt_txs (the CRC tree behind
-       sfb_rd_data, the registered CRC sum, the verdict into the CRC field
-       of beat 3 and the ring push, and the registered width of the other
-       port) are timed at global route only.
+       feature: a detailed route of mrt_txs and mrt_lrx. make synth of the
+       present RTL has no negative slack (+149 ps setup and +31 ps hold on
+       clk, as in the release), and make pnr of the changed units reached
+       global route with no negative slack (README, Synthesis and Place and
+       route), mrt_txs with +14 ps on a path from the input
+       rply_replay_start to the output txs_push_entry. Their detailed routes
+       were stopped for memory, so the new paths of mrt_txs (the CRC tree
+       behind sfb_rd_data, the registered CRC sum, the verdict into the CRC
+       field of beat 3 and the ring push, and the registered width of the
+       other port) are timed at global route only.
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

@@ -96,8 +96,9 @@ at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
 runs), and the limits of the store-and-forward mode with the mode on
 (ct_fix_latency runs). Measured results gives the latency of both modes
 side by side, phase by phase. make pnr took the units it changed through
-global route with no negative slack, but no unit of it is routed yet and
-make synth has not been run on it (Place and route, doc/known_issues.rst).
+global route with no negative slack, and make synth of the whole design has
+no negative slack, but no unit of the mode is routed yet (Synthesis, Place
+and route, doc/known_issues.rst).
 
 ## Layout
 
@@ -257,7 +258,7 @@ in the last column.
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31: 22 in the last whole run, the 5 mrt_sfb tasks run alone after the fix of the rejoin order, and the 4 tasks of the mutant proofs run alone | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 520,158 cells | mrt_top | make synth || no, release RTL |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 539,575 cells (release RTL: the same slacks, 520,158 cells) | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` has twelve runs: the hop protocol model in nine
@@ -448,6 +449,25 @@ buffered before placement.
 
 make synth took about 35 minutes on this machine beside three layout runs,
 synthesis about 24 of them.
+
+make synth of the present RTL, with the cut-through mode, gives 539,575
+cells and 105,609 um2 in all, and the same worst slacks on clk as the
+release (+149 ps setup, +31 ps hold), with +1,031 and +1,054 ps of setup on
+the receive clocks. It took 33 minutes beside two layout runs and a CI run.
+The units the mode changed grow as below, and every other unit stays within
+5 % of its release figure.
+
+| Module | Instance | Cells, release | Cells, present RTL | Area (um2), present RTL |
+|---|---|---|---|---|
+| mrt_txs | u_port_a.u_txs | 25,486 | 31,054 | 4,589 |
+| mrt_txs | u_port_b.u_txs | 25,399 | 31,037 | 4,597 |
+| mrt_lrx | u_port_a.u_lrx | 23,970 | 24,203 | 3,189 |
+| mrt_lrx | u_port_b.u_lrx | 23,979 | 24,116 | 3,181 |
+| mrt_sfb | u_sfb_ab | 59,083 | 60,853 | 23,807 |
+| mrt_sfb | u_sfb_ba | 59,458 | 61,820 | 23,872 |
+| mrt_trn | u_port_a.u_trn | 10,385 | 10,330 | 1,361 |
+| mrt_trn | u_port_b.u_trn | 10,391 | 10,382 | 1,367 |
+| mrt_csr | u_csr | 24,941 | 26,400 | 3,446 |
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
