@@ -139,10 +139,10 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores beside two layout runs, took 1,129 s and 4,603
-CPU-s: make lint 18 s (57 CPU-s), make test 748 s (3,203), make elab 27 s
-(87), make coverage 4 s (4), make formal 266 s (949) and make mutants 66 s
-(303).
+with an empty HOME on 8 cores (4 test and proof jobs) beside a layout run
+and a make synth, took 1,602 s and 6,184 CPU-s: make lint 20 s (88 CPU-s),
+make test 1,059 s (4,113), make elab 21 s (92), make coverage 4 s (4), make
+formal 347 s (1,143) and make mutants 152 s (742).
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -190,13 +190,11 @@ limits for 16 lanes, and the testbench applies the same limits at 8 lanes.
 
 The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
-needs `LONG=1` as well. The make test figures are those of the last `.ci/run`,
-on the present RTL with the cut-through mode off, and the release RTL gave the
-same latency histograms in the run before. The rows by slot phase and the
-rows with cut-through on come from runs of tb_fwd alone
-(`scripts/run_tests.sh tb_fwd`, without coverage) on the present RTL, and
-were read from the `latency by slot phase` lines of their logs
-(doc/test_plan.rst). Each gives the best to worst latency over both
+needs `LONG=1` as well. The make test figures are those of the last `.ci/run`
+on the present RTL. The rows by slot phase, and those with cut-through on,
+were read from the `latency by slot phase` lines of its logs
+(doc/test_plan.rst) and agree with the runs of tb_fwd alone that first gave
+them. Each gives the best to worst latency over both
 transmit ports at slot phases 0, 1, 2 and 3 in turn, as one figure where
 the two agree. The make test-long runs were made
 on the RTL just before the flop-driven deletion select of mrt_rxeb, which
@@ -255,9 +253,9 @@ in the last column.
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held, no flag in 36 runs | tb_rxeb/d*_ppm*_int256, d*_ppm*_int1024 | make test | yes |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
 | Elastic buffer past the specified offset (300 ppm at 3,333 and 4,096, 1,500 ppm) | every wrong beat flagged | no unflagged wrong beat in 32 runs | tb_rxeb/*300_int3333, *int4096, *past* | make test | yes |
-| Line and branch coverage of the RTL over the make test runs (every unit at least 93.8 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
+| Line and branch coverage of the RTL over the make test runs (every unit at least 93.9 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
-| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31: 22 in the last whole run, the 5 mrt_sfb tasks run alone after the fix of the rejoin order, and the 4 tasks of the mutant proofs run alone | every task of dv/formal | make formal | yes |
+| Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 539,575 cells (release RTL: the same slacks, 520,158 cells) | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
@@ -287,15 +285,13 @@ summary, and the steps are those at which each cover was reached. The four
 mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
-in the pause tasks. In the last `.ci/run` make formal passed all 24 tasks in
-266 s and 949 CPU-s, on 8 cores beside two layout runs. The equivalence
+in the pause tasks. In the last `.ci/run` make formal passed all 31 tasks in
+347 s and 1,143 CPU-s, at 4 jobs on 8 cores beside a layout run and a make
+synth. The mrt_sfb rows are from `make formal PROOFS=dv/formal/mrt_sfb.sby
+FORMAL_JOBS=2` after mrt_sfb was changed to hold only a clean cut-through
+decision, which passed all five tasks in 182 s of wall time. The equivalence
 proofs of mutant rows M046 (mrt_txs_m046) and M037 (mrt_lrx_m037), two abc
-pdr tasks each, came after that run and are not in the table. `make formal`
-with `PROOFS` naming both passed their 4 tasks, in 13 to 16 s of wall time
-for mrt_txs_m046 and about 2 s for mrt_lrx_m037. The mrt_sfb rows are
-from `make formal PROOFS=dv/formal/mrt_sfb.sby FORMAL_JOBS=2` after mrt_sfb
-was changed to hold only a clean cut-through decision, at a load average of
-about 19 on 8 cores. It passed all 5 tasks in 182 s of wall time.
+pdr tasks each of 2 to 16 s, have no rows.
 
 | Task | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
