@@ -484,9 +484,9 @@ failing.
        nullified_outages reach two queued flits at E across the wrap as well,
        but passed before the fix, since none kept a flit that the hold had
        passed over. The timing of the fix is open. The pick adds a 2:1 select
-       on the path from sfb_credit_ok to lrx_hold_stack. make pnr of mrt_lrx
-       on the present RTL gives +109 ps at global route (README, Place and
-       route). The release RTL has the old pick. There a hold can stand for
+       on the path from sfb_credit_ok to lrx_hold_stack. make pnr routed
+       mrt_lrx of the present RTL with +163 ps of setup slack (README, Place
+       and route). The release RTL has the old pick. There a hold can stand for
        the younger flit's stack, which changes only which downstream credit
        mrt_txs weighs before it holds NOPs back, so it costs latency at most
        and never order or delivery.
@@ -627,13 +627,14 @@ failing.
        ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
        corrected flits take up to 35 cycles at 8 lanes against 33 with it
        off, with their nullified copy sent first. Still missing for the
-       feature: a detailed route of mrt_txs and mrt_lrx. make synth of the
+       feature: a detailed route of mrt_txs. make synth of the
        present RTL has no negative slack (+149 ps setup and +31 ps hold on
        clk, as in the release), and make pnr of the changed units reached
        global route with no negative slack (README, Synthesis and Place and
        route), mrt_txs with +14 ps on a path from the input
-       rply_replay_start to the output txs_push_entry. Their detailed routes
-       were stopped for memory, so the new paths of mrt_txs (the CRC tree
+       rply_replay_start to the output txs_push_entry. mrt_lrx is routed
+       with +163 ps and +33 ps. The detailed route of mrt_txs was stopped
+       for memory, so the new paths of mrt_txs (the CRC tree
        behind sfb_rd_data, the registered CRC sum, the verdict into the CRC
        field of beat 3 and the ring push, and the registered width of the
        other port) are timed at global route only.

@@ -96,9 +96,9 @@ at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
 runs), and the limits of the store-and-forward mode with the mode on
 (ct_fix_latency runs). Measured results gives the latency of both modes
 side by side, phase by phase. make pnr took the units it changed through
-global route with no negative slack, and make synth of the whole design has
-no negative slack, but no unit of the mode is routed yet (Synthesis, Place
-and route, doc/known_issues.rst).
+global route with no negative slack, mrt_lrx is routed, and make synth of
+the whole design has no negative slack, but mrt_txs, which holds most of the
+mode, is not routed yet (Synthesis, Place and route, doc/known_issues.rst).
 
 ## Layout
 
@@ -561,16 +561,17 @@ after the release. The rows below are make pnr of those units on the present
 RTL, with the syn/config.mk and syn/constraints.sdc above. mrt_trn and
 mrt_csr were run to grt (their step changed in a copy of
 syn/pnr_blocks.txt), because their release rows stood at global route when
-the mode was added. The detailed routes of mrt_txs and mrt_lrx were started
-and then stopped, to leave memory for the release routes and a CI run, so no
-row of the present RTL is routed yet. The worst path of mrt_txs runs from
+the mode was added. The detailed route of mrt_txs was started and then
+stopped, to leave memory for the release routes and a CI run, so its row is
+from global route. mrt_lrx was routed from its global route result after its
+first start had been stopped the same way. The worst path of mrt_txs runs from
 the input rply_replay_start to the output txs_push_entry, against the input
 and output budgets, as in the release.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|
 | mrt_txs | global route | 30,975 | 4,731 | 41 % | +14 | 0 | +35 | not routed | stopped in its first pass |
-| mrt_lrx | global route | 24,243 | 3,197 | 40 % | +109 | 0 | +34 | not routed | stopped in its second pass, 7,522 violations after the first |
+| mrt_lrx | routed | 24,243 | 3,197 | 40 % | +163 | 0 | +33 | 0 | 7 passes, 8.9 GB, restarted from its global route after the first start was stopped in its second pass |
 | mrt_trn | global route | 9,983 | 1,351 | 40 % | +767 | 0 | +32 | not routed | not run |
 | mrt_csr | global route | 29,200 | 3,674 | 43 % | +310 | 0 | +33 | not routed | not run |
 | mrt_sfb | global route | 68,044 (8 macros) | 25,653 | 43 % | +1 | 0 | +34 | not routed | not tried |
