@@ -199,7 +199,9 @@ transmit ports at slot phases 0, 1, 2 and 3 in turn, as one figure where
 the two agree. The make test-long runs were made
 on the RTL just before the flop-driven deletion select of mrt_rxeb, which
 tb_rxeb shows to give the same port values in every cycle, and are marked "no"
-in the last column.
+in the last column. The make test-long runs with cut-through on were made
+before the last fixes of the mode in mrt_txs and mrt_sfb and are marked "no"
+as well.
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
 |---|---|---|---|---|---|
@@ -244,6 +246,8 @@ in the last column.
 | Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_plus_long | make test-long | no |
 | Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | no |
 | Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | no |
+| Payload share of transmit slots, 4 stacks, +200 and -200 ppm, 50,000 slots, cut-through on (no flit is cut through under saturation) | 97 % | 100 % at both ports in both runs | tb_fwd/ct_throughput_plus_long, ct_throughput_minus_long | make test-long | no |
+| Bit error rate 1e-6 plus bursts, 100,000 flits, cut-through on: lost, duplicated, reordered | none | none of 100,004, 12,520 and 12,532 flits cut through | tb_fwd/ct_ber_long | make test-long | no |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs) | tb_fwd/errors_long | make test-long | no |
 | Replay after a NAK at the ports, 8 lanes | 32 | 25 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase | make test | yes |
