@@ -200,7 +200,8 @@ the two agree. The make test-long runs were made
 on the RTL just before the flop-driven deletion select of mrt_rxeb, which
 tb_rxeb shows to give the same port values in every cycle, and are marked "no"
 in the last column. The make test-long runs with cut-through on were made
-before this round of fixes in mrt_lrx, mrt_txs and mrt_sfb and are marked "no"
+before the fixes of the hold in mrt_lrx, of the verdict and the start at
+mixed widths in mrt_txs and of the held flit in mrt_sfb, and are marked "no"
 as well.
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
