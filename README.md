@@ -196,13 +196,8 @@ were read from the `latency by slot phase` lines of its logs
 (doc/test_plan.rst) and agree with the runs of tb_fwd alone that first gave
 them. Each gives the best to worst latency over both
 transmit ports at slot phases 0, 1, 2 and 3 in turn, as one figure where
-the two agree. The make test-long runs were made
-on the RTL just before the flop-driven deletion select of mrt_rxeb, which
-tb_rxeb shows to give the same port values in every cycle, and are marked "no"
-in the last column. The make test-long runs with cut-through on were made
-before the fixes of the hold in mrt_lrx, of the verdict and the start at
-mixed widths in mrt_txs and of the held flit in mrt_sfb, and are marked "no"
-as well.
+the two agree. The make test-long figures are from one run of the six long
+runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
 |---|---|---|---|---|---|
@@ -244,12 +239,12 @@ as well.
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header | make test | yes |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a | make test | yes |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 | make test | yes |
-| Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_plus_long | make test-long | no |
-| Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | no |
-| Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | no |
-| Payload share of transmit slots, 4 stacks, +200 and -200 ppm, 50,000 slots, cut-through on (no flit is cut through under saturation) | 97 % | 100 % at both ports in both runs | tb_fwd/ct_throughput_plus_long, ct_throughput_minus_long | make test-long | no |
-| Bit error rate 1e-6 plus bursts, 100,000 flits, cut-through on: lost, duplicated, reordered | none | none of 100,004, 12,520 and 12,532 flits cut through | tb_fwd/ct_ber_long | make test-long | no |
-| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs) | tb_fwd/errors_long | make test-long | no |
+| Payload share of transmit slots, 4 stacks, +200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_plus_long | make test-long | yes |
+| Payload share of transmit slots, 4 stacks, -200 ppm, 50,000 slots | 97 % | 100 % at both ports | tb_fwd/throughput_minus_long | make test-long | yes |
+| Bit error rate 1e-6 plus bursts, 100,000 flits: lost, duplicated, reordered | none | none of 100,056 | tb_fwd/errors_long | make test-long | yes |
+| Payload share of transmit slots, 4 stacks, +200 and -200 ppm, 50,000 slots, cut-through on (no flit is cut through under saturation) | 97 % | 100 % at both ports in both runs | tb_fwd/ct_throughput_plus_long, ct_throughput_minus_long | make test-long | yes |
+| Bit error rate 1e-6 plus bursts, 100,000 flits, cut-through on: lost, duplicated, reordered | none | none of 100,003, 12,518 and 12,532 flits cut through good | tb_fwd/ct_ber_long | make test-long | yes |
+| Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs, and 102 NAKs with cut-through on in ct_ber_long) | tb_fwd/errors_long, ct_ber_long | make test-long | yes |
 | Replay after a NAK at the ports, 8 lanes | 32 | 25 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 8 lanes | 32 | 27 | tb_fwd/replay_phase_width8 | make test | yes |
