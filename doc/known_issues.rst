@@ -749,5 +749,5 @@ failing.
        a stack queue always holds a flit the round robin can pick. They show
        only that the mode being on costs no throughput. ct_ber and
        ct_ber_long alternate saturating and light traffic so that flits are
-       cut through between bit errors (12,520 and 12,532 of about 50,000 per
+       cut through between bit errors (12,518 and 12,532 of about 50,000 per
        port in ct_ber_long).
