@@ -31,9 +31,16 @@ foreach rx_clock {a_rx_clk b_rx_clk rx_clk} {
   }
 }
 
-# Resets, lane detect and the sideband inputs are asynchronous and enter
-# through synchronizers, so no path from them is timed.
-foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*} {
+# The chip's resets, lane detect and the sideband inputs are asynchronous and
+# enter through synchronizers, so no path from them is timed. Only mrt_top has
+# a_rx_rst_n. In a unit layout rst_n and rx_rst_n come from the reset
+# synchronizers of mrt_top and are timed below.
+set chip [expr {[llength [get_ports -quiet a_rx_rst_n]] > 0}]
+set async_patterns {*rx_detect* *sb_rx_*}
+if {$chip} {
+  lappend async_patterns rst_n a_rx_rst_n b_rx_rst_n
+}
+foreach async_pattern $async_patterns {
   set async_ports [get_ports -quiet $async_pattern]
   if {[llength $async_ports] > 0} {
     set_false_path -from $async_ports
@@ -49,10 +56,15 @@ foreach async_pattern {rst_n rx_rst_n a_rx_rst_n b_rx_rst_n *rx_detect* *sb_rx_*
 # We time these inputs with the clock latency ignored at both ends instead,
 # and io_skew stands for the skew between the two units. The chip's own inputs
 # (receive data, sideband, detect, resets and APB) and the receive clock beats
-# into mrt_rxeb stay on the ideal edge.
+# into mrt_rxeb stay on the ideal edge. In a unit layout rst_n is launched by
+# the core reset synchronizer on clk, so it is one of the unit inputs and its
+# recovery and removal are timed the same way.
 set io_skew 50
-set chip_inputs {rst_n *rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_* rxeb_wr_* \
+set chip_inputs {*rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_* rxeb_wr_* \
   paddr* psel penable pwrite pwdata* pstrb* pprot*}
+if {$chip} {
+  lappend chip_inputs rst_n
+}
 set unit_inputs {}
 foreach port [all_inputs -no_clocks] {
   set chip_input 0
@@ -71,6 +83,17 @@ if {[llength $unit_inputs] > 0} {
   set_min_delay $io_skew -ignore_clock_latency -from $unit_inputs -to [get_clocks clk]
 }
 
+# The receive reset of mrt_rxeb and mrt_rxln is launched by the receive reset
+# synchronizer of mrt_top on the receive clock, and is timed like the inputs
+# above against rx_clk.
+set rx_reset [get_ports -quiet rx_rst_n]
+if {[llength $rx_reset] > 0 && [llength [get_clocks -quiet rx_clk]] > 0} {
+  set_input_delay -max $io_max -clock rx_clk $rx_reset
+  set_input_delay -min $io_min -clock rx_clk $rx_reset
+  set_max_delay [expr $period - $io_skew] -ignore_clock_latency -from $rx_reset -to [get_clocks rx_clk]
+  set_min_delay $io_skew -ignore_clock_latency -from $rx_reset -to [get_clocks rx_clk]
+}
+
 # Crossings between the receive clocks and clk
 
 proc mrt_cells_matching {pattern inside} {
@@ -83,55 +106,88 @@ proc mrt_cells_matching {pattern inside} {
   return $matched
 }
 
-proc mrt_cells_outside {pattern outside} {
+proc mrt_cells_outside {pattern outside_patterns} {
   set matched {}
   foreach cell [get_cells -quiet -hierarchical $pattern] {
-    if {![string match $outside [get_full_name $cell]]} {
+    set inside 0
+    foreach outside $outside_patterns {
+      if {[string match $outside [get_full_name $cell]]} {
+        set inside 1
+      }
+    }
+    if {!$inside} {
       lappend matched $cell
     }
   }
   return $matched
 }
 
+# An exception to a whole flop would also cover its reset pin, so exceptions
+# into synchronizers name the data pins only.
+proc mrt_data_pins {cells} {
+  if {[llength $cells] == 0} {
+    return {}
+  }
+  return [get_pins -quiet -of_objects $cells -filter "lib_pin_name == D"]
+}
+
 # Elastic buffer. The write pointer is the phase reference of the read side,
 # so its path to the first stage of both pointer synchronizers is bounded at
 # 300 ps. With the zero minimum this also limits the skew between its bits to
-# 300 ps, well under a period, since OpenSTA has no bus skew check. The beat
-# storage reaches only the read-side registers, which must see a slot 900 ps
-# after its write at most. Clock latency is left out because both clocks'
-# trees shift the pointer and the data alike.
-set rxeb_wr_pointer [get_cells -quiet -hierarchical *rxeb_wr_gray*]
-set rxeb_first_stages [concat \
+# 300 ps, well under a period, since OpenSTA has no bus skew check. The bound
+# names the first stages only, because synthesis merges the top bit of the
+# gray pointer with that of the binary one. The beat storage reaches only the
+# read-side registers, which must see a slot 900 ps after its write at most.
+# Clock latency is left out because both clocks' trees shift the pointer and
+# the data alike.
+set rxeb_first_stages [mrt_data_pins [concat \
   [mrt_cells_matching *sync_first* *u_rd_rise_sync*] \
-  [mrt_cells_matching *sync_first* *u_rd_fall_sync*]]
+  [mrt_cells_matching *sync_first* *u_rd_fall_sync*]]]
 set rxeb_storage [get_cells -quiet -hierarchical *rxeb_mem_*]
-if {[llength $rxeb_wr_pointer] > 0 && [llength $rxeb_first_stages] > 0} {
-  set_max_delay 300 -ignore_clock_latency -from $rxeb_wr_pointer -to $rxeb_first_stages
-  set_min_delay 0 -ignore_clock_latency -from $rxeb_wr_pointer -to $rxeb_first_stages
+if {[llength $rxeb_first_stages] > 0} {
+  set_max_delay 300 -ignore_clock_latency -to $rxeb_first_stages
+  set_min_delay 0 -ignore_clock_latency -to $rxeb_first_stages
 }
 if {[llength $rxeb_storage] > 0} {
   set_max_delay 900 -ignore_clock_latency -from $rxeb_storage -to [get_clocks clk]
   set_min_delay 0 -ignore_clock_latency -from $rxeb_storage -to [get_clocks clk]
 }
 
-# Every other synchronizer takes a level or a toggle, and the data register
-# of a handshake crossing is stable when the far side copies it.
-set other_first_stages [mrt_cells_outside *sync_first* *u_rd_*_sync*]
+# Handshake crossings of mrt_cdc_bus. The far side copies the data register
+# two of its own edges after the request toggle reaches the first stage of
+# u_req_sync. That holds only while the data and the toggle each arrive within
+# about a period, so both are bounded at one period, as is the acknowledge
+# toggle on its way back. Clock latency is left out as for the elastic buffer.
+set handshake_data [get_cells -quiet -hierarchical *cdc_src_data_q*]
+set handshake_toggles [get_cells -quiet -hierarchical {*cdc_src_req_tgl* *cdc_dst_ack_tgl*}]
+set handshake_first_stages [mrt_data_pins [concat \
+  [mrt_cells_matching *sync_first* *u_req_sync*] \
+  [mrt_cells_matching *sync_first* *u_ack_sync*]]]
+if {[llength $handshake_data] > 0} {
+  set_max_delay $period -ignore_clock_latency -from $handshake_data
+  set_min_delay 0 -ignore_clock_latency -from $handshake_data
+}
+if {[llength $handshake_toggles] > 0 && [llength $handshake_first_stages] > 0} {
+  set_max_delay $period -ignore_clock_latency -from $handshake_toggles -to $handshake_first_stages
+  set_min_delay 0 -ignore_clock_latency -from $handshake_toggles -to $handshake_first_stages
+}
+
+# Every other synchronizer takes a level or a toggle, so its first stage is
+# not timed.
+set other_first_stages [mrt_data_pins [mrt_cells_outside *sync_first* \
+  {*u_rd_*_sync* *u_req_sync* *u_ack_sync*}]]
 if {[llength $other_first_stages] > 0} {
   set_false_path -to $other_first_stages
 }
-set handshake_data [get_cells -quiet -hierarchical *cdc_src_data_q*]
-if {[llength $handshake_data] > 0} {
-  set_false_path -from $handshake_data
-}
 
-# Resets are asserted asynchronously and released through a synchronizer in
-# their own domain, so a reset driven from the other domain is not timed.
+# The core reset asserts the reset synchronizers of the receive clocks
+# asynchronously, and they release it two receive clock edges later, so its
+# path into their reset pins is not timed. No reset pin of a clk flop is
+# driven from a receive clock, and that direction stays timed.
 foreach rx_clock $rx_clocks {
-  set reset_pins [get_pins -quiet -hierarchical */RESET*]
-  if {[llength $reset_pins] > 0} {
-    set_false_path -from [get_clocks clk] -to [get_clocks $rx_clock] -through $reset_pins
-    set_false_path -from [get_clocks $rx_clock] -to [get_clocks clk] -through $reset_pins
+  set rx_reset_pins [all_registers -clock [get_clocks $rx_clock] -async_pins]
+  if {[llength $rx_reset_pins] > 0} {
+    set_false_path -from [get_clocks clk] -to $rx_reset_pins
   }
 }
 
