@@ -39,5 +39,6 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
 # per-corner figures of each unit layout for scripts/pnr_table.py
+export POST_CTS_TCL = $(MRT_ROOT)/syn/unit_report.tcl
 export POST_GLOBAL_ROUTE_TCL = $(MRT_ROOT)/syn/unit_report.tcl
 export POST_FINAL_REPORT_TCL = $(MRT_ROOT)/syn/unit_report.tcl

@@ -1,10 +1,9 @@
 # Slack per clock and corner, cells, area and utilization in a fixed format
 
-# Setup is taken at the slow corner and hold at the fast one, data paths only.
-# Recovery and removal checks on the reset nets are left out here, because
-# before placement those nets are unbuffered.
+# Setup is taken at the slow corner and hold at the fast one. Recovery and
+# removal count as setup and hold, and get lines of their own, whenever the
+# caller has sta_recovery_removal_checks_enabled set.
 proc mrt_report_slack {{out stdout}} {
-  set ::sta_recovery_removal_checks_enabled 0
   set clock_names {}
   foreach clock_object [all_clocks] {
     lappend clock_names [get_property $clock_object name]
@@ -13,19 +12,29 @@ proc mrt_report_slack {{out stdout}} {
     foreach {check delay corner} {setup max WC hold min BC} {
       set paths [find_timing_paths -path_delay $delay -corner $corner \
         -to [get_clocks $clock] -group_path_count 1 -sort_by_slack]
-      if { [llength $paths] == 0 } {
-        puts $out "mrt $check $corner $clock none"
-      } else {
-        set slack [get_property [lindex $paths 0] slack]
-        puts $out [format "mrt %s %s %s %.0f" $check $corner $clock $slack]
-      }
+      mrt_report_worst $out "$check $corner $clock" $paths
     }
   }
   foreach {check delay corner} {setup max WC hold min BC} {
     puts $out [format "mrt %s_tns %s %.0f" $check $corner \
       [total_negative_slack -corner $corner -$delay]]
   }
-  set ::sta_recovery_removal_checks_enabled 1
+  if { $::sta_recovery_removal_checks_enabled } {
+    set reset_pins [all_registers -async_pins]
+    foreach {check delay corner} {recovery max WC removal min BC} {
+      set paths [find_timing_paths -path_delay $delay -corner $corner \
+        -to $reset_pins -group_path_count 1 -sort_by_slack]
+      mrt_report_worst $out "$check $corner" $paths
+    }
+  }
+}
+
+proc mrt_report_worst {out label paths} {
+  if { [llength $paths] == 0 } {
+    puts $out "mrt $label none"
+  } else {
+    puts $out [format "mrt %s %.0f" $label [get_property [lindex $paths 0] slack]]
+  }
 }
 
 # Fillers, tap cells and end caps are not counted as cells
