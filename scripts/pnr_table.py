@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Cells, area, utilization, slack and DRC count of each unit from make pnr."""
+"""Cells, area, utilization, slack and DRC count of each unit from make pnr.
+
+Fails after the table on a negative slack, a nonzero total negative slack,
+router DRC violations or a unit left at global route."""
 
 import argparse
 import os
@@ -10,6 +13,7 @@ STEPS = {"route": "6", "grt": "5"}
 FIGURE = re.compile(r"^mrt (cells|macros|area|utilization) ([0-9.]+)$")
 SLACK = re.compile(r"^mrt (setup|hold) (WC|BC) (\S+) (-?\d+|none)$")
 TNS = re.compile(r"^mrt (setup|hold)_tns (WC|BC) (-?\d+)$")
+RESET = re.compile(r"^mrt (recovery|removal) (WC|BC) (-?\d+|none)$")
 SETTING = re.compile(r"^[A-Z][A-Z0-9_]*=[^\s:]+$")
 DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs:.*|\s*bbox = .*|\s*congestion information:.*|\s*)$")
 
@@ -62,8 +66,13 @@ def read_unit(path):
             if match:
                 figures[match.group(1) + "_tns"] = int(match.group(3))
                 continue
+            match = RESET.match(line)
+            if match:
+                figures[match.group(1)] = None if match.group(3) == "none" else int(match.group(3))
+                continue
             fail(f"{path}:{number}: unparsed line: {line}")
-    for name in ("cells", "macros", "area", "utilization", "setup_tns", "hold_tns"):
+    for name in ("cells", "macros", "area", "utilization", "setup_tns", "hold_tns",
+                 "recovery", "removal"):
         if name not in figures:
             fail(f"{path}: no {name} figure")
     if not setup or not hold:
@@ -89,6 +98,10 @@ def worst(slacks):
     return f"{text} ({clock})" if len(slacks) > 1 else text
 
 
+def signed(slack):
+    return "no paths" if slack is None else f"{slack:+,}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--blocks", default="syn/pnr_blocks.txt")
@@ -97,18 +110,34 @@ def main():
     args = parser.parse_args()
 
     print("| Unit | Step | Cells | Area (um2) | Utilization | Worst setup WC (ps) "
-          "| Total setup WC (ps) | Worst hold BC (ps) | DRC |")
-    print("|---|---|---|---|---|---|---|---|---|")
+          "| Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
+    failures = []
     for unit, step in read_blocks(args.blocks, args.units):
         base = os.path.join(args.work, unit, "reports", "asap7", unit, "base")
         figures, setup, hold = read_unit(os.path.join(base, f"{STEPS[step]}_mrt_unit.rpt"))
-        drc = f"{count_drc(os.path.join(base, '5_route_drc.rpt')):,}" if step == "route" else "not routed"
+        drc = count_drc(os.path.join(base, "5_route_drc.rpt")) if step == "route" else None
         cells = f"{int(figures['cells']):,}"
         if figures["macros"]:
             cells += f" ({int(figures['macros'])} macros)"
         print(f"| {unit} | {'routed' if step == 'route' else 'global route'} | {cells} "
               f"| {figures['area']:,.0f} | {figures['utilization']:.0f} % | {worst(setup)} "
-              f"| {figures['setup_tns']:,} | {worst(hold)} | {drc} |")
+              f"| {figures['setup_tns']:,} | {worst(hold)} | {signed(figures['recovery'])} "
+              f"| {signed(figures['removal'])} | {'not routed' if drc is None else f'{drc:,}'} |")
+
+        # recovery and removal are part of the setup and hold figures
+        slacks = [("setup", min(setup.values())), ("hold", min(hold.values())),
+                  ("total setup", figures["setup_tns"]), ("total hold", figures["hold_tns"])]
+        failures += [f"{unit}: {name} slack {slack:+,} ps" for name, slack in slacks if slack < 0]
+        if drc:
+            failures.append(f"{unit}: DRC violations after detailed route: {drc:,}")
+        if drc is None:
+            failures.append(f"{unit}: left at global route")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
