@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Cells and area per unit instance, and slack per clock, from make synth."""
+"""Cells and area per unit instance, slack per clock and reset crossings from make synth.
+
+Fails after the tables on a negative slack, a nonzero total negative slack or
+a reset domain crossing."""
 
 import argparse
 import re
@@ -15,6 +18,8 @@ SEQUENTIAL = re.compile(r"^\s*of which used for sequential elements: ")
 SLACK = re.compile(
     r"^mrt (setup|hold) (WC|BC) (\S+) (-?\d+|none)$")
 TNS = re.compile(r"^mrt (setup|hold)_tns (WC|BC) (-?\d+)$")
+CROSSINGS = re.compile(r"^mrt reset_crossings (\d+)$")
+CROSSING = re.compile(r"^mrt reset_crossing (\S+) (\S+) (\S+) (\S+)$")
 
 
 def fail(message):
@@ -71,6 +76,9 @@ def read_stat(path):
             fail(f"{path}:{number}: unparsed line: {line}")
     if not started:
         fail(f"{path}: no statistics section")
+    if top is None and len(local) == 1 and local[section][1] is not None:
+        # a single unit synthesized on its own
+        return local, section, local[section][1], local[section][0]
     if top is None or "design hierarchy" != section:
         fail(f"{path}: no design hierarchy section")
     for module, (cells, area) in local.items():
@@ -89,6 +97,8 @@ def instance_path(module, top_name):
 
 def read_slack(path):
     rows = []
+    crossings = None
+    flops = []
     with open(path) as report:
         for number, line in enumerate(report, 1):
             line = line.strip()
@@ -100,10 +110,20 @@ def read_slack(path):
             if match:
                 rows.append((match.group(1) + " total", match.group(2), "all", match.group(3)))
                 continue
+            match = CROSSINGS.match(line)
+            if match:
+                crossings = int(match.group(1))
+                continue
+            match = CROSSING.match(line)
+            if match:
+                flops.append(match.groups())
+                continue
             fail(f"{path}:{number}: unparsed line: {line}")
     if not any(row[0] == "setup" for row in rows) or not any(row[0] == "hold" for row in rows):
         fail(f"{path}: setup or hold slack missing")
-    return rows
+    if crossings is None:
+        fail(f"{path}: reset crossing count missing")
+    return rows, crossings, flops
 
 
 def main():
@@ -117,6 +137,8 @@ def main():
     local, top_name, top_area, top_cells = read_stat(args.stat)
     if top_name not in local:
         fail(f"{args.stat}: no section for the top module {top_name}")
+    if top_name in units:
+        units = [top_name]
 
     # every module goes to the innermost unit instance above it
     paths = {instance_path(module, top_name): module for module in local}
@@ -160,9 +182,11 @@ def main():
     print(f"| {top_name} | total | {top_cells:,} | {top_area:,.0f} | 100 % |")
     print()
 
+    rows, crossings, flops = read_slack(args.slack)
     print("| Check | Corner | Clock | Slack (ps) |")
     print("|---|---|---|---|")
-    for check, corner, clock, slack in read_slack(args.slack):
+    failures = []
+    for check, corner, clock, slack in rows:
         if slack == "none":
             value = "no paths"
         elif check.endswith("total"):
@@ -170,6 +194,24 @@ def main():
         else:
             value = f"{int(slack):+,}"
         print(f"| {check} | {corner} | {clock} | {value} |")
+        if slack != "none" and int(slack) < 0:
+            failures.append(f"{check} slack {int(slack):+,} ps at {corner} on {clock}")
+    print()
+
+    print(f"Flops whose reset crosses a clock domain: {crossings:,}")
+    if flops:
+        print()
+        print("| Flop | Clock | Reset reached from | Clock of the source |")
+        print("|---|---|---|---|")
+        for flop, clock, source, source_clock in flops:
+            print(f"| {flop} | {clock} | {source} | {source_clock} |")
+    if crossings:
+        failures.append(f"{crossings:,} flops with a reset crossing a clock domain")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

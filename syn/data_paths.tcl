@@ -1,6 +1,7 @@
-# Slack of mrt_top after floorplan, setup at the slow corner and hold at the
-# fast one, with ideal clocks and no wire parasitics
+# Slack and reset domain crossings of mrt_top after floorplan, setup at the
+# slow corner and hold at the fast one, with ideal clocks and no wire parasitics
 source [file join [file dirname [info script]] slack.tcl]
+source [file join [file dirname [info script]] reset_crossings.tcl]
 
 define_corners WC BC
 foreach corner {WC BC} {
@@ -11,8 +12,11 @@ foreach corner {WC BC} {
 read_db $::env(RESULTS_DIR)/2_1_floorplan.odb
 read_sdc $::env(RESULTS_DIR)/2_1_floorplan.sdc
 
-# worst path of each clock
+# The reset nets are unbuffered until placement, so recovery and removal are
+# left out of every figure here and timed in the unit layouts.
 set sta_recovery_removal_checks_enabled 0
+
+# worst path of each clock
 set clock_names {}
 foreach clock_object [all_clocks] {
   lappend clock_names [get_property $clock_object name]
@@ -25,9 +29,5 @@ foreach clock [lsort $clock_names] {
 
 set report [open $::env(REPORTS_DIR)/2_mrt_slack.rpt w]
 mrt_report_slack $report
+mrt_report_reset_crossings $report
 close $report
-
-# The reset nets are unbuffered until placement, so their recovery checks
-# are reported on their own and are not a result of the design.
-set sta_recovery_removal_checks_enabled 1
-puts [format "worst setup slack with reset recovery %.0f" [worst_slack -corner WC -max]]
