@@ -374,11 +374,20 @@ known issues are listed in doc/known_issues.rst.
 front end, module by module) for ASAP7, with the 16 store-and-forward RAMs
 as fakeram7_64x256 macros, and times it after floorplan with ideal clocks
 and no wire parasitics. Setup is checked at the slow corner (WC) and hold at
-the fast corner (BC), on data paths only. The target ends with
-scripts/synth_table.py, which reads the flow's statistics and slack reports
-and prints the cells and area of every unit instance (helper modules count
-with the unit that holds them) and the worst slack per clock. It fails on a
-missing report or section and on any line it cannot parse.
+the fast corner (BC), on data paths only. Recovery and removal are left out,
+because the reset nets are not buffered before placement. The same run
+checks the reset domain crossings of the netlist (syn/reset_crossings.tcl).
+The asynchronous reset or set pin of a flop on clk may be reached only from
+rst_n and from flops on clk. That of a flop on a receive clock may be reached
+from its own receive reset port (a_rx_rst_n for a_rx_clk), from rst_n and the
+core reset synchronizer, and from flops on the same receive clock. The target
+ends with scripts/synth_table.py, which reads the flow's statistics and slack
+reports and prints the cells and area of every unit instance (helper modules
+count with the unit that holds them), the worst slack per clock and the
+number of flops that break the reset rule, with the first ten by name. After
+printing it fails on a negative slack, a nonzero total negative slack or any
+such flop, and before that on a missing report or section and on any line it
+cannot parse.
 
 The table below is the output of make synth on the release RTL. The
 instances are named from mrt_top, so u_port_a holds the units of port A and
@@ -440,8 +449,7 @@ active flag of mrt_trn and runs through the round robin of mrt_txs, the read
 entry, the landing lookup, the beat-pair select and its patch. That path
 carries no wire delay yet. In the mrt_sfb layout its part inside the unit
 has +2 ps after the clock tree step (doc/known_issues.rst), so it is the
-first to watch. Reset recovery is not timed here, because the resets are not
-buffered before placement.
+first to watch.
 
 make synth took about 35 minutes on this machine beside three layout runs,
 synthesis about 24 of them.
@@ -509,8 +517,18 @@ clock of a unit runs at 2,222 ps. Its ports get input and output delays of
 the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. An input
 that comes from another unit is timed with the clock latency ignored at both
 ends, because in the chip its launching flop sits on the same clock tree as
-the capturing one (syn/constraints.sdc). mrt_sfb places its RAMs as macros. Setup is checked at the slow corner and hold at
-the fast one. The second column of syn/pnr_blocks.txt names the last step of
+the capturing one (syn/constraints.sdc). The reset inputs of a unit (rst_n,
+and rx_rst_n of mrt_rxeb and mrt_rxln) come from the reset synchronizers of
+mrt_top and are timed the same way, against rx_clk for rx_rst_n. Only the
+raw resets of mrt_top are false paths, together with the core reset's way
+into the reset synchronizers of the receive clocks. The data register of an
+mrt_cdc_bus handshake and its request and acknowledge toggles must reach the
+far side within one period, and the first stages of the other synchronizers
+are not timed. mrt_sfb places its RAMs as macros. Setup and recovery are
+checked at the slow corner, and hold and removal at the fast one. From the
+clock tree on, recovery and removal count in the setup and hold figures and
+have columns of their own.
+The second column of syn/pnr_blocks.txt names the last step of
 a unit: `route` goes through detailed routing and extraction, and `grt`
 stops after placement, clock tree and global route, with parasitics
 estimated from the global route. Units above about 60,000 cells stop at grt.
@@ -519,11 +537,15 @@ mrt_rxln are placed at 30 % utilization and a density of 0.45, with one site
 of padding). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
 runs only the named units, and `PNR_CORES` (4 by default) sets the threads
 of a run. make pnr ends with scripts/pnr_table.py, which prints the table
-below from the flow's reports and fails like the synthesis table.
+below from the flow's reports. After printing it fails on a negative slack,
+a nonzero total negative slack, DRC violations after detailed route or a
+unit left at global route, so make pnr of every unit fails while mrt_sfb
+stops at grt. A missing or unparsable report fails it at once.
 
 Every row below is a fresh make pnr of the release RTL, from synthesis on,
-with the syn/config.mk and syn/constraints.sdc of the release, which the
-present tree still has. The rows of mrt_trn, mrt_rxeb and mrt_csr are from a
+with the syn/config.mk and syn/constraints.sdc of the release. These
+false-path the reset inputs of a unit and the handshake data, and leave
+recovery and removal out of every figure. The rows of mrt_trn, mrt_rxeb and mrt_csr are from a
 later layout of the release commit with the syn/pnr_blocks.txt of the present
 tree, whose lines for these units are those of the release. The runs shared
 the machine with each other, a make synth, a make gate and test builds. The
@@ -558,7 +580,7 @@ from txs_rd_entry to the write data of a RAM macro, with +1 ps.
 
 The cut-through mode changed mrt_txs, mrt_sfb, mrt_lrx, mrt_trn and mrt_csr
 after the release. The rows below are make pnr of those units on the present
-RTL, with the syn/config.mk and syn/constraints.sdc above. mrt_trn and
+RTL, with the release syn/config.mk and syn/constraints.sdc. mrt_trn and
 mrt_csr were run to grt (their step changed in a copy of
 syn/pnr_blocks.txt), because their release rows stood at global route when
 the mode was added. The detailed route of mrt_txs was started and then
