@@ -695,11 +695,13 @@ The retimer's receiver grants from its store-and-forward buffer of SFB_DEPTH
 entries per direction. Each stack always owns 4 entries, granted or occupied.
 The remaining SFB_DEPTH - 4 x NUM_STACKS form a shared pool, of which a stack
 may hold at most POOL_CAP entries (granted or occupied). An entry is freed
-when the downstream neighbor acknowledges its flit. At every cycle, for every
-stack s, occupied(s) + outstanding(s) is at most 4 + POOL_CAP(s), and the sum
-over stacks is at most SFB_DEPTH. The header names stacks in turn, each time
-choosing the next stack whose count changed since it was last sent, or the
-next stack in turn when none changed.
+when the downstream neighbor acknowledges its flit. At every cycle the sum of
+occupied(s) + outstanding(s) over the stacks is at most SFB_DEPTH, and for
+every stack s it is at most 4 + POOL_CAP(s) unless the cap was lowered below
+what s already held. A cap lowered below what a stack holds stops its grants
+until it holds fewer than 4 + POOL_CAP(s). The header names stacks in turn,
+each time choosing the next stack whose count changed since it was last sent,
+or the next stack in turn when none changed.
 
 Order
 ~~~~~
