@@ -817,7 +817,10 @@ elastic buffer underflow         skip beat delivered, EB_ERR counted, reading   
                                  waits for the set distance, flit then bad
 lane loss                        retrain                                          0x0B
 retrains without progress        link down, fatal                                 0x0C
-sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
+sideband message CRC failure     message dropped, sideband NAK, sideband          0x0D
+                                 interrupt bit set
+reserved sideband opcode         message dropped and acknowledged, sideband       0x0D
+                                 interrupt bit set
 NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
 closing beat too early           no flit ends, NAK, PROTO_ERR counted             0x0F
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
@@ -905,15 +908,15 @@ naming the next expected seq. A sender resends from the named seq on SB_NAK,
 and from its oldest unacknowledged message when none has been acknowledged for
 2,048 cycles. Each message is therefore delivered once and in order.
 An SB_ACK or SB_NAK outside the sender's window is ignored. A partial message
-that is dropped gets neither SB_NAK nor an error count and is resent after the
+that is dropped gets neither SB_NAK nor a log entry and is resent after the
 timeout.
 
 Sequence numbers are brought into step with SB_SYNC. After its reset a port
 numbers its messages from 0 and sends SB_SYNC with body bit 0 clear
 (request). Until it receives an SB_SYNC reply it sends nothing but SB_SYNC and
 takes no message from its clients. It also accepts no sequenced message and
-ignores SB_ACK and SB_NAK. A message with a bad CRC is still counted but gets
-no SB_NAK. The request is sent again 2,048 cycles after the previous one as
+ignores SB_ACK and SB_NAK. A message with a bad CRC is still logged with code
+0x0D and sets the sideband interrupt bit, but gets no SB_NAK. The request is sent again 2,048 cycles after the previous one as
 long as no reply has arrived.
 
 A port that receives an SB_SYNC request, whether or not it is waiting itself,
@@ -948,7 +951,8 @@ Opcode Name       Body
 0x8    ERR_RPT    [7:0] log code, [8] port (0 A, 1 B), [47:16] detail
 0x9    IRQ        [0] level of irq
 0xA    SB_SYNC    [0] 0 request, 1 reply (seq field 0)
-others            reserved: dropped, acknowledged, SB_ERR counted
+others            reserved: dropped, acknowledged, logged with code 0x0D,
+                  sideband interrupt bit set
 ====== ========== ==========================================================
 
 ====== ============= ==========================================================
