@@ -480,8 +480,10 @@ Link-up
    after LANE_TEST begins, then counts words in
    error per lane over a window of 1,024 words. A lane is good if it is
    aligned, shows a consistent lane number 0 to 17 and has at most 2 words in
-   error. The receiver then sends TRN_LANES with an 18-bit mask of the good
-   lanes, indexed by the neighbor's transmit lane number.
+   error. Every word of the window in which a lane is not aligned counts as in
+   error, whether the lane is detected or not. The receiver then sends
+   TRN_LANES with an 18-bit mask of the good lanes, indexed by the neighbor's
+   transmit lane number.
 4. Width. When both TRN_LANES have been exchanged, both ends compute the hop
    width from both masks: 16 if both have at least 16 good lanes, otherwise 8
    if both have at least 8, otherwise the attempt fails.
