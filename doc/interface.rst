@@ -521,6 +521,11 @@ A port retrains its hop when, in ACTIVE:
 * software writes CTRL.x_RETRAIN, or
 * the neighbor sends TRN_DETECT.
 
+A neighbor that starts a retrain idles its lanes at once. Until its
+TRN_DETECT arrives, the port judges what those lanes carry as flits, so a
+retrain that the neighbor starts can add UNCORRECTABLE or CRC_FAIL counts, a
+NAK, a log entry and the uncorrectable or CRC failure interrupt bit.
+
 A retrain runs the link-up steps with the kept flag set. Every flit in flight
 on the hop is lost. Sequence numbers, replay rings, credit counts and NAK
 state of both ends are kept, and both ends then replay from their oldest
