@@ -868,7 +868,8 @@ for credit or stack, and from every nullified NOP or payload flit, but never
 from a flit of a reserved type.
 
 The first error of a kind listed with a log code is written to the error log
-when the log is empty, and the matching interrupt status bit is set. None of
+when the log is empty, and the matching interrupt status bit is set. When both
+ports raise a logged error in the same cycle, port A's is logged. None of
 these errors corrupts link state.
 
 Sideband
@@ -1078,8 +1079,9 @@ is not reported.
 
 IRQ_STATUS bits, for port A at bit 2k and port B at bit 2k+1: link down (k=0),
 retrain (k=1), protocol error (k=2), uncorrectable or CRC failure (k=3),
-elastic buffer error (k=4), fatal (k=5), sideband error (k=6). irq is high
-while (IRQ_STATUS and IRQ_ENABLE) is nonzero and IRQ_DEST bit 0 is set.
+elastic buffer error (k=4), fatal (k=5), sideband error (k=6). A sequence gap
+sets no bit. irq is high while (IRQ_STATUS and IRQ_ENABLE) is nonzero and
+IRQ_DEST bit 0 is set.
 
 Per-hop counters, at offset 4i from the port's base:
 
