@@ -303,7 +303,8 @@ beats, as the age of the head beat at its next read less the delay of the
 pointer path, rounded down. A half beat is half a cycle at 16 lanes and a
 cycle at 8 lanes. For example, at 16 lanes a head beat that will be 2.2 cycles
 old at its read has a fill of 4. The fill is reported in x_STATUS[12:8],
-clamped to 0 to 31.
+clamped to 0 to 31. At 8 lanes, where reads come every second cycle, the
+field can read one lower in every other cycle.
 
 Every read compares the fill with the marks below. The low and high
 watermarks are 3 and 4.
@@ -1052,9 +1053,10 @@ trigger. IDLE_LIMIT counts flit slots of 4 cycles at 16 lanes and 8 cycles at
 Clearing CTRL.x_EN takes the port to DOWN at once and keeps the hop's state,
 so enabling it again starts a retrain. x_RETRAIN is ignored unless the port is
 ACTIVE. The state field of x_STATUS reads RETRAIN from a retrain trigger until
-ACTIVE, including the wait in DOWN after a failed retrain attempt. Its kept
-bit is 1 from the first ACTIVE until the hop's state is cleared, and its
-NULL_OK bit is the neighbor's NULL_OK as described under Nullified flits.
+ACTIVE, including the wait in DOWN after a failed retrain attempt. A port
+disabled during a retrain reads RETRAIN until ACTIVE. Its kept bit is 1 from
+the first ACTIVE until the hop's state is cleared, and its NULL_OK bit is the
+neighbor's NULL_OK as described under Nullified flits.
 
 For codes 0x01 to 0x06, 0x08 and 0x0E, ERRLOG_DETAIL holds the 32-bit header
 of the flit that raised the error. For code 0x0C it holds the sfb entry of the
