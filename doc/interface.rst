@@ -1176,10 +1176,11 @@ Forwarding latency is counted in clk cycles from the x_rx_clk edge that
 samples the receive word in which the flit's first beat is complete on every
 used lane, to the clk edge at which the first beat of the same flit is on
 x_tx_data. Lane skew and bit offsets delay that word and are not counted. The
-deskew stages are counted.
+deskew stages are counted. The limits below hold at 16 lanes, at 8 lanes and
+with the two hops at different widths.
 
 ============================================================= =====
-Case (16 lanes, empty queues, elastic buffer at nominal fill) Limit
+Case (empty queues, elastic buffer at nominal fill)           Limit
 ============================================================= =====
 clean flit, any transmit slot phase                           24
 clean flit meeting a skip set on receive or transmit          28

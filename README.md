@@ -185,8 +185,10 @@ A and 35 on hop B. Its runs use the default build (EB_DEPTH 8) unless the run
 list gives other parameters, and the elastic buffer rows come from the unit
 testbench tb_rxeb. Latency is counted in clk cycles from the receive word in
 which a flit's first beat is complete on every lane to its first beat on
-x_tx_data, as in the specification. The specification states its latency
-limits for 16 lanes, and the testbench applies the same limits at 8 lanes.
+x_tx_data, as in the specification. The specification's latency limits hold
+at 16 lanes, at 8 lanes and with the two hops at different widths, and the
+forwarding latency rows below measure them with both hops at 16 lanes or both
+at 8.
 
 The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
