@@ -87,11 +87,14 @@ Reset asserted    Effect
 ================= ======================================================================
 x_rx_rst_n alone  The receive front end of port x (alignment, deskew, descrambler, the
                   write side of its elastic buffer) is cleared and ignores x_rx_data.
-                  The read side of the elastic buffer is reset with it and starts again
-                  at the set distance behind the first write pointer it sees. The port's training logic
-                  sees the loss of alignment and retrains the hop. Sequence numbers,
-                  replay contents and credits of both hops are kept, so no flit is lost
-                  and the other hop keeps running.
+                  The read side of the elastic buffer and the clk side of the front
+                  end's clock crossings are cleared through a two-flop synchronizer,
+                  on the second or third rising edge of clk after x_rx_rst_n falls.
+                  The read side starts again at the set distance behind the first
+                  write pointer it sees. The port's training logic sees the loss of
+                  alignment and retrains the hop. Sequence numbers, replay contents
+                  and credits of both hops are kept, so no flit is lost and the other
+                  hop keeps running.
 rst_n             Everything is cleared. x_tx_idle is all ones and x_tx_data zero, the
                   sideband outputs are low, pready is low and irq is low. Both hops
                   start again from detect without kept state (see Training), so both
@@ -365,20 +368,23 @@ Resets
 ~~~~~~
 
 Both sides of the buffer are reset when either x_rx_rst_n or rst_n is
-asserted, each side through a reset synchronizer of its own clock. After
-x_rx_rst_n rises the write side stores a beat on the first rising edge of
-x_rx_clk, and after rst_n rises it stores beats from the third rising edge of
-x_rx_clk on. Beats offered earlier are not stored, and beats held when either
-reset is asserted are lost. The read side leaves reset with the core, or on
-the second rising edge of clk after the write side when x_rx_rst_n is asserted
-alone. The synchronizers are reset with it, and the rising-edge one shows its
-first new sample a cycle after the falling-edge one, so the read side ignores
-the fill for three cycles, until both samples and the older rising-edge sample
-were taken after the reset. It then starts as described above. If the write
-side has already stored beats beyond the set distance, which is the normal
-case after x_rx_rst_n alone, the read side starts at the set distance behind
-the pointer and the older beats are dropped without an error. The first beat
-delivered after a reset therefore has the same age as at any start.
+asserted, each side through a reset synchronizer of its own clock. When
+x_rx_rst_n is asserted alone, the read side is cleared through a two-flop
+synchronizer on the second or third rising edge of clk after x_rx_rst_n
+falls. After x_rx_rst_n rises the write side stores a beat on the first rising
+edge of x_rx_clk, and after rst_n rises it stores beats from the third rising
+edge of x_rx_clk on. Beats offered earlier are not stored, and beats still
+held when the read side is cleared are lost. The read side leaves reset with
+the core, or on the second rising edge of clk after the write side when
+x_rx_rst_n is asserted alone. The synchronizers are reset with it, and the
+rising-edge one shows its first new sample a cycle after the falling-edge one,
+so the read side ignores the fill for three cycles, until both samples and the
+older rising-edge sample were taken after the reset. It then starts as
+described above. If the write side has already stored beats beyond the set
+distance, which is the normal case after x_rx_rst_n alone, the read side
+starts at the set distance behind the pointer and the older beats are dropped
+without an error. The first beat delivered after a reset therefore has the
+same age as at any start.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~
