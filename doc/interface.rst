@@ -529,9 +529,9 @@ A port retrains its hop when, in ACTIVE:
 * the neighbor sends TRN_DETECT.
 
 A neighbor that starts a retrain idles its lanes at once. Until its
-TRN_DETECT arrives, the port judges what those lanes carry as flits, so a
-retrain that the neighbor starts can add UNCORRECTABLE or CRC_FAIL counts, a
-NAK, a log entry and the uncorrectable or CRC failure interrupt bit.
+TRN_DETECT arrives, the port judges what those lanes carry as flits, so such
+a retrain can add UNCORRECTABLE or CRC_FAIL counts, a NAK, a log entry and
+the uncorrectable or CRC failure interrupt bit.
 
 A retrain runs the link-up steps with the kept flag set. Every flit in flight
 on the hop is lost. Sequence numbers, replay rings, credit counts and NAK
@@ -931,8 +931,9 @@ numbers its messages from 0 and sends SB_SYNC with body bit 0 clear
 (request). Until it receives an SB_SYNC reply it sends nothing but SB_SYNC and
 takes no message from its clients. It also accepts no sequenced message and
 ignores SB_ACK and SB_NAK. A message with a bad CRC is still logged with code
-0x0D and sets the sideband interrupt bit, but gets no SB_NAK. The request is sent again 2,048 cycles after the previous one as
-long as no reply has arrived.
+0x0D and sets the sideband interrupt bit, but gets no SB_NAK. The request is
+sent again 2,048 cycles after the previous one as long as no reply has
+arrived.
 
 A port that receives an SB_SYNC request, whether or not it is waiting itself,
 sets its next expected sequence number to 0 and answers with SB_SYNC with body
