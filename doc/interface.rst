@@ -87,11 +87,14 @@ Reset asserted    Effect
 ================= ======================================================================
 x_rx_rst_n alone  The receive front end of port x (alignment, deskew, descrambler, the
                   write side of its elastic buffer) is cleared and ignores x_rx_data.
-                  The read side of the elastic buffer is reset with it and starts again
-                  at the set distance behind the first write pointer it sees. The port's training logic
-                  sees the loss of alignment and retrains the hop. Sequence numbers,
-                  replay contents and credits of both hops are kept, so no flit is lost
-                  and the other hop keeps running.
+                  The read side of the elastic buffer and the clk side of the front
+                  end's clock crossings are cleared through a two-flop synchronizer,
+                  on the second or third rising edge of clk after x_rx_rst_n falls.
+                  The read side starts again at the set distance behind the first
+                  write pointer it sees. The port's training logic sees the loss of
+                  alignment and retrains the hop. Sequence numbers, replay contents
+                  and credits of both hops are kept, so no flit is lost and the other
+                  hop keeps running.
 rst_n             Everything is cleared. x_tx_idle is all ones and x_tx_data zero, the
                   sideband outputs are low, pready is low and irq is low. Both hops
                   start again from detect without kept state (see Training), so both
@@ -303,7 +306,8 @@ beats, as the age of the head beat at its next read less the delay of the
 pointer path, rounded down. A half beat is half a cycle at 16 lanes and a
 cycle at 8 lanes. For example, at 16 lanes a head beat that will be 2.2 cycles
 old at its read has a fill of 4. The fill is reported in x_STATUS[12:8],
-clamped to 0 to 31.
+clamped to 0 to 31. At 8 lanes, where reads come every second cycle, the
+field can read one lower in every other cycle.
 
 Every read compares the fill with the marks below. The low and high
 watermarks are 3 and 4.
@@ -364,20 +368,23 @@ Resets
 ~~~~~~
 
 Both sides of the buffer are reset when either x_rx_rst_n or rst_n is
-asserted, each side through a reset synchronizer of its own clock. After
-x_rx_rst_n rises the write side stores a beat on the first rising edge of
-x_rx_clk, and after rst_n rises it stores beats from the third rising edge of
-x_rx_clk on. Beats offered earlier are not stored, and beats held when either
-reset is asserted are lost. The read side leaves reset with the core, or on
-the second rising edge of clk after the write side when x_rx_rst_n is asserted
-alone. The synchronizers are reset with it, and the rising-edge one shows its
-first new sample a cycle after the falling-edge one, so the read side ignores
-the fill for three cycles, until both samples and the older rising-edge sample
-were taken after the reset. It then starts as described above. If the write
-side has already stored beats beyond the set distance, which is the normal
-case after x_rx_rst_n alone, the read side starts at the set distance behind
-the pointer and the older beats are dropped without an error. The first beat
-delivered after a reset therefore has the same age as at any start.
+asserted, each side through a reset synchronizer of its own clock. When
+x_rx_rst_n is asserted alone, the read side is cleared through a two-flop
+synchronizer on the second or third rising edge of clk after x_rx_rst_n
+falls. After x_rx_rst_n rises the write side stores a beat on the first rising
+edge of x_rx_clk, and after rst_n rises it stores beats from the third rising
+edge of x_rx_clk on. Beats offered earlier are not stored, and beats still
+held when the read side is cleared are lost. The read side leaves reset with
+the core, or on the second rising edge of clk after the write side when
+x_rx_rst_n is asserted alone. The synchronizers are reset with it, and the
+rising-edge one shows its first new sample a cycle after the falling-edge one,
+so the read side ignores the fill for three cycles, until both samples and the
+older rising-edge sample were taken after the reset. It then starts as
+described above. If the write side has already stored beats beyond the set
+distance, which is the normal case after x_rx_rst_n alone, the read side
+starts at the set distance behind the pointer and the older beats are dropped
+without an error. The first beat delivered after a reset therefore has the
+same age as at any start.
 
 Occupancy and margins
 ~~~~~~~~~~~~~~~~~~~~~
@@ -480,8 +487,10 @@ Link-up
    after LANE_TEST begins, then counts words in
    error per lane over a window of 1,024 words. A lane is good if it is
    aligned, shows a consistent lane number 0 to 17 and has at most 2 words in
-   error. The receiver then sends TRN_LANES with an 18-bit mask of the good
-   lanes, indexed by the neighbor's transmit lane number.
+   error. Every word of the window in which a lane is not aligned counts as in
+   error, whether the lane is detected or not. The receiver then sends
+   TRN_LANES with an 18-bit mask of the good lanes, indexed by the neighbor's
+   transmit lane number.
 4. Width. When both TRN_LANES have been exchanged, both ends compute the hop
    width from both masks: 16 if both have at least 16 good lanes, otherwise 8
    if both have at least 8, otherwise the attempt fails.
@@ -518,6 +527,11 @@ A port retrains its hop when, in ACTIVE:
   alignment (including a reset of x_rx_rst_n),
 * software writes CTRL.x_RETRAIN, or
 * the neighbor sends TRN_DETECT.
+
+A neighbor that starts a retrain idles its lanes at once. Until its
+TRN_DETECT arrives, the port judges what those lanes carry as flits, so such
+a retrain can add UNCORRECTABLE or CRC_FAIL counts, a NAK, a log entry and
+the uncorrectable or CRC failure interrupt bit.
 
 A retrain runs the link-up steps with the kept flag set. Every flit in flight
 on the hop is lost. Sequence numbers, replay rings, credit counts and NAK
@@ -695,11 +709,13 @@ The retimer's receiver grants from its store-and-forward buffer of SFB_DEPTH
 entries per direction. Each stack always owns 4 entries, granted or occupied.
 The remaining SFB_DEPTH - 4 x NUM_STACKS form a shared pool, of which a stack
 may hold at most POOL_CAP entries (granted or occupied). An entry is freed
-when the downstream neighbor acknowledges its flit. At every cycle, for every
-stack s, occupied(s) + outstanding(s) is at most 4 + POOL_CAP(s), and the sum
-over stacks is at most SFB_DEPTH. The header names stacks in turn, each time
-choosing the next stack whose count changed since it was last sent, or the
-next stack in turn when none changed.
+when the downstream neighbor acknowledges its flit. At every cycle the sum of
+occupied(s) + outstanding(s) over the stacks is at most SFB_DEPTH, and for
+every stack s it is at most 4 + POOL_CAP(s) unless the cap was lowered below
+what s already held. A cap lowered below what a stack holds stops its grants
+until it holds fewer than 4 + POOL_CAP(s). The header names stacks in turn,
+each time choosing the next stack whose count changed since it was last sent,
+or the next stack in turn when none changed.
 
 Order
 ~~~~~
@@ -815,7 +831,10 @@ elastic buffer underflow         skip beat delivered, EB_ERR counted, reading   
                                  waits for the set distance, flit then bad
 lane loss                        retrain                                          0x0B
 retrains without progress        link down, fatal                                 0x0C
-sideband message CRC failure     message dropped, sideband NAK, SB_ERR counted    0x0D
+sideband message CRC failure     message dropped, sideband NAK, sideband          0x0D
+                                 interrupt bit set
+reserved sideband opcode         message dropped and acknowledged, sideband       0x0D
+                                 interrupt bit set
 NOP sequence number behind E     ignored, PROTO_ERR counted                       0x0E
 closing beat too early           no flit ends, NAK, PROTO_ERR counted             0x0F
 duplicate                        dropped, acknowledged, DUPLICATES counted        none
@@ -856,7 +875,8 @@ for credit or stack, and from every nullified NOP or payload flit, but never
 from a flit of a reserved type.
 
 The first error of a kind listed with a log code is written to the error log
-when the log is empty, and the matching interrupt status bit is set. None of
+when the log is empty, and the matching interrupt status bit is set. When both
+ports raise a logged error in the same cycle, port A's is logged. None of
 these errors corrupts link state.
 
 Sideband
@@ -903,16 +923,17 @@ naming the next expected seq. A sender resends from the named seq on SB_NAK,
 and from its oldest unacknowledged message when none has been acknowledged for
 2,048 cycles. Each message is therefore delivered once and in order.
 An SB_ACK or SB_NAK outside the sender's window is ignored. A partial message
-that is dropped gets neither SB_NAK nor an error count and is resent after the
+that is dropped gets neither SB_NAK nor a log entry and is resent after the
 timeout.
 
 Sequence numbers are brought into step with SB_SYNC. After its reset a port
 numbers its messages from 0 and sends SB_SYNC with body bit 0 clear
 (request). Until it receives an SB_SYNC reply it sends nothing but SB_SYNC and
 takes no message from its clients. It also accepts no sequenced message and
-ignores SB_ACK and SB_NAK. A message with a bad CRC is still counted but gets
-no SB_NAK. The request is sent again 2,048 cycles after the previous one as
-long as no reply has arrived.
+ignores SB_ACK and SB_NAK. A message with a bad CRC is still logged with code
+0x0D and sets the sideband interrupt bit, but gets no SB_NAK. The request is
+sent again 2,048 cycles after the previous one as long as no reply has
+arrived.
 
 A port that receives an SB_SYNC request, whether or not it is waiting itself,
 sets its next expected sequence number to 0 and answers with SB_SYNC with body
@@ -946,7 +967,8 @@ Opcode Name       Body
 0x8    ERR_RPT    [7:0] log code, [8] port (0 A, 1 B), [47:16] detail
 0x9    IRQ        [0] level of irq
 0xA    SB_SYNC    [0] 0 request, 1 reply (seq field 0)
-others            reserved: dropped, acknowledged, SB_ERR counted
+others            reserved: dropped, acknowledged, logged with code 0x0D,
+                  sideband interrupt bit set
 ====== ========== ==========================================================
 
 ====== ============= ==========================================================
@@ -1038,9 +1060,10 @@ trigger. IDLE_LIMIT counts flit slots of 4 cycles at 16 lanes and 8 cycles at
 Clearing CTRL.x_EN takes the port to DOWN at once and keeps the hop's state,
 so enabling it again starts a retrain. x_RETRAIN is ignored unless the port is
 ACTIVE. The state field of x_STATUS reads RETRAIN from a retrain trigger until
-ACTIVE, including the wait in DOWN after a failed retrain attempt. Its kept
-bit is 1 from the first ACTIVE until the hop's state is cleared, and its
-NULL_OK bit is the neighbor's NULL_OK as described under Nullified flits.
+ACTIVE, including the wait in DOWN after a failed retrain attempt. A port
+disabled during a retrain reads RETRAIN until ACTIVE. Its kept bit is 1 from
+the first ACTIVE until the hop's state is cleared, and its NULL_OK bit is the
+neighbor's NULL_OK as described under Nullified flits.
 
 For codes 0x01 to 0x06, 0x08 and 0x0E, ERRLOG_DETAIL holds the 32-bit header
 of the flit that raised the error. For code 0x0C it holds the sfb entry of the
@@ -1065,8 +1088,9 @@ is not reported.
 
 IRQ_STATUS bits, for port A at bit 2k and port B at bit 2k+1: link down (k=0),
 retrain (k=1), protocol error (k=2), uncorrectable or CRC failure (k=3),
-elastic buffer error (k=4), fatal (k=5), sideband error (k=6). irq is high
-while (IRQ_STATUS and IRQ_ENABLE) is nonzero and IRQ_DEST bit 0 is set.
+elastic buffer error (k=4), fatal (k=5), sideband error (k=6). A sequence gap
+sets no bit. irq is high while (IRQ_STATUS and IRQ_ENABLE) is nonzero and
+IRQ_DEST bit 0 is set.
 
 Per-hop counters, at offset 4i from the port's base:
 
@@ -1159,10 +1183,11 @@ Forwarding latency is counted in clk cycles from the x_rx_clk edge that
 samples the receive word in which the flit's first beat is complete on every
 used lane, to the clk edge at which the first beat of the same flit is on
 x_tx_data. Lane skew and bit offsets delay that word and are not counted. The
-deskew stages are counted.
+deskew stages are counted. The limits below hold at 16 lanes, at 8 lanes and
+with the two hops at different widths.
 
 ============================================================= =====
-Case (16 lanes, empty queues, elastic buffer at nominal fill) Limit
+Case (empty queues, elastic buffer at nominal fill)           Limit
 ============================================================= =====
 clean flit, any transmit slot phase                           24
 clean flit meeting a skip set on receive or transmit          28
