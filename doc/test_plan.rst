@@ -656,6 +656,38 @@ count of flits over the limit.
        flit naming it in its ACK, without a limit.
      - 9 beat times between flits
 
+Register writes and requests under traffic
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Run
+     - Checks
+     - Limit
+   * - pool_cap
+     - POOL_CAP is written below what every stack holds, three times:
+       0x0B0B0B0B 300 cycles after reset with both hops down, 0x06060606 as
+       neighbor A reaches CONFIG, and 0x0005020B with both buffers full
+       (SFB_DEPTH entries held each way) while both neighbors stall every
+       stack. From 500 cycles after each write, every credit count a
+       neighbor accepts, less the flits of that stack the far neighbor has
+       committed, must be within 4 + the new cap, and every stack must take
+       grants under it. The reference model checks delivery and credits, and
+       mrt_sfb_chk a_owned_within_cap and a_grant_allowed must hold.
+     - 4 + POOL_CAP
+   * - sb_rate
+     - Neighbor A at +200 ppm and neighbor B at +300 ppm each queue two
+       batches of 8 to 12 register reads and writes at once, so that at
+       least 3 request pairs leave each neighbor at its shortest message
+       spacing (287 of its cycles). Every REG_CPL must carry the data and
+       error bit the register table gives: ID, PARAM, reset values, values
+       written back, the SKIP_INTERVAL clamp, bits the table does not name,
+       and errors for unmapped and read-only addresses. mrt_csr_sbq_chk
+       a_rx_rate must hold.
+     - 285 cycles between requests
+
 Transmit same-cycle rules
 -------------------------
 
