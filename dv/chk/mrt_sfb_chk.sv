@@ -494,23 +494,17 @@ module mrt_sfb_chk #(
   else $error("mrt_sfb: landing slot %0d written while a read of it is in flight", land_open_slot);
 
   // credits
-  logic cap_lowered;
-  logic [NUM_STACKS*8-1:0] cap_last;
   logic [7:0] cr_model[NUM_STACKS];
   int unsigned out_model[NUM_STACKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_lowered <= 1'b0;
-      cap_last <= cfg_pool_cap;
       for (int s = 0; s < NUM_STACKS; s++) begin
         cr_model[s]  <= '0;
         out_model[s] <= 0;
       end
     end else begin
-      cap_last <= cfg_pool_cap;
       for (int s = 0; s < NUM_STACKS; s++) begin
-        if (cfg_pool_cap[s*8+:8] < cap_last[s*8+:8]) cap_lowered <= 1'b1;
         if (sfb_clear) begin
           cr_model[s]  <= '0;
           out_model[s] <= 0;
@@ -521,6 +515,30 @@ module mrt_sfb_chk #(
         end
       end
     end
+  end
+
+  // POOL_CAP can be lowered at any time and takes nothing back, so a stack above its new
+  // cap keeps what it owns but takes no grant. Its ceiling is what it owned, with a grant
+  // the cap of that cycle allowed, when the cap was still higher, and follows it down to
+  // 4 + cap. The cap term is the one of the cycle checked, which a flop set on the change
+  // would see a cycle late.
+  int unsigned owned[NUM_STACKS];
+  int unsigned ceiling[NUM_STACKS];
+  int unsigned kept[NUM_STACKS];
+  int unsigned kept_next[NUM_STACKS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      owned[s] = occ[s] + outs[s];
+      ceiling[s] = (kept[s] > RESERVE + cap[s]) ? kept[s] : RESERVE + cap[s];
+      kept_next[s] = owned[s] + ((sfb_grant[s] && owned[s] < RESERVE + cap[s]) ? 1 : 0);
+      if (kept_next[s] > ceiling[s]) kept_next[s] = ceiling[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) for (int s = 0; s < NUM_STACKS; s++) kept[s] <= 0;
+    else for (int s = 0; s < NUM_STACKS; s++) kept[s] <= kept_next[s];
   end
 
   a_one_grant :
@@ -539,9 +557,10 @@ module mrt_sfb_chk #(
   generate
     for (genvar s = 0; s < NUM_STACKS; s++) begin : g_stack
       a_owned_within_cap :
-      assert property (@(posedge clk) disable iff (!rst_n || cap_lowered)
-          occ[s] + outs[s] <= RESERVE + cap[s])
-      else $error("mrt_sfb: stack %0d owns %0d entries, above its cap", s, occ[s] + outs[s]);
+      assert property (@(posedge clk) disable iff (!rst_n) owned[s] <= ceiling[s])
+      else
+        $error("mrt_sfb: stack %0d owns %0d entries, above its cap (%0d allowed)", s, owned[s],
+               ceiling[s]);
 
       a_grant_allowed :
       assert property (@(posedge clk) disable iff (!rst_n)
