@@ -1,5 +1,5 @@
-// Request queue checks for mrt_csr_sbq. A sideband message takes at least
-// 288 cycles, and a request must never find the queue full.
+// Request queue checks for mrt_csr_sbq. Sideband messages start at least 286
+// of the sender's cycles apart, and a request must never find the queue full.
 module mrt_csr_sbq_chk (
     input logic       clk,
     input logic       rst_n,
@@ -13,8 +13,17 @@ module mrt_csr_sbq_chk (
     input logic [2:0] sbq_rd_ptr_q
 );
 
-  localparam int MSG_CYCLES = 288;
   localparam int DEPTH = 4;
+
+  // 64 bits of 4 cycles and 32 cycles of clock low between messages, which
+  // take in the 2 low cycles that open bit 0
+  localparam int MSG_CYCLES = 64 * 4 - 2 + 32;
+
+  // A neighbor clock up to 300 ppm fast, the largest offset tested, brings
+  // messages closer by up to 286 x 300e-6 = 0.09 of our cycles, so we allow
+  // that fraction rounded up to a whole cycle.
+  localparam int PPM_MAX = 300;
+  localparam int RX_GAP_MIN = MSG_CYCLES - (MSG_CYCLES * PPM_MAX + 999_999) / 1_000_000;
 
   int rx_gap;
 
@@ -29,8 +38,9 @@ module mrt_csr_sbq_chk (
   end
 
   a_rx_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) sbq_rx_valid |-> rx_gap >= MSG_CYCLES)
-  else $error("mrt_csr_sbq: sideband messages closer than %0d cycles", MSG_CYCLES);
+  assert property (@(posedge clk) disable iff (!rst_n) sbq_rx_valid |-> rx_gap >= RX_GAP_MIN)
+  else
+    $error("mrt_csr_sbq: sideband messages %0d cycles apart, closer than %0d", rx_gap, RX_GAP_MIN);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) sbq_rx_valid |-> !sbq_full)
