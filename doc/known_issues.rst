@@ -47,6 +47,51 @@ failing.
        mrt_top_chk a_ftx_take_even_a and a_ftx_take_even_b check that 8-lane
        beats are taken in the even cycles of the RAM phase, and they passed
        tb_fwd degrade8. No run times the latency of flits after a degrade.
+   * - Forwarding latency with the hops at different widths
+     - A clean flit that comes in on a hop at 8 lanes and leaves on a hop at
+       16 takes up to 25 cycles at the largest skew, one over the limit of
+       24, so tb_fwd land_phase_mixed_a8_skew_max,
+       land_phase_mixed_b8_skew_max and fix_latency_mixed_a8_skew_max fail
+       (make test). The RTL is at fault. The specification states the limit
+       for 16 lanes, and the testbench holds every width to it, as it does
+       in the 8-lane runs. Flits going the other way, from 16 lanes to 8,
+       take 18 to 20 cycles. Corrected flits take at most 33 cycles and the
+       flits behind them at most 30 (limit 36), and flits meeting a skip set
+       at most 25 (limit 28). The table gives the worst latency of clean
+       flits in cycles at slot phases 0, 1, 2 and 3 on the port that sends
+       at 16 lanes.
+
+       ============================= ==== ===========
+       tb_fwd run                    Port Worst
+       ============================= ==== ===========
+       land_phase_mixed_a8_skew0     B    24 23 24 23
+       land_phase_mixed_a8_skew_max  B    24 25 24 25
+       land_phase_mixed_b8_skew0     A    24 23 24 23
+       land_phase_mixed_b8_skew_max  A    24 25 24 25
+       fix_latency_mixed_a8_skew0    B    24 23 24 24
+       fix_latency_mixed_a8_skew_max B    24 23 24 25
+       fix_latency_mixed_b8_skew0    A    22 23 22 23
+       fix_latency_mixed_b8_skew_max A    24 23 24 24
+       ============================= ==== ===========
+
+       The width combinations show where the cycles go. A hop at 8 lanes
+       brings a flit in 8 receive words instead of 4, so its last beat
+       lands 6 cycles after the word that starts the count instead of 3, and
+       store-and-forward waits for it. Counted from that last beat, a clean
+       flit leaves a 16-lane port 16 to 18 cycles later at zero skew,
+       whatever width it came in at, and an 8-lane port a cycle sooner. At
+       the largest skew a flit received at 8 lanes takes one cycle more,
+       here as in land_phase_width8 (21 to 23 cycles at zero skew, 22 to 24
+       at the largest), while one received at 16 lanes takes none. With both
+       hops at 8 lanes the shorter 8-lane transmit start makes up for that
+       cycle, which is why those runs meet 24 and the mixed case misses it.
+       Meeting it needs a cycle out of the 8-lane receive path at the
+       largest skew or out of the 16-lane transmit start.
+
+       In the fix_latency_mixed runs the neighbor on the 16-lane hop sends
+       at most one flit per 8-lane slot. At its full rate a burst would
+       queue for the 8-lane hop, 4 cycles more with each flit, which no
+       retimer can avoid and the limits, stated for empty queues, leave out.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
        neighbors over every cycle of the transmit slot while the retimer sends

@@ -617,6 +617,33 @@ count of flits over the limit.
        and three single flits after each burst. Corrected flits, the flits
        waiting behind them and the clean flits are timed apart.
      - 24, 28 and 36 cycles
+   * - land_phase_mixed_a8_skew0
+     - As land_phase_width8_skew0, with hop A at 8 lanes and hop B at 16.
+     - 24 and 28 cycles
+   * - land_phase_mixed_a8_skew_max
+     - As land_phase_width8_skew_max, with hop A at 8 lanes and hop B at 16.
+     - 24 and 28 cycles
+   * - land_phase_mixed_b8_skew0
+     - As land_phase_width8_skew0, with hop B at 8 lanes and hop A at 16.
+     - 24 and 28 cycles
+   * - land_phase_mixed_b8_skew_max
+     - As land_phase_width8_skew_max, with hop B at 8 lanes and hop A at 16.
+     - 24 and 28 cycles
+   * - fix_latency_mixed_a8_skew0
+     - As fix_latency_width8, with hop A at 8 lanes and hop B at 16 and no
+       skew. Neighbor B sends at most one flit per 8-lane slot, the rate
+       hop A carries, so that no queue builds up in a burst.
+     - 24, 28 and 36 cycles
+   * - fix_latency_mixed_a8_skew_max
+     - As fix_latency_mixed_a8_skew0, with both hops at the largest skew.
+     - 24, 28 and 36 cycles
+   * - fix_latency_mixed_b8_skew0
+     - As fix_latency_mixed_a8_skew0, with hop B at 8 lanes and hop A at 16,
+       and neighbor A paced.
+     - 24, 28 and 36 cycles
+   * - fix_latency_mixed_b8_skew_max
+     - As fix_latency_mixed_b8_skew0, with both hops at the largest skew.
+     - 24, 28 and 36 cycles
    * - replay_phase
      - Both neighbors drop a flit of the retimer now and then and NAK it
        while the retimer sends payload back to back. Skip sets from the

@@ -702,12 +702,18 @@
     // the first of them to arrive once the backlog has left waits behind nothing. The
     // neighbors send skip sets after the last flit of a burst and after each single one, so
     // the next flit arrives at any slot phase.
+    // With the hops at different widths, the neighbor on the 16-lane hop sends at most one
+    // flit per 8-lane slot. A burst at its full rate would queue for the 8-lane hop by 4 cycles
+    // more with every flit, however fast the retimer is, and the limits are for empty queues.
     static task automatic run_fix_latency();
       int bursts;
       int slot;
+      int pace[2];
       bit [2047:0] mask;
       if (!$value$plusargs("bursts=%d", bursts)) bursts = 200;
       slot = (u_nbr_a.width8 || u_nbr_b.width8) ? 8 : 4;
+      pace[0] = (!u_nbr_a.width8 && u_nbr_b.width8) ? 2 : 1;
+      pace[1] = (!u_nbr_b.width8 && u_nbr_a.width8) ? 2 : 1;
       set_rates(0);
       repeat (1000) @(posedge clk);
       fix_check_latency = 1'b1;
@@ -719,7 +725,7 @@
             if (p == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
             else u_nbr_b.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
           end
-          links[p].min_gap = (k % 4 == 3) ? 1 : 0;
+          links[p].min_gap = pace[p] * ((k % 4 == 3) ? 2 : 1) - 1;
           for (int s = 0; s < NUM_STACKS; s++) links[p].add_payloads(s, 2);
         end
         repeat (8) @(posedge clk);
