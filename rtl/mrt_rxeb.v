@@ -128,14 +128,23 @@ module mrt_rxeb #(
       .rst_n_out(rxeb_wr_core_rst_n)
   );
 
-  mrt_rst_sync u_rd_rx_rst_sync (
-      .clk      (clk),
-      .rst_n_in (rx_rst_n),
-      .rst_n_out(rxeb_rd_rx_rst_n)
+  // The receive reset reaches the read side through a plain synchronizer, so
+  // it asserts on a clk edge. An asynchronous clear here would land in the
+  // middle of a clk cycle while mrt_fdec, mrt_lrx and mrt_sfb, which only
+  // take rst_n, go on sampling the read side.
+  mrt_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_rx_reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_rst_n),
+      .q    (rxeb_rd_rx_rst_n)
   );
 
   assign rxeb_wr_rst_n = rx_rst_n & rxeb_wr_core_rst_n;
-  assign rxeb_rd_rst_n = rst_n & rxeb_rd_rx_rst_n;
+  assign rxeb_rd_rst_n = rxeb_rd_rx_rst_n;
 
   // ---------------------------------------------------------------------
   // write side, rx_clk

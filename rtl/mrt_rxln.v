@@ -22,6 +22,7 @@ module mrt_rxln (
     rxln_deskewed,
     rxln_active,
     rxln_align_lost,
+    rxln_rx_reset,
     rxeb_wr_valid,
     rxeb_wr_tag,
     rxeb_wr_data
@@ -86,6 +87,7 @@ module mrt_rxln (
   output wire rxln_deskewed;
   output wire rxln_active;
   output wire rxln_align_lost;
+  output wire rxln_rx_reset;
   output reg rxeb_wr_valid;
   output reg [MRT_TAG_W-1:0] rxeb_wr_tag;
   output reg [MRT_BEAT_W-1:0] rxeb_wr_data;
@@ -663,7 +665,8 @@ module mrt_rxln (
       .rxln_lane_errors   (rxln_lane_errors),
       .rxln_deskewed      (rxln_deskewed),
       .rxln_active        (rxln_active),
-      .rxln_align_lost    (rxln_align_lost)
+      .rxln_align_lost    (rxln_align_lost),
+      .rxln_rx_reset      (rxln_rx_reset)
   );
 
 endmodule

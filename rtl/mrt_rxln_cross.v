@@ -1,7 +1,9 @@
 // Resets and clock crossings of mrt_rxln. Both crossings run back to back
 // through mrt_cdc_bus, so the far side is refreshed every few cycles and a
 // test start pulse travels as a toggle. Either reset clears the front end and
-// both crossings together, as mrt_cdc_bus requires.
+// both crossings. The core reset clears both sides at once, while a receive
+// reset reaches the clk side through a synchronizer, two or three clk cycles
+// after the receive side.
 module mrt_rxln_cross (
     clk,
     rst_n,
@@ -31,7 +33,8 @@ module mrt_rxln_cross (
     rxln_lane_errors,
     rxln_deskewed,
     rxln_active,
-    rxln_align_lost
+    rxln_align_lost,
+    rxln_rx_reset
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared definitions, only some used here
@@ -82,6 +85,7 @@ module mrt_rxln_cross (
   output reg rxln_deskewed;
   output reg rxln_active;
   output reg rxln_align_lost;
+  output wire rxln_rx_reset;
 
   // resets
   wire cross_any_rst_n;
@@ -95,11 +99,36 @@ module mrt_rxln_cross (
       .rst_n_out(cross_rx_rst_n)
   );
 
-  mrt_rst_sync u_rst_core (
-      .clk      (clk),
-      .rst_n_in (cross_any_rst_n),
-      .rst_n_out(cross_core_rst_n)
+  // The clk side takes the receive reset through a plain synchronizer, so
+  // that it asserts on a clk edge like the core reset of mrt_trn, which
+  // reads these flops.
+  mrt_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_rx_reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_rst_n),
+      .q    (cross_core_rst_n)
   );
+
+  // Training gets its own copy of the receive reset, one stage longer, so
+  // that it sees the front end out of reset no earlier than the clk side.
+  wire cross_rx_run;
+
+  mrt_sync #(
+      .WIDTH      (1),
+      .STAGES     (3),
+      .RESET_VALUE(1'b0)
+  ) u_rx_run_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_rst_n),
+      .q    (cross_rx_run)
+  );
+
+  assign rxln_rx_reset = ~cross_rx_run;
 
   // configuration into the receive clock
   reg              cross_start_tgl_q;
