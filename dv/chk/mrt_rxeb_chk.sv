@@ -14,6 +14,8 @@ module mrt_rxeb_chk #(
 ) (
     input logic              rx_clk,
     input logic              clk,
+    input logic              rst_n,
+    input logic              rx_rst_n,
     input logic              rxeb_wr_rst_n,
     input logic              rxeb_rd_rst_n,
     input logic              rxeb_wr_valid,
@@ -376,6 +378,59 @@ module mrt_rxeb_chk #(
       |-> (rxeb_rd_tag[TAG_SKIP] && rxeb_rd_data == repeat_data && !rxeb_skip_inserted));
 
   // ---------------------------------------------------------------------
+  // receive reset seen from the read side
+  // ---------------------------------------------------------------------
+  // mrt_fdec, mrt_lrx and mrt_sfb take only rst_n, so every read-side output
+  // may move only at a rising edge of clk, a receive reset included. The
+  // change is compared with the time of the last rising edge, which is
+  // taken in the same time step before any flop of the edge updates. Only
+  // the core reset, which holds the readers too, may clear them in between.
+  bit edges_watched = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) edges_watched <= 1'b1;
+  end
+
+  always @(rxeb_rd_valid or rxeb_rd_tag or rxeb_rd_data or rxeb_underflow or rxeb_overflow or
+           rxeb_skip_deleted or rxeb_skip_inserted or rxeb_fill) begin
+    if (edges_watched && rst_n) begin
+      a_rd_out_on_clk_edge :
+      assert ($realtime == clk_last_rise)
+      else
+        $error("mrt_rxeb: read-side output changed %0.3f ns after the rising edge of clk",
+               $realtime - clk_last_rise);
+    end
+  end
+
+  // The read side is in reset from the third rising edge of clk after
+  // rx_rst_n falls, and until then it flags no error on a write pointer that
+  // the write side's reset has cleared. Flags out at an edge come from
+  // pointer samples of the edge before, so only a reset that was already seen
+  // two edges before the flags counts.
+  int rx_reset_edges = 0;
+  int wr_reset_edges = 0;
+
+  always @(posedge clk) begin
+    rx_reset_edges = rx_rst_n ? 0 : rx_reset_edges + 1;
+    wr_reset_edges = rxeb_wr_rst_n ? 0 : wr_reset_edges + 1;
+    if (rst_n && rxeb_rd_rst_n && wr_reset_edges >= 3) begin
+      a_no_error_on_write_reset :
+      assert (!rxeb_underflow && !rxeb_overflow)
+      else $error("mrt_rxeb: %0s flagged on the cleared write pointer",
+                  rxeb_overflow ? "overflow" : "underflow");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && rx_reset_edges >= 3) begin
+      a_rd_reset_after_rx_reset :
+      assert (!rxeb_rd_rst_n && !rxeb_rd_valid && rxeb_fill == 5'd0)
+      else $error("mrt_rxeb: read side not cleared %0d rising edges after rx_rst_n fell",
+                  rx_reset_edges);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // coverage
   // ---------------------------------------------------------------------
   cp_eb_delete :
@@ -412,6 +467,8 @@ bind mrt_rxeb mrt_rxeb_chk #(
 ) u_mrt_rxeb_chk (
     .rx_clk               (rx_clk),
     .clk                  (clk),
+    .rst_n                (rst_n),
+    .rx_rst_n             (rx_rst_n),
     .rxeb_wr_rst_n        (rxeb_wr_rst_n),
     .rxeb_rd_rst_n        (rxeb_rd_rst_n),
     .rxeb_wr_valid        (rxeb_wr_valid),

@@ -1,5 +1,18 @@
-// Deskew, beat stream and descrambler checks for mrt_rxln (receive clock side).
+// Deskew, beat stream, descrambler and clk-side reset checks for mrt_rxln.
 module mrt_rxln_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rx_rst_in_n,
+    input logic         cross_core_rst_n,
+    input logic [ 17:0] rxln_lane_locked,
+    input logic [ 89:0] rxln_lane_id,
+    input logic         rxln_test_done,
+    input logic [ 17:0] rxln_lane_good,
+    input logic [197:0] rxln_lane_errors,
+    input logic         rxln_deskewed,
+    input logic         rxln_active,
+    input logic         rxln_align_lost,
+    input logic         rxln_rx_reset,
     input logic         rx_clk,
     input logic         rx_rst_n,
     input logic         rxln_width8_rx,
@@ -135,6 +148,47 @@ module mrt_rxln_chk (
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) lfsr_all_nonzero(rxln_lfsr_q))
   else $error("mrt_rxln: a descrambler LFSR is zero");
 
+  // clk-side outputs
+  // mrt_trn takes only rst_n, so the clk side may move only at a rising edge
+  // of clk, a receive reset included. The change is compared with the time of
+  // the last rising edge, taken in the same time step before any flop of the
+  // edge updates. Only the core reset, which holds mrt_trn too, may clear
+  // them in between.
+  realtime clk_last_rise = 0.0;
+  bit      edges_watched = 1'b0;
+
+  always @(posedge clk) begin
+    clk_last_rise = $realtime;
+    if (rst_n) edges_watched <= 1'b1;
+  end
+
+  always @(rxln_lane_locked or rxln_lane_id or rxln_test_done or rxln_lane_good or
+           rxln_lane_errors or rxln_deskewed or rxln_active or rxln_align_lost or rxln_rx_reset) begin
+    if (edges_watched && rst_n) begin
+      a_clk_side_on_clk_edge :
+      assert ($realtime == clk_last_rise)
+      else
+        $error("mrt_rxln: clk-side output changed %0.3f ns after the rising edge of clk",
+               $realtime - clk_last_rise);
+    end
+  end
+
+  // the clk side is in reset from the third rising edge after the receive reset
+  int rx_reset_edges = 0;
+
+  always @(posedge clk) begin
+    rx_reset_edges = rx_rst_in_n ? 0 : rx_reset_edges + 1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && rx_reset_edges >= 3) begin
+      a_clk_side_reset_after_rx_reset :
+      assert (!cross_core_rst_n && !rxln_active && !rxln_deskewed && !rxln_test_done)
+      else $error("mrt_rxln: clk side not cleared %0d rising edges after rx_rst_n fell",
+                  rx_reset_edges);
+    end
+  end
+
   // cover points
   function automatic int delay_spread(logic [LANES*DELAY_W-1:0] delay, logic [LANES-1:0] used);
     int low = 3;
@@ -159,18 +213,31 @@ module mrt_rxln_chk (
 endmodule
 
 bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (
-    .rx_clk         (rx_clk),
-    .rx_rst_n       (rxln_rx_rst_n),
-    .rxln_width8_rx (rxln_width8_rx),
-    .rxln_used      (rxln_used),
-    .rxln_deskew_set(rxln_ds_q >= DS_CHECK),
-    .rxln_active_rx (rxln_active_rx),
-    .rxln_log_locked(rxln_log_locked),
-    .rxln_delay_q   (rxln_delay_q),
-    .rxln_map_hot_q (rxln_map_hot_q),
-    .rxln_tap_hot_q (rxln_tap_hot_q),
-    .rxln_lfsr_q    (rxln_lfsr_q),
-    .rxln_window_q  (rxln_window_q),
-    .rxeb_wr_valid  (rxeb_wr_valid),
-    .rxeb_wr_tag    (rxeb_wr_tag)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rx_rst_in_n     (rx_rst_n),
+    .cross_core_rst_n(u_cross.cross_core_rst_n),
+    .rxln_lane_locked(rxln_lane_locked),
+    .rxln_lane_id    (rxln_lane_id),
+    .rxln_test_done  (rxln_test_done),
+    .rxln_lane_good  (rxln_lane_good),
+    .rxln_lane_errors(rxln_lane_errors),
+    .rxln_deskewed   (rxln_deskewed),
+    .rxln_active     (rxln_active),
+    .rxln_align_lost (rxln_align_lost),
+    .rxln_rx_reset   (rxln_rx_reset),
+    .rx_clk          (rx_clk),
+    .rx_rst_n        (rxln_rx_rst_n),
+    .rxln_width8_rx  (rxln_width8_rx),
+    .rxln_used       (rxln_used),
+    .rxln_deskew_set (rxln_ds_q >= DS_CHECK),
+    .rxln_active_rx  (rxln_active_rx),
+    .rxln_log_locked (rxln_log_locked),
+    .rxln_delay_q    (rxln_delay_q),
+    .rxln_map_hot_q  (rxln_map_hot_q),
+    .rxln_tap_hot_q  (rxln_tap_hot_q),
+    .rxln_lfsr_q     (rxln_lfsr_q),
+    .rxln_window_q   (rxln_window_q),
+    .rxeb_wr_valid   (rxeb_wr_valid),
+    .rxeb_wr_tag     (rxeb_wr_tag)
 );
