@@ -34,6 +34,8 @@ module tb_rxeb;
   int    segments;
   real   phase_first;
   string mode;
+  string reset_place;
+  int    resets;
   string expect_flags;
   string config_name;
   int    errors;
@@ -278,7 +280,15 @@ module tb_rxeb;
   int                  underflow_flags;
   int                  bad_beats;
   int                  repeats_cut;
-  int                  rx_reset_cycles;
+  int                  rx_reset_edges;
+  int                  rd_cleared_at      [5];
+
+  always @(posedge clk) rx_reset_edges = rx_rst_n ? 0 : rx_reset_edges + 1;
+
+  // rising edge of the receive reset on which the read side was cleared
+  always @(negedge u_dut.rxeb_rd_rst_n) begin
+    if (rst_n && !rx_rst_n) rd_cleared_at[(rx_reset_edges > 4) ? 4 : rx_reset_edges]++;
+  end
 
   // A wrong beat must come with a flag or within flag_reach cycles after one.
   function automatic logic flag_covers();
@@ -308,14 +318,10 @@ module tb_rxeb;
           stall_cycles++;
           if (stall_cycles == STALL_LIMIT) fail("no beat delivered for 200 cycles");
         end
-        // the core side holds the buffer empty during a receive reset
-        if (!rx_rst_n) begin
-          rx_reset_cycles++;
-          if (rx_reset_cycles > 2 && rxeb_fill != 0) begin
-            fail($sformatf("fill %0d in a receive reset", rxeb_fill));
-          end
-        end else begin
-          rx_reset_cycles = 0;
+        // the core side holds the buffer empty from the third rising edge of a receive reset
+        if (rx_reset_edges >= 3 && rxeb_fill != 0) begin
+          fail($sformatf("fill %0d %0d rising edges into a receive reset", rxeb_fill,
+                         rx_reset_edges));
         end
       end
     end
@@ -544,15 +550,47 @@ module tb_rxeb;
     start_at_phase(phase);
   endtask
 
+  // The read side runs on until it is cleared at one of the first three rising
+  // edges of clk, and what it delivers until then must be the stream in order.
+  // The beats written before the reset are dropped after the third edge.
+  task automatic drop_written_before(input realtime reset_time);
+    while (queue_expected.size() > 0 && queue_expected[0].written < reset_time) begin
+      void'(queue_expected.pop_front());
+    end
+    if (last_inserted) repeats_cut++;
+    last_valid = 1'b0;
+    last_inserted = 1'b0;
+  endtask
+
   /* verilator lint_off ZERODLY */  // random placement between clock edges
+  // With +reset_place=edge the reset falls within 25 ps of a rising or
+  // falling edge of clk, inside the window of the synchronizers.
   task automatic reset_receive_side(input int cycles);
-    @(negedge rx_clk);
-    #($urandom_range(900, 100) * 1ps);
+    realtime reset_time;
+    if (reset_place == "edge") begin
+      if ($urandom_range(1)) @(posedge clk);
+      else @(negedge clk);
+      #(CLK_PERIOD / 2 - 25ps + $urandom_range(50_000) * 1fs);
+    end else begin
+      @(negedge rx_clk);
+      #($urandom_range(900, 100) * 1ps);
+    end
     rx_rst_n = 1'b0;
-    flush_expected();
-    repeat (cycles) @(negedge rx_clk);
-    // released between edges, so the next edge is the first one out of reset
-    rx_rst_n = 1'b1;
+    reset_time = $realtime;
+    await_first_write = 1'b1;
+    await_first_read = 1'b0;
+    await_resume = 1'b0;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        drop_written_before(reset_time);
+      end
+      begin
+        repeat (cycles) @(negedge rx_clk);
+        // released between edges, so the next edge is the first one out of reset
+        rx_rst_n = 1'b1;
+      end
+    join
   endtask
 
   task automatic reset_core_side(input int cycles);
@@ -634,6 +672,8 @@ module tb_rxeb;
     segments = 1;
     phase_first = -1.0;
     mode = "normal";
+    reset_place = "rx";
+    resets = 8;
     expect_flags = "";
     errors = 0;
     low_mark = 3;
@@ -685,7 +725,8 @@ module tb_rxeb;
     underflow_flags = 0;
     bad_beats = 0;
     repeats_cut = 0;
-    rx_reset_cycles = 0;
+    rx_reset_edges = 0;
+    rd_cleared_at = '{0, 0, 0, 0, 0};
 
     void'($value$plusargs("ppm=%f", ppm));
     void'($value$plusargs("interval=%d", interval));
@@ -695,6 +736,8 @@ module tb_rxeb;
     void'($value$plusargs("segments=%d", segments));
     void'($value$plusargs("phase=%f", phase_first));
     void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("reset_place=%s", reset_place));
+    void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("expect=%s", expect_flags));
     void'($value$plusargs("low_mark=%d", low_mark));
     void'($value$plusargs("high_mark=%d", high_mark));
@@ -756,8 +799,8 @@ module tb_rxeb;
       if (mode == "normal" || mode == "corner" || mode == "gap" || mode == "hold") begin
         wait (delivered >= (segment + 1) * beats / segments);
       end else if (mode == "rxreset" || mode == "corereset") begin
-        for (int round = 0; round < 8; round++) begin
-          wait (delivered >= (round + 1) * beats / 9);
+        for (int round = 0; round < resets; round++) begin
+          wait (delivered >= (round + 1) * beats / (resets + 1));
           if (mode == "rxreset") reset_receive_side($urandom_range(20, 3));
           else reset_core_side($urandom_range(20, 3));
         end
@@ -793,7 +836,7 @@ module tb_rxeb;
     end
     if (ppm > 0.0 && deleted_seen == 0) fail("no skip deleted at a positive offset");
     if (ppm < 0.0 && inserted_seen == 0) fail("no skip inserted at a negative offset");
-    if (restarts_checked != segments + ((mode == "rxreset" || mode == "corereset") ? 8 : 0)) begin
+    if (restarts_checked != segments + ((mode == "rxreset" || mode == "corereset") ? resets : 0)) begin
       fail($sformatf("%0d starts and restarts checked", restarts_checked));
     end
     if (expect_flags == "flagged" && ppm > 0.0 && overflow_flags == 0)
@@ -825,6 +868,15 @@ module tb_rxeb;
         "INFO tb_rxeb %s: %0d beats, %0d skips deleted, %0d inserted, latency %0.2f to %0.2f cycles, corner %0d/%0d, %0d dropped at starts",
         config_name, delivered, deleted_seen, inserted_seen, latency_min / CLK_PERIOD,
         latency_max / CLK_PERIOD, corner_at_low, corner_below_low, start_dropped);
+    if (mode == "rxreset") begin
+      $display(
+          "INFO tb_rxeb %s: read side cleared between edges %0d times, on rising edge 1 of the receive reset %0d times, 2 %0d times, 3 %0d times, later %0d times",
+          config_name, rd_cleared_at[0], rd_cleared_at[1], rd_cleared_at[2], rd_cleared_at[3],
+          rd_cleared_at[4]);
+      if (rd_cleared_at[0] + rd_cleared_at[4] != 0) begin
+        fail("read side cleared between clk edges or after the third rising edge");
+      end
+    end
     $display(
         "INFO tb_rxeb %s: phases%s, %0d overflow and %0d underflow flags, %0d beats out of order, synchronizer draws %0d old %0d new",
         config_name, phases_text, overflow_flags, underflow_flags, bad_beats,
