@@ -165,8 +165,11 @@ module mrt_rxeb #(
     end
   end
 
+  // The read side runs on for up to three clk edges after a receive reset,
+  // so a beat offered in reset must not overwrite the slot under the cleared
+  // pointer.
   always @(posedge rx_clk) begin
-    if (rxeb_wr_valid) begin
+    if (rxeb_wr_valid && rxeb_wr_rst_n) begin
       rxeb_mem_tag[rxeb_wr_ptr[RXEB_ADDR_W-1:0]]  <= rxeb_wr_tag;
       rxeb_mem_data[rxeb_wr_ptr[RXEB_ADDR_W-1:0]] <= rxeb_wr_data;
     end
