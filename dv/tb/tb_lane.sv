@@ -298,7 +298,7 @@ module tb_lane;
           delay_bits[lane] = $urandom_range(31);
         end
       end
-      "width8", "leave8", "from_idle8": begin
+      "width8", "leave8", "from_idle8", "rxreset8": begin
         shuffle_perm();
         for (int killed = 0; killed < 7;) begin
           int lane = $urandom_range(PHYS - 1);
@@ -853,7 +853,7 @@ module tb_lane;
     end
     for (int tx_lane = 0; tx_lane < PHYS; tx_lane++) good_count += good_tx[tx_lane];
     width = (good_count >= 16) ? 16 : 8;
-    if ((case_name == "width8" || case_name == "leave8") && width != 8)
+    if ((case_name == "width8" || case_name == "leave8" || case_name == "rxreset8") && width != 8)
       fail($sformatf("%s case did not end at 8 lanes", case_name));
     for (int logical = 0, tx_lane = 0; logical < width; tx_lane++) begin
       if (good_tx[tx_lane]) begin
@@ -922,13 +922,34 @@ module tb_lane;
     wait_traffic();
   endtask
 
-  // receiver reset in data mode, then the hop trains again
+  // rising edge of a receive reset on which the clk side was cleared
+  int rx_reset_edges = 0;
+  int clk_side_cleared = -1;
+
+  always @(posedge clk) rx_reset_edges = rx_rst_n ? 0 : rx_reset_edges + 1;
+
+  always @(negedge u_rxln.u_cross.cross_core_rst_n) begin
+    if (rst_n && !rx_rst_n) clk_side_cleared = rx_reset_edges;
+  end
+
+  // Receiver reset in mid-traffic at a random point of the clk cycle, then the
+  // hop trains again. The clk side is cleared at one of the next three rising
+  // edges of clk.
   task automatic rx_reset_and_retrain();
-    @(negedge clk);
+    int offset_ps;
+    @(posedge clk);
+    offset_ps = $urandom_range(2 * CLK_HALF_PS - 1, 1);
+    #(offset_ps * 1ps);
     rx_rst_n = 1'b0;
-    repeat (2) @(negedge clk);
+    clk_side_cleared = -1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    $display("receive reset %0d ps after a rising edge of clk at %0d lanes, clk side cleared on rising edge %0d",
+             offset_ps, width, clk_side_cleared);
+    if (clk_side_cleared < 1 || clk_side_cleared > 3)
+      fail($sformatf("clk side cleared on rising edge %0d of the receive reset", clk_side_cleared));
     if (!rxln_align_lost || rxln_active) fail("front end reset not reported");
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
     rx_rst_n = 1'b1;
     repeat (20) @(negedge clk);
     if (!rxln_align_lost) fail("rxln_align_lost dropped while still in data mode");
@@ -1050,14 +1071,19 @@ module tb_lane;
     if (use_vectors) queue_vector_flits();
     else queue_random_flits();
     link_up();
-    wait_traffic();
+    // the receive reset cases stop half way through the traffic
+    if (case_name == "rxreset" || case_name == "rxreset8") begin
+      wait (rx_flit_beats >= 2 * flits_queued);
+    end else begin
+      wait_traffic();
+    end
 
     if (case_name == "lost") begin
       if (!lost_checked) fail("rxln_align_lost never rose");
     end else begin
       if (!rxln_active || rxln_align_lost) fail("receiver left the active state");
       if (rx_skips == 0) fail("no skip beat received");
-      if (case_name == "rxreset") rx_reset_and_retrain();
+      if (case_name == "rxreset" || case_name == "rxreset8") rx_reset_and_retrain();
       if (case_name == "leave8")
         for (int offset = 0; offset < 8; offset++) leave_and_retrain(offset);
       if (sds_from_idle) repeat (3) idle_and_retrain();
