@@ -2,8 +2,16 @@
 // into a source register and flips a request toggle, which reaches dst_clk
 // through mrt_sync. The destination then copies the register, stable by now,
 // into dst_data with a one-cycle dst_valid and sends the toggle back as the
-// acknowledge. src_busy covers the whole round trip, a src_valid while busy is
-// dropped, and both resets must be asserted together.
+// acknowledge. src_busy covers the whole round trip and a src_valid while
+// busy is dropped.
+//
+// Either reset may come first. Until its own reset, the destination can
+// take the request toggle cleared by a source reset as one more request, and
+// so deliver the last value again or finish a transfer in flight. The source
+// register holds through a source reset (src_busy stays set), so such a copy
+// is always a value that was sent. A destination reset clears the
+// acknowledge, so src_busy can rise without a load until the source is reset
+// too.
 module mrt_cdc_bus #(
     parameter WIDTH = 32
 ) (
@@ -20,18 +28,23 @@ module mrt_cdc_bus #(
 
   // source side
   reg  [WIDTH-1:0] cdc_src_data_q;
+  reg              cdc_src_run;
   reg              cdc_src_req_tgl;
   wire             cdc_src_ack_tgl;
   wire             cdc_src_load;
 
   assign cdc_src_load = src_valid & ~src_busy;
-  assign src_busy     = cdc_src_req_tgl ^ cdc_src_ack_tgl;
+  assign src_busy     = ~cdc_src_run | (cdc_src_req_tgl ^ cdc_src_ack_tgl);
 
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
+      cdc_src_run     <= 1'b0;
       cdc_src_req_tgl <= 1'b0;
-    end else if (cdc_src_load) begin
-      cdc_src_req_tgl <= ~cdc_src_req_tgl;
+    end else begin
+      cdc_src_run <= 1'b1;
+      if (cdc_src_load) begin
+        cdc_src_req_tgl <= ~cdc_src_req_tgl;
+      end
     end
   end
 

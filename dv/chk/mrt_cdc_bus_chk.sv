@@ -10,6 +10,7 @@ module mrt_cdc_bus_chk #(
     input logic [WIDTH-1:0] cdc_src_data_q,
     input logic             dst_clk,
     input logic             dst_rst_n,
+    input logic             cdc_dst_take,
     input logic [WIDTH-1:0] dst_data,
     input logic             dst_valid
 );
@@ -28,11 +29,27 @@ module mrt_cdc_bus_chk #(
   assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) !(src_valid && src_busy))
   else $error("mrt_cdc_bus: src_valid while src_busy, value dropped");
 
+  // A destination reset clears the acknowledge, which reaches src_busy through
+  // the two synchronizer stages, so for three src_clk edges after it src_busy
+  // may also rise without a load.
+  realtime dst_reset_fell = -1.0e9;
+  realtime src_rises[3] = '{-1.0e9, -1.0e9, -1.0e9};
+  bit      dst_reset_recent = 1'b0;
+
+  always @(negedge dst_rst_n) dst_reset_fell = $realtime;
+
+  always @(posedge src_clk) begin
+    dst_reset_recent <= !dst_rst_n || dst_reset_fell >= src_rises[2];
+    src_rises = '{$realtime, src_rises[0], src_rises[1]};
+  end
+
   a_src_busy_after_load :
   assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) $rose(
       src_busy
   ) |-> $past(
       cdc_src_load
+  ) || $past(
+      dst_reset_recent
   ));
 
   // source register stable while in flight
@@ -50,6 +67,39 @@ module mrt_cdc_bus_chk #(
   a_dst_data_held :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) !dst_valid |-> $stable(dst_data));
 
+  // Every copy the destination goes on to use must come from a source register
+  // that stood still for a full dst_clk cycle before the copying edge. A copy
+  // counts as used when dst_valid is still up at the next edge and no reset of
+  // the destination comes with that edge, which is checked half a cycle on.
+  realtime src_data_changed = -1.0e9;
+  realtime src_data_before = -1.0e9;
+  realtime dst_last_rise = -1.0e9;
+  bit      copy_stable = 1'b1;
+  bit      copy_used = 1'b0;
+
+  always @(cdc_src_data_q) begin
+    if ($realtime != src_data_changed) src_data_before = src_data_changed;
+    src_data_changed = $realtime;
+  end
+
+  always @(posedge dst_clk) begin
+    copy_used = dst_valid && dst_rst_n && dst_reset_seen;
+    if (dst_rst_n && cdc_dst_take) begin
+      copy_stable = ((src_data_changed == $realtime) ? src_data_before : src_data_changed) <
+          dst_last_rise;
+    end
+    dst_last_rise = $realtime;
+  end
+
+  always @(negedge dst_clk) begin
+    if (copy_used && dst_rst_n) begin
+      a_dst_copy_stable :
+      assert (copy_stable)
+      else $error("mrt_cdc_bus: dst_data copied within a cycle of a change of the source register");
+      copy_used = 1'b0;
+    end
+  end
+
 endmodule
 
 bind mrt_cdc_bus mrt_cdc_bus_chk #(
@@ -63,6 +113,7 @@ bind mrt_cdc_bus mrt_cdc_bus_chk #(
     .cdc_src_data_q(cdc_src_data_q),
     .dst_clk       (dst_clk),
     .dst_rst_n     (dst_rst_n),
+    .cdc_dst_take  (cdc_dst_take),
     .dst_data      (dst_data),
     .dst_valid     (dst_valid)
 );

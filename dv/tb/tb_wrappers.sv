@@ -53,6 +53,21 @@ module tb_wrappers;
         .dst_valid(dst_valid)
     );
 
+    // With +cdc_resets the two sides are reset apart now and then, each side
+    // first in turn and the other up to six of its cycles later. Until the
+    // destination is reset it may still deliver the transfer in flight or the
+    // last value once more, and a value sent before the source reset may be
+    // lost. Everything sent after both resets must arrive in order.
+    bit                   resets_apart;
+    bit                   episode_open = 1'b0;
+    bit                   resets_done = 1'b0;
+    logic [CDC_WIDTH-1:0] maybe_queue      [$];
+    logic [CDC_WIDTH-1:0] last_received;
+    int                   episodes = 0;
+    int                   maybe_received = 0;
+
+    initial resets_apart = $test$plusargs("cdc_resets");
+
     // source, random gaps, waits out busy
     initial begin
       automatic int sent = 0;
@@ -62,10 +77,12 @@ module tb_wrappers;
       while (sent < CDC_COUNT) begin
         @(negedge src_clk);
         src_valid = 1'b0;
+        if (!src_rst_n && !src_busy) fail($sformatf("cdc lane %0d: not busy in a source reset", lane));
         if (!src_busy && $urandom_range(3) != 0) begin
           src_data  = CDC_WIDTH'($urandom);
           src_valid = 1'b1;
-          sent_queue.push_back(src_data);
+          if (episode_open) maybe_queue.push_back(src_data);
+          else sent_queue.push_back(src_data);
           sent++;
         end
       end
@@ -74,23 +91,83 @@ module tb_wrappers;
       // allow the last value to land and be acknowledged
       repeat (20) @(negedge src_clk);
       if (src_busy) fail($sformatf("cdc lane %0d: busy stuck", lane));
-      if (received != CDC_COUNT)
+      if (!resets_apart && received != CDC_COUNT)
         fail($sformatf("cdc lane %0d: %0d of %0d values received", lane, received, CDC_COUNT));
       if (sent_queue.size() != 0)
         fail($sformatf("cdc lane %0d: %0d values never delivered", lane, sent_queue.size()));
+      if (resets_apart && !resets_done)
+        fail($sformatf("cdc lane %0d: %0d reset episodes only", lane, episodes));
+      if (resets_apart)
+        $display("cdc lane %0d: %0d reset episodes, %0d of %0d values received, %0d of them in an episode",
+                 lane, episodes, received, CDC_COUNT, maybe_received);
       cdc_done[lane] = 1'b1;
     end
 
-    // destination, in order and exactly once
+    /* verilator lint_off ZERODLY */  // random placement between clock edges
+    task automatic reset_apart(input bit source_first, input int lag);
+      episode_open = 1'b1;
+      while (sent_queue.size() > 0) maybe_queue.push_back(sent_queue.pop_front());
+      if (received > 0) maybe_queue.push_back(last_received);
+      if (source_first) begin
+        @(posedge src_clk);
+        #($urandom_range(2 * int'(SRC_HALF / 1ps) - 1, 1) * 1ps);
+        src_rst_n = 1'b0;
+        repeat (lag) @(posedge dst_clk);
+        #($urandom_range(2 * int'(DST_HALF / 1ps) - 1, 1) * 1ps);
+        dst_rst_n = 1'b0;
+      end else begin
+        @(posedge dst_clk);
+        #($urandom_range(2 * int'(DST_HALF / 1ps) - 1, 1) * 1ps);
+        dst_rst_n = 1'b0;
+        repeat (lag) @(posedge src_clk);
+        #($urandom_range(2 * int'(SRC_HALF / 1ps) - 1, 1) * 1ps);
+        src_rst_n = 1'b0;
+      end
+      // nothing sent so far can arrive once both sides are in reset
+      maybe_queue.delete();
+      episode_open = 1'b0;
+      repeat (4) @(negedge dst_clk);
+      repeat (4) @(negedge src_clk);
+      if ($urandom_range(1)) begin
+        src_rst_n = 1'b1;
+        repeat ($urandom_range(3)) @(negedge dst_clk);
+        dst_rst_n = 1'b1;
+      end else begin
+        dst_rst_n = 1'b1;
+        repeat ($urandom_range(3)) @(negedge src_clk);
+        src_rst_n = 1'b1;
+      end
+      episodes++;
+    endtask
+    /* verilator lint_on ZERODLY */
+
+    initial begin
+      if (resets_apart) begin
+        #20ns;
+        for (int episode = 0; episode < 12; episode++) begin
+          repeat ($urandom_range(60, 20)) @(negedge src_clk);
+          reset_apart(episode % 2 == 0, $urandom_range(6));
+        end
+        resets_done = 1'b1;
+      end
+    end
+
+    // destination, in order and exactly once, and in a reset episode only
+    // values the source held
     always @(negedge dst_clk) begin
       if (dst_valid) begin
-        if (sent_queue.size() == 0) begin
+        automatic int found = -1;
+        foreach (maybe_queue[index]) if (maybe_queue[index] === dst_data) found = index;
+        if (episode_open && found >= 0) begin
+          maybe_received++;
+        end else if (sent_queue.size() == 0) begin
           fail($sformatf("cdc lane %0d: extra value %h", lane, dst_data));
         end else begin
           if (dst_data !== sent_queue[0])
             fail($sformatf("cdc lane %0d: got %h expected %h", lane, dst_data, sent_queue[0]));
           void'(sent_queue.pop_front());
         end
+        last_received = dst_data;
         received <= received + 1;
       end
     end
