@@ -1616,7 +1616,9 @@ class ct_fault_tests;
       check(links[port].clears > clears_at, $sformatf(
             "round %0d: neighbor %s kept its state after the link down", round, port_name(port)));
     end else begin
-      @(negedge clk);
+      // at a point of the clk cycle that moves from round to round, never on a rising edge
+      @(posedge clk);
+      #((1 + ((cycles + seed) * 7919) % 2220) * 1ps);
       if (port == 0) a_rx_rst_n = 1'b0;
       else b_rx_rst_n = 1'b0;
       repeat (CT_RX_RESET_CYCLES) @(negedge clk);

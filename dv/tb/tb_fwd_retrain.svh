@@ -430,7 +430,9 @@ class retrain_tests;
       "ctrl": apb_write(RT_CTRL, 32'h0000_0203);
       "detect": u_nbr_b.retrain();
       "rx_reset_a", "rx_reset_b": begin
-        @(negedge clk);
+        // at a point of the clk cycle that moves with the seed, never on a rising edge
+        @(posedge clk);
+        #((1 + ((cycles + seed) * 7919) % 2220) * 1ps);
         if (port == 0) a_rx_rst_n = 1'b0;
         else b_rx_rst_n = 1'b0;
         repeat (20) @(negedge clk);
