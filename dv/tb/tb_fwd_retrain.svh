@@ -56,7 +56,8 @@ endfunction
 // tests after which a hop has lost its link-layer state on purpose
 function automatic bit retrain_clears_hop(input string name);
   return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals" ||
-      name == "ct_link_down";
+      name == "ct_link_down" || name == "lane_test_cut_trn_down" ||
+      name == "lane_test_cut_link_down";
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
@@ -201,6 +202,210 @@ always @(posedge clk) begin
   end
 end
 /* verilator lint_on BLKSEQ */
+
+// ------------------------------------------------------------------------------------------
+// receive resets in training and lane tests cut short
+// ------------------------------------------------------------------------------------------
+localparam int RX_TRAIN_BOUND = 20000;
+localparam int RX_TRAIN_WAIT = 100000;
+localparam int RX_PULSE_MAX = 60;
+localparam int STEP_TIMEOUT = 65536;
+localparam int WINDOW_START_MIN = 256;
+localparam int NBR_DOWN_WAIT = 4096;
+localparam int SB_MSG_CYCLES = 256;
+localparam int NBR_TXP_SDS = 2;
+
+// where a receive reset lands, by what the pins and the sidebands show
+localparam int PT_DETECT = 0;
+localparam int PT_BEFORE_WINDOW = 1;
+localparam int PT_WINDOW = 2;
+localparam int PT_CONFIG = 3;
+localparam int PT_ALIGN = 4;
+localparam int PT_SDS = 5;
+localparam int PT_OTHER = 6;
+localparam int POINTS = 6;
+localparam string POINT_NAMES[POINTS+1] = '{
+    "DETECT",
+    "LANE_TEST before the window",
+    "the lane-test window",
+    "CONFIG",
+    "ALIGN before the TRN_ALIGNED exchange",
+    "ALIGN at the neighbor's SDS",
+    "another step"
+};
+
+// TRN messages on the four sideband wires, with the cycle of their first bit: retimer port A and
+// B out, then neighbor A and B out
+typedef struct {
+  bit [3:0] kind;
+  longint at;
+} trn_seen_t;
+trn_seen_t trn_seen[4][$];
+bit sniff_clk_last[4];
+int sniff_low[4];
+int sniff_bits[4];
+bit [11:0] sniff_head[4];
+longint sniff_start[4];
+
+// A gap of 8 cycles with the clock low ends a message, since a bit keeps it low for only 2.
+function automatic void sniff_step(input int wire_index, input bit sb_clk, input bit sb_data);
+  trn_seen_t entry;
+  if (!sb_clk) begin
+    if (sniff_low[wire_index] < 32) sniff_low[wire_index]++;
+    if (sniff_low[wire_index] >= 8) sniff_bits[wire_index] = 0;
+  end else if (!sniff_clk_last[wire_index]) begin
+    if (sniff_bits[wire_index] == 0) sniff_start[wire_index] = cycles;
+    if (sniff_bits[wire_index] < 12) sniff_head[wire_index][sniff_bits[wire_index]] = sb_data;
+    sniff_bits[wire_index]++;
+    if (sniff_bits[wire_index] == 12 && sniff_head[wire_index][3:0] == SB_TRN) begin
+      entry.kind = sniff_head[wire_index][11:8];
+      entry.at = sniff_start[wire_index];
+      trn_seen[wire_index].push_back(entry);
+    end
+    if (sniff_bits[wire_index] == 64) sniff_bits[wire_index] = 0;
+  end
+  if (sb_clk) sniff_low[wire_index] = 0;
+  sniff_clk_last[wire_index] = sb_clk;
+endfunction
+
+// TRN messages of one kind whose first bit went out at cycle from or later
+function automatic int trn_count(input int wire_index, input bit [3:0] kind, input longint from);
+  int count;
+  count = 0;
+  foreach (trn_seen[wire_index][k])
+  if (trn_seen[wire_index][k].kind == kind && trn_seen[wire_index][k].at >= from) count++;
+  return count;
+endfunction
+
+function automatic longint trn_first(input int wire_index, input bit [3:0] kind,
+                                     input longint from);
+  foreach (trn_seen[wire_index][k])
+  if (trn_seen[wire_index][k].kind == kind && trn_seen[wire_index][k].at >= from)
+    return trn_seen[wire_index][k].at;
+  return -1;
+endfunction
+
+// first cycle of training sets on all 18 lanes, from each port and each neighbor
+longint lane_test_at[2];
+longint nbr_lane_test_at[2];
+bit [17:0] idle_last[2];
+bit [17:0] nbr_idle_last[2];
+
+initial begin
+  for (int k = 0; k < 4; k++) begin
+    sniff_clk_last[k] = 1'b0;
+    sniff_low[k] = 0;
+    sniff_bits[k] = 0;
+    sniff_head[k] = '0;
+    sniff_start[k] = 0;
+  end
+  lane_test_at = '{-1, -1};
+  nbr_lane_test_at = '{-1, -1};
+  idle_last = '{'1, '1};
+  nbr_idle_last = '{'1, '1};
+end
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  sniff_step(0, a_sb_tx_clk, a_sb_tx_data);
+  sniff_step(1, b_sb_tx_clk, b_sb_tx_data);
+  sniff_step(2, a_sb_rx_clk, a_sb_rx_data);
+  sniff_step(3, b_sb_rx_clk, b_sb_rx_data);
+  if (a_tx_idle == '0 && idle_last[0] != '0) lane_test_at[0] = cycles;
+  if (b_tx_idle == '0 && idle_last[1] != '0) lane_test_at[1] = cycles;
+  if (nbr_a_tx_idle == '0 && nbr_idle_last[0] != '0) nbr_lane_test_at[0] = cycles;
+  if (nbr_b_tx_idle == '0 && nbr_idle_last[1] != '0) nbr_lane_test_at[1] = cycles;
+  idle_last = '{a_tx_idle, b_tx_idle};
+  nbr_idle_last = '{nbr_a_tx_idle, nbr_b_tx_idle};
+end
+/* verilator lint_on BLKSEQ */
+
+// A port whose receive side was reset in training can send its SDS and flits before its receiver
+// is ACTIVE, and a NAK that reaches it then is not taken. The replay check leaves out NAKs that
+// arrive before the port reads ACTIVE again.
+bit rx_train_hold[2] = '{1'b0, 1'b0};
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  for (int p = 0; p < 2; p++) if (rx_train_hold[p]) down_time[p] = $realtime;
+end
+/* verilator lint_on BLKSEQ */
+
+// What the neighbors do beyond tb_nbr_phy in these runs. With restart on, a neighbor in training
+// that receives TRN_DETECT starts again from DETECT at once, and a neighbor left quiet in DOWN
+// comes back on the first TRN_DETECT that reaches it after nbr_wake_after. tb_nbr_phy alone holds
+// such a TRN_DETECT until its step timeout, as the specification asks of the retimer, and a
+// retrain of the retimer in LANE_TEST could then come back no sooner than that.
+bit nbr_restart_on[2] = '{1'b0, 1'b0};
+bit nbr_quiet_req[2] = '{1'b0, 1'b0};
+bit nbr_down_req[2] = '{1'b0, 1'b0};
+realtime nbr_wake_after[2] = '{0.0, 0.0};
+
+function automatic bit nbr_detect_since(input int port, input realtime after);
+  if (port == 0) begin
+    for (int k = u_nbr_a.sb_log.size() - 1; k >= 0 && u_nbr_a.sb_log[k].at >= after; k--)
+    if (u_nbr_a.sb_log[k].opcode == SB_TRN && u_nbr_a.sb_log[k].body[3:0] == TRN_DETECT)
+      return 1'b1;
+  end else begin
+    for (int k = u_nbr_b.sb_log.size() - 1; k >= 0 && u_nbr_b.sb_log[k].at >= after; k--)
+    if (u_nbr_b.sb_log[k].opcode == SB_TRN && u_nbr_b.sb_log[k].body[3:0] == TRN_DETECT)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit nbr_in_training(input int state);
+  return state == ST_LANE_TEST || state == ST_CONFIG || state == ST_ALIGN;
+endfunction
+
+// the neighbors are poked between their clock edges
+always @(negedge nclk_a) begin
+  if (nbr_down_req[0]) begin
+    nbr_down_req[0] = 1'b0;
+    $display("%0t nbr_a: link down, TRN_DOWN sent", $realtime);
+    u_nbr_a.trn_send(TRN_DOWN, 44'd0);
+    u_nbr_a.clear_link_state();
+    u_nbr_a.enter_down(NBR_DOWN_WAIT);
+  end
+  if (nbr_quiet_req[0]) begin
+    nbr_quiet_req[0] = 1'b0;
+    $display("%0t nbr_a: lanes idle, waiting for TRN_DETECT", $realtime);
+    u_nbr_a.set_enable(1'b0);
+    u_nbr_a.enter_down(0);
+  end
+  if (nbr_restart_on[0] && u_nbr_a.peer_detect_seen) begin
+    if (u_nbr_a.state == ST_DOWN && !u_nbr_a.enabled) begin
+      if (nbr_detect_since(0, nbr_wake_after[0])) u_nbr_a.set_enable(1'b1);
+    end else if (nbr_in_training(u_nbr_a.state)) begin
+      $display("%0t nbr_a: TRN_DETECT in state %0d, DETECT again", $realtime, u_nbr_a.state);
+      u_nbr_a.enter_detect();
+    end
+  end
+end
+
+always @(negedge nclk_b) begin
+  if (nbr_down_req[1]) begin
+    nbr_down_req[1] = 1'b0;
+    $display("%0t nbr_b: link down, TRN_DOWN sent", $realtime);
+    u_nbr_b.trn_send(TRN_DOWN, 44'd0);
+    u_nbr_b.clear_link_state();
+    u_nbr_b.enter_down(NBR_DOWN_WAIT);
+  end
+  if (nbr_quiet_req[1]) begin
+    nbr_quiet_req[1] = 1'b0;
+    $display("%0t nbr_b: lanes idle, waiting for TRN_DETECT", $realtime);
+    u_nbr_b.set_enable(1'b0);
+    u_nbr_b.enter_down(0);
+  end
+  if (nbr_restart_on[1] && u_nbr_b.peer_detect_seen) begin
+    if (u_nbr_b.state == ST_DOWN && !u_nbr_b.enabled) begin
+      if (nbr_detect_since(1, nbr_wake_after[1])) u_nbr_b.set_enable(1'b1);
+    end else if (nbr_in_training(u_nbr_b.state)) begin
+      $display("%0t nbr_b: TRN_DETECT in state %0d, DETECT again", $realtime, u_nbr_b.state);
+      u_nbr_b.enter_detect();
+    end
+  end
+end
 
 // retrain and link down tests
 class retrain_tests;
@@ -848,6 +1053,361 @@ class retrain_tests;
     return total;
   endfunction
 
+  // ------------------------------------------------------------------------------------------
+  // receive resets in the training steps of a retrain
+  // ------------------------------------------------------------------------------------------
+  static function automatic bit [17:0] tx_idle_of(input int port);
+    return (port == 0) ? a_tx_idle : b_tx_idle;
+  endfunction
+
+  static function automatic int nbr_tx_phase(input int port);
+    return (port == 0) ? u_nbr_a.tx_phase : u_nbr_b.tx_phase;
+  endfunction
+
+  static task automatic nbr_retrain(input int port);
+    if (port == 0) u_nbr_a.retrain();
+    else u_nbr_b.retrain();
+  endtask
+
+  static task automatic nbr_edge(input int port);
+    if (port == 0) @(posedge nclk_a);
+    else @(posedge nclk_b);
+  endtask
+
+  static task automatic wait_cycle(input longint at);
+    while (cycles < at) @(posedge clk);
+  endtask
+
+  static task automatic wait_lane_test(input int port, input longint from, output longint begun);
+    while (lane_test_at[port] < from && cycles - from < RX_TRAIN_WAIT) @(posedge clk);
+    check(lane_test_at[port] >= from, $sformatf(
+          "port %s did not enter LANE_TEST within %0d cycles", port_name(port), RX_TRAIN_WAIT));
+    begun = lane_test_at[port];
+  endtask
+
+  // The window can start no earlier than 256 cycles into LANE_TEST, and not before the
+  // neighbor's training sets have arrived. Without them yet it has not started (-1).
+  static function automatic longint window_start(input int port, input longint from);
+    longint start;
+    if (lane_test_at[port] < from || nbr_lane_test_at[port] < from) return -1;
+    start = lane_test_at[port] + WINDOW_START_MIN;
+    if (nbr_lane_test_at[port] + 40 > start) start = nbr_lane_test_at[port] + 40;
+    return start;
+  endfunction
+
+  static task automatic wait_window(input int port, input longint from, output longint begun,
+                                    output longint window);
+    wait_lane_test(port, from, begun);
+    while (window_start(port, from) < 0 && cycles - from < RX_TRAIN_WAIT) @(posedge clk);
+    window = window_start(port, from);
+  endtask
+
+  static task automatic rx_reset_pulse(input int port, input int width);
+    @(negedge clk);
+    if (port == 0) a_rx_rst_n = 1'b0;
+    else b_rx_rst_n = 1'b0;
+    repeat (width) @(negedge clk);
+    if (port == 0) a_rx_rst_n = 1'b1;
+    else b_rx_rst_n = 1'b1;
+  endtask
+
+  // Polls until the port reads ACTIVE with its neighbor ACTIVE, and the neighbor's flits up to
+  // seq target (unwrapped) are acknowledged. A target below 0 leaves out the acknowledgment.
+  static task automatic wait_hop_back(input int port, input longint from, input longint target,
+                                      output longint back_at, output longint acked_at);
+    bit [31:0] word;
+    back_at  = -1;
+    acked_at = (target < 0) ? from : -1;
+    while ((back_at < 0 || acked_at < 0) && cycles - from < RX_TRAIN_WAIT) begin
+      if (acked_at < 0 && links[port].oldest >= target) acked_at = cycles;
+      if (back_at < 0) begin
+        apb_read(RT_STATUS[port], word);
+        if (word[3:0] == 4'(ST_ACTIVE) && nbr_state(port) == ST_ACTIVE) back_at = cycles;
+      end else @(posedge clk);
+    end
+  endtask
+
+  // one retrain of the hop with a receive reset at the chosen point, returning where it landed
+  static task automatic rx_reset_round(input int port, input int point, input bit late,
+                                       output int landed);
+    longint from;
+    longint begun;
+    longint window;
+    longint pulse_at;
+    longint back_at;
+    longint acked_at;
+    longint target;
+    longint own_aligned;
+    longint nbr_aligned;
+    longint deadline;
+    int width;
+    string where;
+
+    wait_active();
+    retrain_prepare(port);
+    from   = cycles;
+    width  = 1 + prng_below(rng, RX_PULSE_MAX);
+    landed = PT_OTHER;
+    begun  = -1;
+    window = -1;
+    if (point == PT_DETECT) apb_write(RT_CTRL, 32'h3 | (32'h100 << port));
+    else nbr_retrain(port);
+
+    case (point)
+      PT_DETECT: begin
+        while (tx_idle_of(port) != '1 && cycles - from < RX_TRAIN_WAIT) @(posedge clk);
+        repeat (prng_below(rng, 301)) @(posedge clk);
+      end
+      PT_BEFORE_WINDOW: begin
+        wait_lane_test(port, from, begun);
+        wait_cycle(begun + prng_below(rng, 151));
+      end
+      PT_WINDOW: begin
+        wait_window(port, from, begun, window);
+        wait_cycle(window + (late ? 560 + prng_below(rng, 121) : 100 + prng_below(rng, 801)));
+      end
+      PT_CONFIG: begin
+        while (!(lane_test_at[port] >= from && tx_idle_of(port) != '0) &&
+               cycles - from < RX_TRAIN_WAIT)
+          @(posedge clk);
+        repeat (prng_below(rng, 5)) @(posedge clk);
+      end
+      PT_ALIGN: begin
+        while (trn_first(port, TRN_ALIGNED, from) < 0 && cycles - from < RX_TRAIN_WAIT)
+          @(posedge clk);
+        nbr_aligned = trn_first(2 + port, TRN_ALIGNED, from);
+        deadline = (nbr_aligned < 0 ? cycles : nbr_aligned) + SB_MSG_CYCLES - 16;
+        if (deadline > cycles) repeat (prng_below(rng, int'(deadline - cycles))) @(posedge clk);
+      end
+      default: begin
+        while (nbr_tx_phase(port) != NBR_TXP_SDS && cycles - from < RX_TRAIN_WAIT) nbr_edge(port);
+      end
+    endcase
+
+    // where the reset lands, as the pins and sidebands show it
+    own_aligned = trn_first(port, TRN_ALIGNED, from);
+    nbr_aligned = trn_first(2 + port, TRN_ALIGNED, from);
+    if (tx_idle_of(port) == '1 && lane_test_at[port] < from) landed = PT_DETECT;
+    else if (tx_idle_of(port) == '0 && trn_count(port, TRN_LANES, from) == 0)
+      landed = (window >= 0 && cycles >= window) ? PT_WINDOW : PT_BEFORE_WINDOW;
+    else if (nbr_tx_phase(port) == NBR_TXP_SDS) landed = PT_SDS;
+    else if (tx_idle_of(port) != '0 && tx_idle_of(port) != '1 && lane_test_at[port] >= from &&
+             nbr_state(port) != ST_ACTIVE) begin
+      if (own_aligned < 0) landed = PT_CONFIG;
+      else if (nbr_aligned < 0 || cycles < nbr_aligned + SB_MSG_CYCLES) landed = PT_ALIGN;
+    end
+    where = POINT_NAMES[landed];
+    if (landed == PT_WINDOW) where = $sformatf("%s, %0d cycles after its earliest start", where,
+                                               cycles - window);
+    if (begun >= 0) where = $sformatf("%s, %0d cycles into LANE_TEST", where, cycles - begun);
+    if (landed == PT_ALIGN || landed == PT_SDS)
+      where = $sformatf("%s, TRN_ALIGNED sent %0d cycles before by port %s and %0d by neighbor %s",
+                        where, (own_aligned < 0) ? -1 : cycles - own_aligned, port_name(port),
+                        (nbr_aligned < 0) ? -1 : cycles - nbr_aligned, port_name(port));
+
+    target   = links[port].next_seq;
+    pulse_at = cycles;
+    $display("%0t %s_rx_rst_n low for %0d cycles in %s", $realtime, (port == 0) ? "a" : "b", width,
+             where);
+    rx_train_hold[port] = 1'b1;
+    rx_reset_pulse(port, width);
+
+    wait_hop_back(port, pulse_at, target, back_at, acked_at);
+    rx_train_hold[port] = 1'b0;
+    check(back_at >= 0 && back_at - pulse_at <= RX_TRAIN_BOUND, $sformatf(
+          "hop %s not back in ACTIVE %0d cycles after a receive reset in %s (bound %0d cycles, step timeout %0d)",
+          port_name(port), (back_at >= 0) ? back_at - pulse_at : cycles - pulse_at, where,
+          RX_TRAIN_BOUND, STEP_TIMEOUT));
+    check(acked_at >= 0 && acked_at - pulse_at <= RX_TRAIN_BOUND, $sformatf(
+          "flits of neighbor %s sent before the receive reset in %s not acknowledged after %0d cycles (bound %0d cycles)",
+          port_name(port), where, (acked_at >= 0) ? acked_at - pulse_at : cycles - pulse_at,
+          RX_TRAIN_BOUND));
+    $display("%0t hop %s ACTIVE %0d cycles after the receive reset, flits of neighbor %s acknowledged after %0d",
+             $realtime, port_name(port), (back_at >= 0) ? back_at - pulse_at : -1, port_name(port),
+             (acked_at >= 0) ? acked_at - pulse_at : -1);
+    wait_active();
+    watch_stop();
+    wait_delivered(int'(sb.delivered_all()) + flits / 16);
+  endtask
+
+  // receive resets at port (both ports at random with port -1), in the lane-test window, at the
+  // neighbor's SDS or at every point of training
+  static task automatic run_rx_train(input string kind, input int port);
+    int points[$];
+    int hits[POINTS+1];
+    int landed;
+    int at_port;
+    set_saturate(1'b1);
+    wait_delivered(flits / 4);
+    nbr_restart_on = '{1'b1, 1'b1};
+    for (int k = 0; k <= POINTS; k++) hits[k] = 0;
+    case (kind)
+      "lane": points = '{PT_WINDOW, PT_WINDOW};
+      "align": points = '{PT_SDS, PT_SDS};
+      default: begin
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int k = 0; k < POINTS; k++) points.insert(prng_below(rng, points.size() + 1), k);
+        end
+      end
+    endcase
+
+    foreach (points[k]) begin
+      at_port = (port < 0) ? prng_below(rng, 2) : port;
+      rx_reset_round(at_port, points[k], kind == "lane", landed);
+      hits[landed]++;
+      if (kind != "steps")
+        check(landed == points[k], $sformatf(
+              "receive reset meant for %s landed in %s", POINT_NAMES[points[k]], POINT_NAMES[landed]));
+    end
+    if (kind == "steps") begin
+      for (int k = 0; k < POINTS; k++) begin
+        check(hits[k] > 0, $sformatf("no receive reset landed in %s over %0d retrains",
+                                     POINT_NAMES[k], points.size()));
+        $display("receive resets in %s: %0d", POINT_NAMES[k], hits[k]);
+      end
+      $display("receive resets elsewhere: %0d", hits[PT_OTHER]);
+    end
+
+    nbr_restart_on = '{1'b0, 1'b0};
+    stacks_move(flits / 4);
+    wait_delivered(flits);
+    drain();
+    credits_back();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // lane tests cut short: lane counters may count only the lane tests that completed
+  // ------------------------------------------------------------------------------------------
+  static task automatic lane_cut_round(input string kind, input int port);
+    longint from;
+    longint begun;
+    longint window;
+    longint cut_at;
+    longint back_at;
+    longint acked_at;
+    longint down_at;
+    int completed;
+    int limit;
+    int over;
+    bit [31:0] word;
+    bit [31:0] corrected;
+    bit [31:0] lanes[18];
+    string where;
+    string line;
+
+    wait_active();
+    retrain_prepare(port);
+    for (int lane = 0; lane < 18; lane++) apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), word);
+    read_counter(port, 0, word);
+    from = cycles;
+    nbr_retrain(port);
+    if (kind == "en") begin
+      wait_lane_test(port, from, begun);
+      wait_cycle(begun + prng_below(rng, 1501));
+    end else begin
+      wait_window(port, from, begun, window);
+      wait_cycle(window + 100 + prng_below(rng, 801));
+    end
+    window = window_start(port, from);
+    if (trn_count(port, TRN_LANES, from) > 0) where = "after the window";
+    else if (window < 0 || cycles < window) where = "before the window";
+    else where = $sformatf("%0d cycles into the window", cycles - window);
+    cut_at = cycles;
+
+    case (kind)
+      "en": begin
+        apb_write(RT_CTRL, (port == 0) ? 32'h2 : 32'h1);
+        while (tx_idle_of(port) != '1 && cycles - cut_at < 1000) @(posedge clk);
+        check(tx_idle_of(port) == '1, $sformatf(
+              "port %s still transmits 1000 cycles after CTRL.%s_EN was cleared", port_name(port),
+              port_name(port)));
+        nbr_wake_after[port] = 1.0e30;
+        nbr_quiet_req[port] = 1'b1;
+        wait_cycle(cut_at + 20 + prng_below(rng, 1981));
+        nbr_wake_after[port] = $realtime;
+        apb_write(RT_CTRL, 32'h3);
+        $display("%0t CTRL.%s_EN cleared %0d cycles after LANE_TEST began (%s), set after %0d",
+                 $realtime, port_name(port), cut_at - begun, where, cycles - cut_at);
+      end
+      "trn_down": begin
+        nbr_down_req[port] = 1'b1;
+        $display("%0t TRN_DOWN from neighbor %s %0d cycles after LANE_TEST began (%s)", $realtime,
+                 port_name(port), cut_at - begun, where);
+      end
+      default: begin
+        rx_reset_pulse(port, 20);
+        $display("%0t %s_rx_rst_n low for 20 cycles %0d cycles after LANE_TEST began (%s)",
+                 $realtime, (port == 0) ? "a" : "b", cut_at - begun, where);
+      end
+    endcase
+
+    wait_hop_back(port, cut_at, -1, back_at, acked_at);
+    check(back_at >= 0, $sformatf("hop %s not ACTIVE again %0d cycles after its lane test was cut",
+                                  port_name(port), RX_TRAIN_WAIT));
+    if (kind == "link_down") begin
+      down_at = trn_first(port, TRN_DOWN, cut_at);
+      check(down_at >= 0 && down_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
+            "port %s sent TRN_DOWN %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
+            port_name(port), (down_at >= 0) ? down_at - cut_at : -1, RX_TRAIN_BOUND));
+      check(back_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
+            "hop %s back %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
+            port_name(port), back_at - cut_at, RX_TRAIN_BOUND));
+    end
+
+    // a clean channel: every lane good, nothing corrected, and at most 2 words in error per lane
+    // in each lane test that ended with TRN_LANES
+    apb_read(RT_RX_LANES[port], word);
+    check(word[17:0] == 18'h3FFFF, $sformatf(
+          "RX_LANES of port %s 0x%05h after the new lane test", port_name(port), word[17:0]));
+    completed = trn_count(port, TRN_LANES, from);
+    read_counter(port, 0, corrected);
+    limit = RT_LANE_ERR_MAX * completed + int'(corrected);
+    over = 0;
+    line = "";
+    for (int lane = 0; lane < 18; lane++) begin
+      apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), lanes[lane]);
+      line = {line, $sformatf(" %0d", lanes[lane])};
+      if (lanes[lane] > 32'(limit)) over++;
+    end
+    check(over == 0, $sformatf(
+          "%0d lane counters of port %s above %0d after %0d completed lane tests and %0d corrected symbols:%s",
+          over, port_name(port), limit, completed, corrected, line));
+    $display("%0t hop %s back after %0d cycles, %0d lane tests completed, CORRECTED %0d, lane counters:%s",
+             $realtime, port_name(port), back_at - cut_at, completed, corrected, line);
+    wait_active();
+    watch_stop();
+    wait_delivered(int'(sb.delivered_all()) + flits / 16);
+  endtask
+
+  static task automatic run_lane_cut(input string kind, input int port);
+    int rounds;
+    rounds = (kind == "en") ? 4 : 2;
+    set_saturate(1'b1);
+    wait_delivered(flits / 4);
+    nbr_restart_on[port] = 1'b1;
+    if (kind == "link_down") apb_write(RT_RETRAIN_CFG, 32'h1000_0108);
+    for (int k = 0; k < rounds; k++) lane_cut_round(kind, port);
+    nbr_restart_on[port] = 1'b0;
+    apb_write(RT_RETRAIN_CFG, RT_RETRAIN_CFG_DEFAULT);
+    if (kind == "en") begin
+      stacks_move(flits / 4);
+      wait_delivered(flits);
+      drain();
+      credits_back();
+      return;
+    end
+
+    // flits on their way to or from the downed hop may be lost, others not
+    stacks_move(flits / 4);
+    stop_traffic();
+    while (!(la.idle() && lb.idle() && sb.outstanding_all() == lossy_total()) &&
+           cycles < watchdog - 10000)
+      @(posedge clk);
+    repeat (400) @(posedge clk);
+    sb.final_check("drain");
+    credits_back();
+  endtask
+
   static task automatic run_retrain_group(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -864,6 +1424,15 @@ class retrain_tests;
       "link_down": run_link_down("quiet");
       "link_down_busy": run_link_down("busy");
       "link_down_arrivals": run_link_down("arrivals");
+      "retrain_rx_reset_lane_a": run_rx_train("lane", 0);
+      "retrain_rx_reset_lane_b": run_rx_train("lane", 1);
+      "retrain_rx_reset_align_a": run_rx_train("align", 0);
+      "retrain_rx_reset_align_b": run_rx_train("align", 1);
+      "retrain_rx_reset_steps": run_rx_train("steps", -1);
+      "lane_test_cut_en_a": run_lane_cut("en", 0);
+      "lane_test_cut_en_b": run_lane_cut("en", 1);
+      "lane_test_cut_trn_down": run_lane_cut("trn_down", 1);
+      "lane_test_cut_link_down": run_lane_cut("link_down", 1);
       default: found = 1'b0;
     endcase
   endtask
