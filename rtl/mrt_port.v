@@ -631,6 +631,7 @@ module mrt_port #(
   wire                       trn_retrain_start;
   wire                       trn_lane_loss;
   wire                       trn_fatal;
+  wire                       trn_lanes_capture;
   wire [MRT_LINK_EVENTS-1:0] trn_err_event;
 
   assign trn_err_event = {lrx_timeout, rply_nak_rcvd, lrx_nak_sent};
@@ -676,6 +677,7 @@ module mrt_port #(
       .trn_kept             (sts_kept),
       .trn_nbr_null_ok      (sts_null_ok),
       .trn_rx_lanes         (sts_rx_lanes),
+      .trn_lanes_capture    (trn_lanes_capture),
       .trn_hop_clear        (trn_hop_clear),
       .trn_retrain_start    (trn_retrain_start),
       .trn_lane_loss        (trn_lane_loss),
@@ -781,7 +783,8 @@ module mrt_port #(
   // the buffer queue and the replay ring can both drop at one link down
   assign evt_dropped_both = txbuf_dropped & rply_dropped;
 
-  assign evt_lane_add = rxln_test_done;
+  // only a lane test whose result training takes is counted
+  assign evt_lane_add = trn_lanes_capture;
   assign evt_lane_errors = rxln_lane_errors;
 
   assign evt_ct_good = txs_ev_ct_good;

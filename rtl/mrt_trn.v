@@ -44,6 +44,7 @@ module mrt_trn (
     trn_kept,
     trn_nbr_null_ok,
     trn_rx_lanes,
+    trn_lanes_capture,
     trn_hop_clear,
     trn_retrain_start,
     trn_lane_loss,
@@ -141,6 +142,7 @@ module mrt_trn (
   output wire trn_kept;
   output reg trn_nbr_null_ok;
   output wire [MRT_PHYS_LANES-1:0] trn_rx_lanes;
+  output wire trn_lanes_capture;
   output reg trn_hop_clear;
   output reg trn_retrain_start;
   output reg trn_lane_loss;
@@ -302,7 +304,6 @@ module mrt_trn (
   // ---------------------------------------------------------------------
   // lane test results, width and maps
   // ---------------------------------------------------------------------
-  wire             trn_lanes_capture;
   wire             trn_lanes_mask_load;
   wire             trn_lanes_rank_load;
   wire             trn_lanes_pick_load;
@@ -315,8 +316,10 @@ module mrt_trn (
   wire             trn_width16_ok;
   wire             trn_width8_ok;
 
+  // A window that ends after training gave up on it is neither used nor
+  // counted, so the capture is the step's own move to LT_MASK.
   assign trn_lanes_capture = (trn_step == MRT_LS_LANE_TEST) && (trn_phase == LT_TEST) &&
-      rxln_test_done;
+      (trn_step_next == MRT_LS_LANE_TEST) && (trn_phase_next == LT_MASK);
   assign trn_lanes_mask_load = (trn_step == MRT_LS_LANE_TEST) && (trn_phase == LT_MASK);
   assign trn_lanes_rank_load = (trn_step == MRT_LS_CONFIG) && (trn_phase == CF_RANK);
   assign trn_lanes_pick_load = (trn_step == MRT_LS_CONFIG) && (trn_phase == CF_PICK);
