@@ -237,9 +237,7 @@ module mrt_port #(
   wire                          rxln_deskewed;
   wire                          rxln_active;
   wire                          rxln_align_lost;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                          rxln_rx_reset;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                          rxeb_wr_valid;
   wire [         MRT_TAG_W-1:0] rxeb_wr_tag;
   wire [        MRT_BEAT_W-1:0] rxeb_wr_data;
@@ -661,6 +659,7 @@ module mrt_port #(
       .rxln_deskewed        (rxln_deskewed),
       .rxln_active          (rxln_active),
       .rxln_align_lost      (rxln_align_lost),
+      .rxln_rx_reset        (rxln_rx_reset),
       .trn_tx_mode          (trn_tx_mode),
       .trn_tx_lanes         (trn_tx_lanes),
       .trn_tx_width8        (trn_tx_width8),

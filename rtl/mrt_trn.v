@@ -28,6 +28,7 @@ module mrt_trn (
     rxln_deskewed,
     rxln_active,
     rxln_align_lost,
+    rxln_rx_reset,
     trn_tx_mode,
     trn_tx_lanes,
     trn_tx_width8,
@@ -64,13 +65,18 @@ module mrt_trn (
   localparam SLOT_CYCLE_W = 3;
   localparam ERR_NEW_W = 2;
   localparam ERR_SUM_W = MRT_ERR_LIMIT_W + 1;
+  localparam WAIT_TIMER_W = 13;
 
   // timer thresholds, in cycles since the step began
   localparam [MRT_TRN_TIMER_W-1:0] STEP_TIMEOUT = 16'hFFFF;
   localparam [MRT_TRN_TIMER_W-1:0] DOWN_WAIT_LAST = 16'd4095;
-  localparam [MRT_TRN_TIMER_W-1:0] LOCK_SETTLE = 16'd255;
-  localparam [MRT_TRN_TIMER_W-1:0] LOCK_WAIT_LAST = 16'd8191;
   localparam [MRT_TRN_TIMER_W-1:0] DESKEW_SETTLE = 16'd63;
+
+  // waits on the front end, in cycles since the wait began or the front end
+  // left reset
+  localparam [WAIT_TIMER_W-1:0] LOCK_SETTLE = 13'd255;
+  localparam [WAIT_TIMER_W-1:0] LOCK_WAIT_LAST = 13'd8191;
+  localparam [WAIT_TIMER_W-1:0] SDS_WAIT_LAST = 13'd1023;
 
   // phases inside a step
   localparam [MRT_TRN_PHASE_W-1:0] DT_SEND = 3'd0;
@@ -121,6 +127,7 @@ module mrt_trn (
   input wire rxln_deskewed;
   input wire rxln_active;
   input wire rxln_align_lost;
+  input wire rxln_rx_reset;
   // mrt_ftx
   output reg [MRT_LANE_MODE_W-1:0] trn_tx_mode;
   output reg [MRT_PHYS_LANES-1:0] trn_tx_lanes;
@@ -190,6 +197,8 @@ module mrt_trn (
   reg                            trn_kept_state;
   reg                            trn_retraining;
   reg  [MRT_RETRAIN_LIMIT_W-1:0] trn_retrain_count;
+  reg  [       WAIT_TIMER_W-1:0] trn_wait_timer;
+  reg                            trn_sds_missed;
 
   reg  [       MRT_LSTATE_W-1:0] trn_step_next;
   reg  [    MRT_TRN_PHASE_W-1:0] trn_phase_next;
@@ -208,6 +217,8 @@ module mrt_trn (
   wire                           trn_at_limit;
   wire                           trn_enter_detect;
   wire                           trn_enter_active;
+  wire                           trn_rx_lost;
+  wire                           trn_sds_retrain;
 
   // ---------------------------------------------------------------------
   // lane detect
@@ -422,7 +433,8 @@ module mrt_trn (
     end
   end
 
-  assign trn_retrain_need = trn_in_active && (trn_trigger_s1 || trn_nbr_detect);
+  assign trn_retrain_need = (trn_in_active && (trn_trigger_s1 || trn_nbr_detect)) ||
+      trn_sds_retrain;
 
   // ---------------------------------------------------------------------
   // step sequencing
@@ -432,6 +444,16 @@ module mrt_trn (
       (trn_step == MRT_LS_CONFIG) || (trn_step == MRT_LS_ALIGN);
   assign trn_fail = (trn_training && (trn_timer == STEP_TIMEOUT)) || trn_width_fail;
   assign trn_at_limit = trn_kept_state && (trn_retrain_count >= csr_trn_retrain_limit);
+
+  // receive front end in reset or cleared by one
+  assign trn_rx_lost = rxln_rx_reset || rxln_align_lost;
+
+  // A receive reset after our TRN_ALIGNED can hide the neighbor's SDS. If
+  // none is seen within SDS_WAIT_LAST cycles after our own, we retrain. The
+  // neighbor is ACTIVE by the time our TRN_DETECT arrives, a sideband message
+  // after our TRN_ALIGNED, so it takes it as a trigger rather than holding it.
+  assign trn_sds_retrain = (trn_step == MRT_LS_ALIGN) && (trn_phase == AL_DATA) &&
+      trn_sds_missed && !rxln_active && (trn_wait_timer >= SDS_WAIT_LAST);
 
   always @(*) begin
     trn_step_next  = trn_step;
@@ -498,13 +520,20 @@ module mrt_trn (
           case (trn_phase)
             LT_LOCK: begin
               // wait for the neighbor's training sets to lock every detected lane
-              if ((trn_timer >= LOCK_SETTLE) &&
+              if ((trn_wait_timer >= LOCK_SETTLE) &&
                   (((trn_detect_s & ~rxln_lane_locked) == {LANES{1'b0}}) ||
-                   (trn_timer >= LOCK_WAIT_LAST))) begin
+                   (trn_wait_timer >= LOCK_WAIT_LAST))) begin
                 trn_phase_next = LT_TEST;
               end
             end
-            LT_TEST: if (rxln_test_done) trn_phase_next = LT_MASK;
+            // a receive reset clears the window, so it starts again after a new lock wait
+            LT_TEST: begin
+              if (trn_rx_lost) begin
+                trn_phase_next = LT_LOCK;
+              end else if (rxln_test_done) begin
+                trn_phase_next = LT_MASK;
+              end
+            end
             LT_MASK: trn_phase_next = LT_SEND;
             LT_SEND: begin
               if (trn_tx_free) begin
@@ -529,8 +558,11 @@ module mrt_trn (
             CF_DESKEW: begin
               if ((trn_timer >= DESKEW_SETTLE) && rxln_deskewed) trn_phase_next = CF_SEND;
             end
+            // no SDS comes before our TRN_ALIGNED, so the deskew can simply run again
             default: begin
-              if (trn_tx_free) begin
+              if (trn_rx_lost) begin
+                trn_phase_next = CF_DESKEW;
+              end else if (trn_tx_free) begin
                 trn_send_now   = 1'b1;
                 trn_send_kind  = MRT_TRN_ALIGNED;
                 trn_step_next  = MRT_LS_ALIGN;
@@ -591,6 +623,35 @@ module mrt_trn (
       end else if (trn_timer != STEP_TIMEOUT) begin
         trn_timer <= trn_timer + 16'd1;
       end
+    end
+  end
+
+  // lock wait of the lane test and SDS wait after our own SDS, both
+  // restarted while the front end is in reset
+  wire trn_lock_wait;
+  wire trn_sds_wait;
+
+  assign trn_lock_wait = (trn_step == MRT_LS_LANE_TEST) && (trn_phase == LT_LOCK);
+  assign trn_sds_wait  = (trn_step == MRT_LS_ALIGN) && (trn_phase == AL_DATA) && ftx_data_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_wait_timer <= {WAIT_TIMER_W{1'b0}};
+    end else if (!(trn_lock_wait || trn_sds_wait) || trn_rx_lost) begin
+      trn_wait_timer <= {WAIT_TIMER_W{1'b0}};
+    end else if (trn_wait_timer != {WAIT_TIMER_W{1'b1}}) begin
+      trn_wait_timer <= trn_wait_timer + 1'b1;
+    end
+  end
+
+  // receive reset seen in ALIGN
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_sds_missed <= 1'b0;
+    end else if (trn_step != MRT_LS_ALIGN) begin
+      trn_sds_missed <= 1'b0;
+    end else if (trn_rx_lost) begin
+      trn_sds_missed <= 1'b1;
     end
   end
 
@@ -673,11 +734,17 @@ module mrt_trn (
   // ---------------------------------------------------------------------
   wire trn_next_train_all;
   wire trn_next_chosen;
+  wire trn_rx_rearm;
 
   assign trn_next_train_all = (trn_step_next == MRT_LS_LANE_TEST) ||
       ((trn_step_next == MRT_LS_CONFIG) && (trn_phase_next < CF_DESKEW));
   assign trn_next_chosen = ((trn_step_next == MRT_LS_CONFIG) && (trn_phase_next >= CF_DESKEW)) ||
       (trn_step_next == MRT_LS_ALIGN) || (trn_step_next == MRT_LS_ACTIVE);
+
+  // The front end comes out of reset with rxln_align_lost set, and only a
+  // mode other than data clears it. Train mode until a cycle after the reset
+  // ends lets a deskew in CONFIG or ALIGN lead to ACTIVE without a retrain.
+  assign trn_rx_rearm = rxln_rx_reset && (trn_step_next != MRT_LS_ACTIVE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -695,7 +762,7 @@ module mrt_trn (
         trn_tx_mode <= (((trn_step_next == MRT_LS_ALIGN) && (trn_phase_next == AL_DATA)) ||
                         (trn_step_next == MRT_LS_ACTIVE)) ? MODE_DATA : MODE_TRAIN;
         trn_tx_lanes <= trn_tx_pick;
-        trn_rx_mode <= MODE_DATA;
+        trn_rx_mode <= trn_rx_rearm ? MODE_TRAIN : MODE_DATA;
       end else begin
         trn_tx_mode  <= MODE_OFF;
         trn_tx_lanes <= {LANES{1'b0}};
