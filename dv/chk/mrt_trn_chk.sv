@@ -29,7 +29,14 @@ module mrt_trn_chk (
     input logic        rxln_align_lost,
     input logic        sb_trn_rx_valid,
     input logic [51:0] sb_trn_rx_msg,
-    input logic        trn_lane_loss
+    input logic        trn_lane_loss,
+    input logic [ 3:0] trn_step,
+    input logic [ 2:0] trn_phase,
+    input logic        rxln_rx_reset,
+    input logic        rxln_test_done,
+    input logic        rxln_active,
+    input logic        ftx_data_active,
+    input logic        trn_lanes_capture
 );
 
   default clocking @(posedge clk);
@@ -115,6 +122,68 @@ module mrt_trn_chk (
   ) && $stable(
       trn_width8
   ));
+
+  // lane test results and receive resets
+  localparam logic [3:0] LS_LANE_TEST = 4'd2;
+  localparam logic [3:0] LS_ALIGN = 4'd4;
+  localparam logic [2:0] LT_LOCK = 3'd0;
+  localparam logic [2:0] LT_TEST = 3'd1;
+  localparam logic [2:0] LT_MASK = 3'd2;
+  localparam logic [2:0] AL_DATA = 3'd1;
+  localparam int LOCK_WAIT_MAX = 8192;
+  localparam int SDS_WAIT_MAX = 1024;
+
+  logic        test_armed;
+  logic        align_reset;
+  logic [13:0] lock_wait;
+  logic [10:0] sds_wait;
+  logic        rx_gone;
+  logic        in_lock;
+  logic        in_sds_wait;
+
+  assign rx_gone = rxln_rx_reset || rxln_align_lost;
+  assign in_lock = trn_step == LS_LANE_TEST && trn_phase == LT_LOCK;
+  assign in_sds_wait = trn_step == LS_ALIGN && trn_phase == AL_DATA && ftx_data_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_armed <= 1'b0;
+      align_reset <= 1'b0;
+      lock_wait <= '0;
+      sds_wait <= '0;
+    end else begin
+      if (rxln_rx_reset) test_armed <= 1'b0;
+      else if (trn_rx_test_start) test_armed <= 1'b1;
+      if (trn_step != LS_ALIGN) align_reset <= 1'b0;
+      else if (rx_gone) align_reset <= 1'b1;
+      if (!in_lock || rx_gone) lock_wait <= '0;
+      else if (lock_wait != '1) lock_wait <= lock_wait + 14'd1;
+      if (!in_sds_wait || rx_gone) sds_wait <= '0;
+      else if (sds_wait != '1) sds_wait <= sds_wait + 11'd1;
+    end
+  end
+
+  // a lane count add is the result training takes, and nothing else
+  a_capture_in_test :
+  assert property (trn_lanes_capture |-> rxln_test_done && trn_step == LS_LANE_TEST &&
+      trn_phase == LT_TEST);
+  a_capture_taken :
+  assert property (trn_lanes_capture |=> trn_step == LS_LANE_TEST && trn_phase == LT_MASK);
+  a_mask_captured :
+  assert property (trn_step == LS_LANE_TEST && trn_phase == LT_MASK |-> $past(trn_lanes_capture));
+
+  // no wait on a window that a receive reset cleared
+  a_test_after_reset :
+  assert property (trn_step == LS_LANE_TEST && trn_phase == LT_TEST && !rxln_rx_reset |->
+      test_armed || trn_rx_test_start);
+
+  // the window starts within 8,192 cycles of the front end leaving reset
+  a_lock_wait_bound :
+  assert property (in_lock |-> lock_wait < 14'(LOCK_WAIT_MAX));
+
+  // after a receive reset in ALIGN, an SDS or a retrain within 1,024 cycles of our own SDS
+  a_sds_wait_bound :
+  assert property (in_sds_wait && align_reset && !rxln_active |-> sds_wait < 11'(SDS_WAIT_MAX));
 
   // cover points
   localparam int RECENT = 32;
@@ -269,5 +338,12 @@ bind mrt_trn mrt_trn_chk u_mrt_trn_chk (
     .rxln_align_lost  (rxln_align_lost),
     .sb_trn_rx_valid  (sb_trn_rx_valid),
     .sb_trn_rx_msg    (sb_trn_rx_msg),
-    .trn_lane_loss    (trn_lane_loss)
+    .trn_lane_loss    (trn_lane_loss),
+    .trn_step         (trn_step),
+    .trn_phase        (trn_phase),
+    .rxln_rx_reset    (rxln_rx_reset),
+    .rxln_test_done   (rxln_test_done),
+    .rxln_active      (rxln_active),
+    .ftx_data_active  (ftx_data_active),
+    .trn_lanes_capture(trn_lanes_capture)
 );

@@ -117,6 +117,7 @@ module tb_trn;
   logic                deskewed     [SIDES];
   logic                rx_active    [SIDES];
   logic                align_lost   [SIDES];
+  logic                rx_reset     [SIDES];
   logic                data_active  [SIDES];
 
   logic [         1:0] rx_mode      [SIDES];
@@ -138,6 +139,7 @@ module tb_trn;
   logic                lane_loss    [SIDES];
   logic                link_down    [SIDES];
   logic                fatal        [SIDES];
+  logic                lanes_capture[SIDES];
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     always @(posedge clk) begin
@@ -199,6 +201,7 @@ module tb_trn;
         .rxln_deskewed        (deskewed[s]),
         .rxln_active          (rx_active[s]),
         .rxln_align_lost      (align_lost[s]),
+        .rxln_rx_reset        (rx_reset[s]),
         .trn_tx_mode          (tx_mode[s]),
         .trn_tx_lanes         (tx_lanes[s]),
         .trn_tx_width8        (tx_width8[s]),
@@ -215,6 +218,7 @@ module tb_trn;
         .trn_kept             (kept[s]),
         .trn_nbr_null_ok      (null_ok[s]),
         .trn_rx_lanes         (rx_lanes[s]),
+        .trn_lanes_capture    (lanes_capture[s]),
         .trn_hop_clear        (hop_clear[s]),
         .trn_retrain_start    (retrain_start[s]),
         .trn_lane_loss        (lane_loss[s]),
@@ -244,11 +248,18 @@ module tb_trn;
   // ---------------------------------------------------------------------
   // stand-ins for the receive front end and the transmitter
   // ---------------------------------------------------------------------
+  // Like mrt_rxln, the lane test window runs on until its end once started,
+  // whatever the mode, and only a receive reset clears it. A reset also drops
+  // lock and deskew, and sets align_lost until the mode leaves data. The
+  // deskew needs training sets, and the SDS is seen only if the lanes are
+  // deskewed when it passes.
   int lock_time[SIDES][LANES];
   int test_left[SIDES] = '{0, 0};
   bit test_lost[SIDES][LANES];
   int deskew_time[SIDES] = '{0, 0};
   bit sds_seen[SIDES] = '{0, 0};
+  bit sds_out[SIDES] = '{0, 0};
+  bit lost_held[SIDES] = '{0, 0};
   int silent_time[SIDES] = '{0, 0};
   int ftx_time[SIDES] = '{0, 0};
   bit stop_flits[SIDES] = '{0, 0};
@@ -258,30 +269,34 @@ module tb_trn;
   initial begin
     lock_time = '{default: 0};
     test_lost = '{default: 0};
+    rx_reset  = '{1'b0, 1'b0};
   end
 
   always @(posedge clk) begin
+    // transmitter: training set in progress, then SDS
+    for (int x = 0; x < SIDES; x++) begin
+      ftx_time[x] = (tx_mode[x] == 2'd2) ? ftx_time[x] + 1 : 0;
+      sds_out[x] = (ftx_time[x] == SDS_CYCLES);
+      data_active[x] <= (ftx_time[x] >= SDS_CYCLES);
+    end
+
     for (int r = 0; r < SIDES; r++) begin
       automatic int x = 1 - r;
       automatic bit consistent;
       automatic int width;
-
-      // transmitter: training set in progress, then SDS
-      ftx_time[r] = (tx_mode[r] == 2'd2) ? ftx_time[r] + 1 : 0;
-      data_active[r] <= (ftx_time[r] >= SDS_CYCLES);
 
       // lane alignment and lane test
       for (int p = 0; p < LANES; p++) begin
         automatic int t = source_lane(r, p);
         automatic bit lit = t >= 0 && lane_usable(x, t) && tx_mode[x] == 2'd1 && tx_lanes[x][t];
         rx_detect[r][p] <= (t >= 0) && !undetected[r][p];
-        lock_time[r][p] = (rx_mode[r] == 2'd1 && lit) ? lock_time[r][p] + 1 : 0;
+        lock_time[r][p] = (rx_mode[r] == 2'd1 && lit && !rx_reset[r]) ? lock_time[r][p] + 1 : 0;
         lane_locked[r][p]  <= (lock_time[r][p] >= LOCK_CYCLES);
         lane_id[r][p*5+:5] <= (lock_time[r][p] >= LOCK_CYCLES) ? 5'(t) : 5'd31;
         if (test_left[r] > 0 && lock_time[r][p] < LOCK_CYCLES) test_lost[r][p] = 1'b1;
       end
       test_done[r] <= 1'b0;
-      if (rx_mode[r] != 2'd1) begin
+      if (rx_reset[r]) begin
         test_left[r] = 0;
       end else if (test_start[r]) begin
         test_left[r] = TEST_CYCLES;
@@ -297,8 +312,11 @@ module tb_trn;
         end
       end
 
+      if (rx_reset[r]) lost_held[r] = 1'b1;
+      else if (rx_mode[r] != 2'd2) lost_held[r] = 1'b0;
+
       // data mode: deskew only when our map matches what the neighbor sends
-      if (rx_mode[r] == 2'd2) begin
+      if (rx_mode[r] == 2'd2 && !rx_reset[r]) begin
         width = rx_width8[r] ? 8 : 16;
         consistent = (rx_width8[r] == tx_width8[x]) && (tx_mode[x] != 2'd0);
         for (int logical = 0; logical < width; logical++) begin
@@ -311,20 +329,20 @@ module tb_trn;
               ))
             consistent = 1'b0;
         end
-        deskew_time[r] = consistent ? deskew_time[r] + 1 : 0;
-        if (deskew_time[r] >= DESKEW_CYCLES && tx_mode[x] == 2'd2 && data_active[x])
-          sds_seen[r] = 1'b1;
+        if (!consistent) deskew_time[r] = 0;
+        else if (tx_mode[x] == 2'd1 || deskew_time[r] >= DESKEW_CYCLES) deskew_time[r]++;
+        if (deskew_time[r] >= DESKEW_CYCLES && sds_out[x]) sds_seen[r] = 1'b1;
         silent_time[r] = (sds_seen[r] && tx_mode[x] == 2'd0) ? silent_time[r] + 1 : 0;
         deskewed[r]   <= (deskew_time[r] >= DESKEW_CYCLES);
         rx_active[r]  <= sds_seen[r];
-        align_lost[r] <= (silent_time[r] >= SILENT_LOST) || force_align_lost[r];
+        align_lost[r] <= (silent_time[r] >= SILENT_LOST) || force_align_lost[r] || lost_held[r];
       end else begin
         deskew_time[r] = 0;
         sds_seen[r] = 1'b0;
         silent_time[r] = 0;
         deskewed[r]   <= 1'b0;
         rx_active[r]  <= 1'b0;
-        align_lost[r] <= 1'b0;
+        align_lost[r] <= lost_held[r];
       end
 
       // link layer activity
@@ -344,6 +362,8 @@ module tb_trn;
   int            n_up          [SIDES] = '{0, 0};
   int            n_detect_rx   [SIDES] = '{0, 0};
   int            n_down_rx     [SIDES] = '{0, 0};
+  int            n_lanes_rx    [SIDES] = '{0, 0};
+  int            n_capture     [SIDES] = '{0, 0};
   int            n_failed      [SIDES] = '{0, 0};
   bit            saw_retrain_st[SIDES] = '{0, 0};
   bit            prev_active   [SIDES] = '{0, 0};
@@ -364,6 +384,7 @@ module tb_trn;
       if (fatal[s]) n_fatal[s]++;
       if (retrain_start[s]) n_retrain[s]++;
       if (lane_loss[s]) n_lane_loss[s]++;
+      if (lanes_capture[s]) n_capture[s]++;
       if (state[s] == ST_RETRAIN) saw_retrain_st[s] = 1'b1;
       if (active[s] && !prev_active[s]) n_up[s]++;
       if (!active[s] && prev_active[s]) fall_cycle[s] = cycle;
@@ -398,7 +419,10 @@ module tb_trn;
             n_detect_rx[s]++;
             last_kept_rx[s] = sb_trn_msg[s][8];
           end
-          4'd1: last_mask_rx[s] = sb_trn_msg[s][26:9];
+          4'd1: begin
+            last_mask_rx[s] = sb_trn_msg[s][26:9];
+            n_lanes_rx[s]++;
+          end
           4'd3: n_down_rx[s]++;
           default: ;
         endcase
@@ -556,6 +580,45 @@ module tb_trn;
     check_link(label);
   endtask
 
+  task automatic wait_rx_mode(input int side, input logic [1:0] mode);
+    while (rx_mode[side] != mode) @(posedge clk);
+  endtask
+
+  task automatic wait_aligned_sent(input int side);
+    while (!(trn_sb_valid[side] && trn_sb_msg[side][7:0] == 8'h25)) @(posedge clk);
+  endtask
+
+  task automatic rx_reset_pulse(input int side, input int length);
+    rx_reset[side] <= 1'b1;
+    repeat (length) @(posedge clk);
+    rx_reset[side] <= 1'b0;
+  endtask
+
+  // Every lane test result a side takes goes to the neighbor in TRN_LANES,
+  // and a window cut short is never taken.
+  task automatic check_captures(input string label);
+    for (int s = 0; s < SIDES; s++) begin
+      if (n_capture[s] != n_lanes_rx[1-s])
+        fail($sformatf("%s: side %0d took %0d lane test results and sent %0d TRN_LANES", label, s,
+                       n_capture[s], n_lanes_rx[1-s]));
+    end
+  endtask
+
+  // back from a receive reset in training within the limit, with the given
+  // retrain counts, and no retrain left over from the reset afterwards
+  task automatic expect_back(input string label, input int retrains0, input int retrains1);
+    wait_active(label, 20_000);
+    repeat (3000) @(posedge clk);
+    if (!active[0] || !active[1]) fail($sformatf("%s: link dropped after coming back", label));
+    if (n_retrain[0] != retrains0 || n_retrain[1] != retrains1)
+      fail($sformatf("%s: retrain starts %0d %0d, expected %0d %0d", label, n_retrain[0],
+                     n_retrain[1], retrains0, retrains1));
+    if (n_down[0] != 0 || n_down[1] != 0 || n_fatal[0] != 0 || n_fatal[1] != 0)
+      fail($sformatf("%s: link down reported", label));
+    check_link(label);
+    check_captures(label);
+  endtask
+
   function automatic void shuffle(ref int order[LANES]);
     for (int i = LANES - 1; i > 0; i--) begin
       automatic int j = int'(rand_below(i + 1));
@@ -589,7 +652,9 @@ module tb_trn;
     end
 
     case (scen)
-      "straight", "retrain", "triggers", "fresh", "limit", "timeout", "lowpower": ;
+      "straight", "retrain", "triggers", "fresh", "limit", "timeout", "lowpower", "rx_reset",
+          "lane_abort":
+      ;
       "null_ok": strip_null[1] = 1;
       "spares": begin
         dead[0][3]  = 1;
@@ -802,6 +867,99 @@ module tb_trn;
         strip_null = '{0, 1};
         enable[1] = 1'b1;
         expect_retrain("null_ok enable", 1, 1, 1, 1, 1);
+      end
+
+      "rx_reset": begin
+        // A retrain started by A, and a receive reset of B in each training
+        // step. Before B's TRN_ALIGNED the step picks up again, after it
+        // either B's front end catches A's SDS or B retrains once more.
+        automatic int retrains = 0;
+        for (int round = 0; round < 4; round++) begin
+          automatic string label = $sformatf("rx reset in the lane test %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          wait_rx_mode(1, 2'd1);
+          if (round < 2) begin
+            repeat (int'(rand_below(200))) @(posedge clk);
+          end else begin
+            while (!(test_left[1] > 0 && test_left[1] <= TEST_CYCLES - 600 - int'(rand_below(40))))
+              @(posedge clk);
+          end
+          rx_reset_pulse(1, 1 + int'(rand_below(60)));
+          expect_back(label, retrains, retrains);
+        end
+
+        for (int round = 0; round < 3; round++) begin
+          automatic string label = $sformatf("rx reset in CONFIG %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          wait_rx_mode(1, 2'd1);
+          wait_rx_mode(1, 2'd2);
+          repeat (int'(rand_below(40))) @(posedge clk);
+          rx_reset_pulse(1, 1 + int'(rand_below(60)));
+          expect_back(label, retrains, retrains);
+        end
+
+        for (int round = 0; round < 3; round++) begin
+          automatic string label = $sformatf("rx reset in ALIGN, SDS caught %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          wait_aligned_sent(1);
+          repeat (int'(rand_below(100))) @(posedge clk);
+          rx_reset_pulse(1, 1 + int'(rand_below(60)));
+          expect_back(label, retrains, retrains);
+        end
+
+        for (int round = 0; round < 3; round++) begin
+          automatic string label = $sformatf("rx reset at A's SDS %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          while (!(tx_mode[0] == 2'd2 && ftx_time[0] >= SDS_CYCLES - 4)) @(posedge clk);
+          rx_reset_pulse(1, 8 + int'(rand_below(53)));
+          retrains++;
+          expect_back(label, retrains, retrains);
+        end
+
+        for (int round = 0; round < 2; round++) begin
+          automatic string label = $sformatf("rx reset from ALIGN past A's SDS %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          wait_aligned_sent(1);
+          repeat (int'(rand_below(50))) @(posedge clk);
+          rx_reset[1] <= 1'b1;
+          while (!(tx_mode[0] == 2'd2 && ftx_time[0] > SDS_CYCLES + 2)) @(posedge clk);
+          repeat (int'(rand_below(20))) @(posedge clk);
+          rx_reset[1] <= 1'b0;
+          retrains++;
+          expect_back(label, retrains, retrains);
+        end
+      end
+
+      "lane_abort": begin
+        // B is disabled during its lane test and enabled again. Its window
+        // ends while it is down and must not be taken, and A comes back
+        // after its step timeout.
+        for (int round = 0; round < 2; round++) begin
+          automatic string label = $sformatf("lane test cut short %0d", round);
+          pulse_retrain(0);
+          wait_down(label, 1, 20_000);
+          wait_rx_mode(1, 2'd1);
+          repeat (int'(rand_below(1300))) @(posedge clk);
+          enable[1] = 1'b0;
+          repeat (20 + int'(rand_below(1981))) @(posedge clk);
+          enable[1] = 1'b1;
+          wait_active(label, 150_000);
+          check_link(label);
+          check_captures(label);
+          if (n_down[0] != 0 || n_down[1] != 0) fail($sformatf("%s: link down reported", label));
+          // progress clears the retrain counts before the next round
+          repeat (2000) @(posedge clk);
+        end
       end
 
       "lowpower": begin
