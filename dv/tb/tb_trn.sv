@@ -902,6 +902,20 @@ module tb_trn;
           expect_back(label, retrains, retrains);
         end
 
+        // B's TRN_ALIGNED is due about 61 cycles after its receive mode turns
+        // to data, so short pulses around then also land in CF_SEND
+        for (int round = 0; round < 5; round++) begin
+          automatic string label = $sformatf("rx reset as TRN_ALIGNED is due %0d", round);
+          pulse_retrain(0);
+          retrains++;
+          wait_down(label, 1, 20_000);
+          wait_rx_mode(1, 2'd1);
+          wait_rx_mode(1, 2'd2);
+          repeat (58 + round) @(posedge clk);
+          rx_reset_pulse(1, 1 + int'(rand_below(2)));
+          expect_back(label, retrains, retrains);
+        end
+
         for (int round = 0; round < 3; round++) begin
           automatic string label = $sformatf("rx reset in ALIGN, SDS caught %0d", round);
           pulse_retrain(0);
