@@ -1346,9 +1346,14 @@ class retrain_tests;
                                   port_name(port), RX_TRAIN_WAIT));
     if (kind == "link_down") begin
       down_at = trn_first(port, TRN_DOWN, cut_at);
-      check(down_at >= 0 && down_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
-            "port %s sent TRN_DOWN %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
-            port_name(port), (down_at >= 0) ? down_at - cut_at : -1, RX_TRAIN_BOUND));
+      if (down_at < 0)
+        check(1'b0, $sformatf(
+              "port %s sent no TRN_DOWN after a receive reset in the lane-test window at RETRAIN_LIMIT",
+              port_name(port)));
+      else
+        check(down_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
+              "port %s sent TRN_DOWN %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
+              port_name(port), down_at - cut_at, RX_TRAIN_BOUND));
       check(back_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
             "hop %s back %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
             port_name(port), back_at - cut_at, RX_TRAIN_BOUND));
