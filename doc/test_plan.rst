@@ -849,6 +849,79 @@ or beat 1 of a copy was taken they start a retrain with a chance of 10 %
 with fewer than 20 such retrains. M046 is equivalent to the unit and waived
 (Proved properties).
 
+Training at the ports
+---------------------
+
+A reset of x_rx_rst_n alone in any training step must bring the hop back
+within a few thousand cycles, as a reset in ACTIVE does, and far below the
+step timeout of 65,536 cycles. The runs below pulse
+x_rx_rst_n for 1 to 60 cycles while a hop retrains under saturating traffic.
+Within 20,000 cycles of the pulse the port must read ACTIVE with its neighbor
+ACTIVE, and every flit the neighbor had sent before the pulse must be
+acknowledged. The other hop must keep running, and at the end every flit is
+delivered once and in order.
+
+The testbench finds the training steps at the pins and on the sidebands.
+LANE_TEST begins when the port sends training sets on all 18 lanes. Its window
+can start no earlier than 256 cycles into the step and not before the
+neighbor's training sets have arrived, which we take as the earliest start.
+CONFIG begins when the port narrows its training sets to the chosen lanes, and
+ALIGN when its TRN_ALIGNED goes out. In these runs a neighbor that receives
+TRN_DETECT during its own training starts again from DETECT at once, so a port
+that retrains in LANE_TEST is answered without waiting for the neighbor's step
+timeout. A port can send its SDS and flits before its receiver is ACTIVE, so
+NAKs that reach it before it reads ACTIVE again are left out of the replay
+check.
+
+Lane counters count only the lane tests that complete. The channel is clean,
+so every lane is good and nothing is corrected, and after a lane test that was
+cut short each lane counter may hold at most 2 words for every lane test that
+ended with a TRN_LANES from the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - retrain_rx_reset_lane_a, retrain_rx_reset_lane_b
+     - Receive reset in the lane-test window
+     - Neighbor A (B) starts a retrain, and 560 to 680 cycles after the
+       earliest start of the port's window the receive reset of the port is
+       pulsed. Two retrains per run, each checked as above.
+   * - retrain_rx_reset_align_a, retrain_rx_reset_align_b
+     - Receive reset at the SDS
+     - The same with the pulse in the cycle in which the neighbor starts its
+       SDS, when both ends have sent TRN_ALIGNED and the neighbor has the
+       port's.
+   * - retrain_rx_reset_steps
+     - Receive reset in any step
+     - Twelve retrains of hop A or B at random, two with the pulse in each of
+       DETECT (after CTRL.x_RETRAIN), LANE_TEST before the window, the
+       window, CONFIG, ALIGN before the TRN_ALIGNED exchange is complete and
+       ALIGN at the neighbor's SDS. Each of the six points must be hit.
+   * - lane_test_cut_en_a, lane_test_cut_en_b
+     - Lane test cut by CTRL.x_EN
+     - Four rounds. Neighbor A (B) starts a retrain, CTRL.x_EN is cleared 0
+       to 1,500 cycles after the port's LANE_TEST began and set again 20 to
+       2,000 cycles later. The neighbor idles its lanes meanwhile and trains
+       again on the port's new TRN_DETECT. x_RX_LANES must read 0x3FFFF and
+       the lane counters are checked as above.
+   * - lane_test_cut_trn_down
+     - Lane test cut by TRN_DOWN
+     - Two rounds. Neighbor B sends TRN_DOWN 100 to 900 cycles after the
+       earliest window start of port B and trains afresh after 4,096 cycles
+       in DOWN. The lane counters are checked as above, and the flits on
+       their way to or from hop B may be lost.
+   * - lane_test_cut_link_down
+     - Lane test cut by a link down
+     - RETRAIN_LIMIT = 1 and two rounds. Neighbor B starts a retrain, and 100
+       to 900 cycles after the earliest window start b_rx_rst_n is held low
+       for 20 cycles, a retrain trigger at the limit. Port B must send
+       TRN_DOWN and be back in ACTIVE within 20,000 cycles, and the lane
+       counters are checked as above.
+
 Nullified flits at the ports
 ----------------------------
 
