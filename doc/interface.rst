@@ -80,7 +80,9 @@ Resets
 
 Each reset is asserted asynchronously and released through a two-flop reset
 synchronizer in its own clock domain, so the logic behind a reset leaves reset
-on the second rising edge of its clock after the reset input rises.
+on the second rising edge of its clock after the reset input rises. The one
+exception is the clk side of the receive front end, which x_rx_rst_n reaches
+through a synchronizer of clk, as the table says.
 
 ================= ======================================================================
 Reset asserted    Effect
@@ -88,8 +90,10 @@ Reset asserted    Effect
 x_rx_rst_n alone  The receive front end of port x (alignment, deskew, descrambler, the
                   write side of its elastic buffer) is cleared and ignores x_rx_data.
                   The read side of the elastic buffer and the clk side of the front
-                  end's clock crossings are cleared through a two-flop synchronizer,
-                  on the second or third rising edge of clk after x_rx_rst_n falls.
+                  end's clock crossings are cleared through a two-flop synchronizer
+                  of clk, on the second rising edge of clk after x_rx_rst_n falls
+                  (the third if it falls just before an edge), and leave reset on the
+                  second rising edge after it rises.
                   The read side starts again at the set distance behind the first
                   write pointer it sees. The port's training logic sees the loss of
                   alignment and retrains the hop. Sequence numbers, replay contents
@@ -374,8 +378,8 @@ synchronizer on the second or third rising edge of clk after x_rx_rst_n
 falls. After x_rx_rst_n rises the write side stores a beat on the first rising
 edge of x_rx_clk, and after rst_n rises it stores beats from the third rising
 edge of x_rx_clk on. Beats offered earlier are not stored, and beats still
-held when the read side is cleared are lost. The read side leaves reset with
-the core, or on the second rising edge of clk after the write side when
+held when the read side is cleared are lost. The read side leaves reset on
+the second rising edge of clk after the core, or after the write side when
 x_rx_rst_n is asserted alone. The synchronizers are reset with it, and the
 rising-edge one shows its first new sample a cycle after the falling-edge one,
 so the read side ignores the fill for three cycles, until both samples and the
@@ -527,6 +531,18 @@ A port retrains its hop when, in ACTIVE:
   alignment (including a reset of x_rx_rst_n),
 * software writes CTRL.x_RETRAIN, or
 * the neighbor sends TRN_DETECT.
+
+A reset of x_rx_rst_n, or a loss of alignment, also acts during training,
+and the port repeats what the reset undid. In LANE_TEST the receiver starts
+its window again once the front end is out of reset, within the bounds of
+step 3 counted from then. In CONFIG it deskews again before it sends
+TRN_ALIGNED. After sending TRN_ALIGNED it enters ACTIVE if it still sees the
+neighbor's SDS, and otherwise it retrains from DETECT 1,024 cycles after its
+own SDS, when the neighbor is ACTIVE and takes the TRN_DETECT as a trigger.
+That retrain counts toward RETRAIN_LIMIT like any DETECT entered with state
+kept, and the other cases do not count. In training a lost detect is no
+trigger. A step that it stalls fails at its timeout, and the next lane test
+leaves the lane out.
 
 A neighbor that starts a retrain idles its lanes at once. Until its
 TRN_DETECT arrives, the port judges what those lanes carry as flits, so such
@@ -1119,7 +1135,9 @@ The counters at 0x180 to 0x198 behave like the per-hop counters.
 
 Lane counters count, per physical receive lane, the words in error seen
 during lane tests plus the symbols counted in CORRECTED that were carried on
-that lane. Flit byte p is carried on beat lane (p mod 64) / 4, which is
+that lane. A lane test adds its errors only when training takes its result,
+so a test cut short by a disable, a TRN_DOWN, a link down or a receive reset
+adds nothing. Flit byte p is carried on beat lane (p mod 64) / 4, which is
 logical lane L at 16 lanes and logical lane L mod 8 at 8 lanes, and the lane
 map of the last training gives the physical lane. For example at 16 lanes
 with a straight map, a corrected byte 70 counts on physical lane 1. Counters are 32 bits and saturate at all ones. A read returns the value
