@@ -925,12 +925,17 @@ LANE_TEST begins when the port sends training sets on all 18 lanes. Its window
 can start no earlier than 256 cycles into the step and not before the
 neighbor's training sets have arrived, which we take as the earliest start.
 CONFIG begins when the port narrows its training sets to the chosen lanes, and
-ALIGN when its TRN_ALIGNED goes out. In these runs a neighbor that receives
-TRN_DETECT during its own training starts again from DETECT at once, so a port
-that retrains in LANE_TEST is answered without waiting for the neighbor's step
-timeout. A port can send its SDS and flits before its receiver is ACTIVE, so
-NAKs that reach it before it reads ACTIVE again are left out of the replay
-check.
+ALIGN when its TRN_ALIGNED goes out. The neighbors hold a TRN_DETECT that
+arrives while they train until their next DETECT step, as the specification
+asks of every link partner. A port that sent one to a training neighbor would
+wait for the neighbor's step timeout and miss the bound. A port can send its
+SDS and flits before its receiver is ACTIVE, so NAKs that reach it before it
+reads ACTIVE again are left out of the replay check.
+
+In the lane_test_cut runs the neighbor starts again from DETECT at once on
+such a TRN_DETECT instead. A port disabled and enabled again in mid-training
+sends one by the specification's own rules, and these runs count lanes, not
+recovery time.
 
 Lane counters count only the lane tests that complete. The channel is clean,
 so every lane is good and nothing is corrected, and after a lane test that was

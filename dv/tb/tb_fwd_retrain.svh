@@ -331,11 +331,11 @@ always @(posedge clk) begin
 end
 /* verilator lint_on BLKSEQ */
 
-// What the neighbors do beyond tb_nbr_phy in these runs. With restart on, a neighbor in training
-// that receives TRN_DETECT starts again from DETECT at once, and a neighbor left quiet in DOWN
-// comes back on the first TRN_DETECT that reaches it after nbr_wake_after. tb_nbr_phy alone holds
-// such a TRN_DETECT until its step timeout, as the specification asks of the retimer, and a
-// retrain of the retimer in LANE_TEST could then come back no sooner than that.
+// What the neighbors do beyond tb_nbr_phy in the lane_test_cut runs. With restart on, a neighbor
+// in training that receives TRN_DETECT starts again from DETECT at once, and a neighbor left quiet
+// in DOWN comes back on the first TRN_DETECT that reaches it after nbr_wake_after. Without it a
+// neighbor holds such a TRN_DETECT for its next DETECT step, as every link partner must, so a port
+// that sends one while its neighbor trains waits for the neighbor's step timeout.
 bit nbr_restart_on[2] = '{1'b0, 1'b0};
 bit nbr_quiet_req[2] = '{1'b0, 1'b0};
 bit nbr_down_req[2] = '{1'b0, 1'b0};
@@ -1241,7 +1241,6 @@ class retrain_tests;
     int at_port;
     set_saturate(1'b1);
     wait_delivered(flits / 4);
-    nbr_restart_on = '{1'b1, 1'b1};
     for (int k = 0; k <= POINTS; k++) hits[k] = 0;
     case (kind)
       "lane": points = '{PT_WINDOW, PT_WINDOW};
@@ -1270,7 +1269,6 @@ class retrain_tests;
       $display("receive resets elsewhere: %0d", hits[PT_OTHER]);
     end
 
-    nbr_restart_on = '{1'b0, 1'b0};
     stacks_move(flits / 4);
     wait_delivered(flits);
     drain();
