@@ -796,18 +796,3 @@ failing.
        ct_ber_long alternate saturating and light traffic so that flits are
        cut through between bit errors (12,518 and 12,532 of about 50,000 per
        port in ct_ber_long).
-   * - tb_fwd lane_test_cut_link_down (fails, RTL)
-     - The run takes a receive reset in LANE_TEST as a retrain trigger, as a
-       reset of x_rx_rst_n is in ACTIVE. With RETRAIN_LIMIT = 1 and the retrain
-       count at 1 after the neighbor's retrain, port B must then go down at
-       once with TRN_DOWN. mrt_trn instead starts the lock wait and the
-       window again, counts no retrain and is back in ACTIVE about 2,400
-       cycles after the reset without a link down, so the run fails its
-       TRN_DOWN check in both rounds. The lane counters read 0 after the new
-       lane test, as they should. The specification so far says only that
-       the training logic retrains the hop on the loss of alignment, and
-       not what a receive reset does in each training step. We hold the
-       RTL at fault against the rule that such a reset retrains the hop in
-       any training step. If the specification allows the restart of the
-       window instead, the run is at fault and needs another way to take
-       the hop down while its window runs.

@@ -939,8 +939,8 @@ recovery time.
 
 Lane counters count only the lane tests that complete. The channel is clean,
 so every lane is good and nothing is corrected, and after a lane test that was
-cut short each lane counter may hold at most 2 words for every lane test that
-ended with a TRN_LANES from the port.
+cut short or restarted each lane counter may hold at most 2 words for every
+lane test that ended with a TRN_LANES from the port.
 
 .. list-table::
    :header-rows: 1
@@ -978,13 +978,14 @@ ended with a TRN_LANES from the port.
        earliest window start of port B and trains afresh after 4,096 cycles
        in DOWN. The lane counters are checked as above, and the flits on
        their way to or from hop B may be lost.
-   * - lane_test_cut_link_down
-     - Lane test cut by a link down
+   * - lane_test_rx_reset_at_limit
+     - Receive reset in the window at RETRAIN_LIMIT
      - RETRAIN_LIMIT = 1 and two rounds. Neighbor B starts a retrain, and 100
        to 900 cycles after the earliest window start b_rx_rst_n is held low
-       for 20 cycles, a retrain trigger at the limit. Port B must send
-       TRN_DOWN and be back in ACTIVE within 20,000 cycles, and the lane
-       counters are checked as above.
+       for 20 cycles. The window starts again and no retrain is counted, so
+       port B must send no TRN_DOWN, its RETRAINS must read 1 (the
+       neighbor's retrain) and the hop must be back in ACTIVE within 20,000
+       cycles. The lane counters are checked as above.
 
 Nullified flits at the ports
 ----------------------------

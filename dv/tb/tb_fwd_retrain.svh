@@ -56,8 +56,7 @@ endfunction
 // tests after which a hop has lost its link-layer state on purpose
 function automatic bit retrain_clears_hop(input string name);
   return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals" ||
-      name == "ct_link_down" || name == "lane_test_cut_trn_down" ||
-      name == "lane_test_cut_link_down";
+      name == "ct_link_down" || name == "lane_test_cut_trn_down";
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
@@ -1276,7 +1275,7 @@ class retrain_tests;
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // lane tests cut short: lane counters may count only the lane tests that completed
+  // lane tests cut short or restarted: lane counters may count only the lane tests that completed
   // ------------------------------------------------------------------------------------------
   static task automatic lane_cut_round(input string kind, input int port);
     longint from;
@@ -1291,6 +1290,7 @@ class retrain_tests;
     int over;
     bit [31:0] word;
     bit [31:0] corrected;
+    bit [31:0] retrains;
     bit [31:0] lanes[18];
     string where;
     string line;
@@ -1344,19 +1344,19 @@ class retrain_tests;
     wait_hop_back(port, cut_at, -1, back_at, acked_at);
     check(back_at >= 0, $sformatf("hop %s not ACTIVE again %0d cycles after its lane test was cut",
                                   port_name(port), RX_TRAIN_WAIT));
-    if (kind == "link_down") begin
-      down_at = trn_first(port, TRN_DOWN, cut_at);
-      if (down_at < 0)
-        check(1'b0, $sformatf(
-              "port %s sent no TRN_DOWN after a receive reset in the lane-test window at RETRAIN_LIMIT",
-              port_name(port)));
-      else
-        check(down_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
-              "port %s sent TRN_DOWN %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
-              port_name(port), down_at - cut_at, RX_TRAIN_BOUND));
-      check(back_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
-            "hop %s back %0d cycles after a receive reset in the lane-test window at RETRAIN_LIMIT (bound %0d cycles)",
+    // the window starts again, with no retrain and no link down at RETRAIN_LIMIT
+    if (kind == "rx_reset") begin
+      down_at = trn_first(port, TRN_DOWN, from);
+      check(down_at < 0, $sformatf(
+            "port %s sent TRN_DOWN %0d cycles after a receive reset in the lane-test window",
+            port_name(port), down_at - cut_at));
+      check(back_at >= 0 && back_at - cut_at <= RX_TRAIN_BOUND, $sformatf(
+            "hop %s back %0d cycles after a receive reset in the lane-test window (bound %0d cycles)",
             port_name(port), back_at - cut_at, RX_TRAIN_BOUND));
+      read_counter(port, CNT_RETRAINS, retrains);
+      check(retrains == 1, $sformatf(
+            "RETRAINS of port %s is %0d after a retrain of neighbor %s and a receive reset in the window, expected 1",
+            port_name(port), retrains, port_name(port)));
     end
 
     // a clean channel: every lane good, nothing corrected, and at most 2 words in error per lane
@@ -1389,12 +1389,16 @@ class retrain_tests;
     rounds = (kind == "en") ? 4 : 2;
     set_saturate(1'b1);
     wait_delivered(flits / 4);
-    nbr_restart_on[port] = 1'b1;
-    if (kind == "link_down") apb_write(RT_RETRAIN_CFG, 32'h1000_0108);
+
+    // A port disabled and enabled again in mid-training sends TRN_DETECT to a neighbor that may
+    // still train, which would hold it past its step timeout. The lane_test_cut runs count lanes,
+    // not recovery time, so their neighbor starts again at once.
+    if (kind == "rx_reset") apb_write(RT_RETRAIN_CFG, 32'h1000_0108);  // RETRAIN_LIMIT 1
+    else nbr_restart_on[port] = 1'b1;
     for (int k = 0; k < rounds; k++) lane_cut_round(kind, port);
     nbr_restart_on[port] = 1'b0;
     apb_write(RT_RETRAIN_CFG, RT_RETRAIN_CFG_DEFAULT);
-    if (kind == "en") begin
+    if (kind != "trn_down") begin
       stacks_move(flits / 4);
       wait_delivered(flits);
       drain();
@@ -1437,7 +1441,7 @@ class retrain_tests;
       "lane_test_cut_en_a": run_lane_cut("en", 0);
       "lane_test_cut_en_b": run_lane_cut("en", 1);
       "lane_test_cut_trn_down": run_lane_cut("trn_down", 1);
-      "lane_test_cut_link_down": run_lane_cut("link_down", 1);
+      "lane_test_rx_reset_at_limit": run_lane_cut("rx_reset", 1);
       default: found = 1'b0;
     endcase
   endtask
