@@ -987,6 +987,64 @@ lane test that ended with a TRN_LANES from the port.
        neighbor's retrain) and the hop must be back in ACTIVE within 20,000
        cycles. The lane counters are checked as above.
 
+Resets and lane tests cut short in the units
+--------------------------------------------
+
+These unit runs place a reset at the clock edges of a crossing, or a receive
+reset or a disable in a chosen training step, more exactly than the top level
+can.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Covers
+     - Checks
+   * - tb_rxeb d4_rxreset_edge, d4_half_rxreset_edge, d8_rxreset_edge,
+       d8_half_rxreset_edge, d16_rxreset_edge, d16_half_rxreset_edge
+     - Receive reset at a clk edge
+     - 40 receive resets at EB_DEPTH 4, 8 and 16, at full and half rate and
+       at +300 or -300 ppm, each within 25 ps of a rising or falling edge of
+       clk. The read side must be cleared on the first, second or third
+       rising edge of clk and the fill must read 0 from the third. Beats
+       delivered before that must be the stream in order, and the first beat
+       after each restart must have the age of the set distance.
+   * - tb_lane rxreset, rxreset_seed19
+     - Receive reset in mid-traffic
+     - mrt_ftx into mrt_rxln at 16 lanes with the receive clock shifted
+       300 ps (1,700 ps) from clk. Half way through the traffic the receive
+       reset falls at a random point of the clk cycle. The clk side of the
+       crossing must be cleared on rising edge 1 to 3, and rxln_align_lost
+       must rise and stay up until the receiver leaves data mode. The hop
+       then trains again and must carry new flits intact.
+   * - tb_lane rxreset8
+     - The same at 8 lanes
+     - As rxreset, at 8 lanes with the receive clock shifted 800 ps.
+   * - tb_wrappers cdc_resets
+     - Crossing sides reset apart
+     - Twelve times on each mrt_cdc_bus lane (fast to slow and slow to
+       fast), one side is reset and the other up to six of its cycles later,
+       each at a random point of its cycle. A source in reset must read busy,
+       only values the source held may arrive until both sides are in reset,
+       and every value sent after both resets must arrive once and in order.
+   * - tb_trn rx_reset, rx_reset_s18
+     - Receive reset in each training step
+     - 20 retrains started by side A, with a receive reset of B in the lane
+       test, in CONFIG, as its TRN_ALIGNED is due, in ALIGN with A's SDS
+       still caught, at A's SDS and from ALIGN until past A's SDS. Each must
+       be back in ACTIVE within 20,000 cycles and stay there with no link
+       down, the expected width and maps, and as many lane test results
+       taken as TRN_LANES sent. The retrain counts must match the rounds,
+       with one more where B misses A's SDS.
+   * - tb_trn lane_abort
+     - Lane test cut by x_EN
+     - Two rounds. B is disabled up to 1,300 cycles into its lane test and
+       enabled 20 to 2,000 cycles later, so its window ends while it is
+       down. B must not take that result, and both sides must be ACTIVE
+       within 150,000 cycles, after A's step timeout, with the expected
+       width and maps and no link down.
+
 Nullified flits at the ports
 ----------------------------
 
