@@ -567,7 +567,12 @@ ALIGN into ACTIVE with TRN messages, and retrains or takes the hop down on the
 triggers it watches while active. Every step has a 65,536-cycle timeout and a
 failed attempt waits 4,096 cycles in DOWN. ``mrt_trn_lanes`` reduces the lane
 test to the good-lane mask and builds the transmit and receive maps in three
-registered steps. ``lpc_trn_sleep`` takes an ACTIVE port to LOW_POWER,
+registered steps. It pulses ``trn_lanes_capture`` only when it takes the
+result of a lane test, and ``mrt_port`` adds that test's errors to the lane
+counters only then. While ``rxln_rx_reset`` is high in training it holds the
+receive mode at train, restarts the lane test in LANE_TEST and the deskew in
+CONFIG, and in ALIGN retrains when no SDS has been seen 1,024 cycles after its
+own. ``lpc_trn_sleep`` takes an ACTIVE port to LOW_POWER,
 where every lane idles, and ``lpc_trn_wake`` or a TRN_DETECT held from the
 neighbor starts DETECT from there with the kept flag set.
 
@@ -698,6 +703,8 @@ rxln_deskewed       1     out data mode: mapped lanes deskewed, looking for SDS
 rxln_active         1     out data mode: SDS seen, beats flowing
 rxln_align_lost     1     out data mode: no skip set seen for 16,384 beats, or
                               the front end was reset
+rxln_rx_reset       1     out the clk side of the front end is in reset, falling
+                              a cycle after it leaves reset
 =================== ===== === =====================================================
 
 mrt_trn and the rest of the port
@@ -1125,11 +1132,12 @@ rst_n               Every unit is cleared. Both sides of mrt_rxeb and of
                     mrt_rxln_cross are held, because each side also sees the core
                     reset through its own synchronizer.
 x_rx_rst_n          The front end of port x and the write side of its mrt_rxeb are
-                    cleared. The read side sees the reset through mrt_rst_sync and
-                    holds the buffer empty. mrt_rxln_cross resets both crossings
-                    from rst_n and rx_rst_n together, as mrt_cdc_bus requires, and
-                    rxln_align_lost stays set until trn_rx_mode leaves data mode, so
-                    mrt_trn retrains the hop. Link-layer state is kept.
+                    cleared. The read side and the clk side of mrt_rxln_cross take
+                    the reset through mrt_sync, so it reaches them on a clk edge
+                    two or three cycles later, and the read side holds the buffer
+                    empty. Beats offered to the write side in reset are not stored.
+                    rxln_rx_reset tells mrt_trn, which repeats the step the reset
+                    undid or, in ACTIVE, retrains the hop. Link-layer state is kept.
 trn_hop_clear       Not a reset. It clears E, the ACK, the NAK state and the credit
                     counts held in mrt_lrx, the replay ring, the credits in mrt_txs
                     and, through sfb_clear, the credit counts of the sfb the port
