@@ -52,9 +52,8 @@ failing.
        16 takes up to 25 cycles at the largest skew, one over the limit of
        24, so tb_fwd land_phase_mixed_a8_skew_max,
        land_phase_mixed_b8_skew_max and fix_latency_mixed_a8_skew_max fail
-       (make test). The RTL is at fault. The specification states the limit
-       for 16 lanes, and the testbench holds every width to it, as it does
-       in the 8-lane runs. Flits going the other way, from 16 lanes to 8,
+       (make test). The RTL is at fault, because the specification holds
+       every width, mixed widths included, to the same limits. Flits going the other way, from 16 lanes to 8,
        take 18 to 20 cycles. Corrected flits take at most 33 cycles and the
        flits behind them at most 30 (limit 36), and flits meeting a skip set
        at most 25 (limit 28). The table gives the worst latency of clean
@@ -251,6 +250,25 @@ failing.
        stops while reading is enabled is left out, since the underflow it
        causes is covered only in simulation, as are resets and the flags
        themselves.
+   * - Receive reset alone not in the mrt_rxeb proof
+     - The mrt_rxeb harness ties rx_rst_n to rst_n, so the proof never sees
+       a receive reset alone, in which the read side runs on for two or
+       three clk edges after the write side is cleared. That case is covered
+       by simulation only: the edge and clear-by assertions of
+       mrt_rxeb_chk and mrt_rxln_chk in the tb_rxeb rxreset_edge runs, tb_lane
+       rxreset runs and the tb_fwd receive reset runs. A trial with a
+       three-stage synchronizer (not kept) showed the spurious underflow and
+       overflow flags that a_no_error_on_write_reset checks for, so one more
+       stage there would be a fault.
+   * - Stale lane test result after a quick disable and enable
+     - mrt_trn takes a window's result on the done pulse that follows its
+       start. If the port is disabled and enabled again while the done of an
+       earlier window is still in the status crossing, and a TRN_DETECT held
+       from the neighbor lets training reach LANE_TEST again at once, that
+       stale done can be taken as the result of the new window. This was
+       found by reading mrt_trn, no run reaches it, and it is older than the
+       receive reset handling. The effect is one lane mask from the earlier
+       window of the same hop.
    * - Gaps in the write stream
      - The read side counts on a beat in every write cycle once the port is
        active, as mrt_rxln delivers them. A missing beat makes every later
