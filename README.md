@@ -139,10 +139,12 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores (4 test and proof jobs) beside a layout run
-and a make synth, took 1,602 s and 6,184 CPU-s: make lint 20 s (88 CPU-s),
-make test 1,059 s (4,113), make elab 21 s (92), make coverage 4 s (4), make
-formal 347 s (1,143) and make mutants 152 s (742).
+with an empty HOME on 8 cores (4 test and proof jobs) beside two layout runs,
+a make gate and test builds, took 2,875 s and about 9,470 CPU-s: make lint
+30 s (118 CPU-s), make test 2,004 s (6,725), make elab 36 s (127), make
+coverage 8 s (8), make formal 588 s (1,527) and make mutants 205 s (962).
+The CPU time of a run grows when the cores are shared, so this is an upper
+figure, but it leaves little room under the limit.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -216,6 +218,10 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 21 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 30 to 33 corrected, 20 to 33 behind | tb_fwd/fix_latency_width8 | make test | yes |
+| Forwarding latency, one hop at 8 lanes and the other at 16, clean flit, each slot phase | 24 | worst by slot phase 18 to 20 from 16 lanes to 8, 23 to 24 from 8 lanes to 16 at zero skew and 23 to 25 at the largest skew (missed, doc/known_issues.rst) | tb_fwd/land_phase_mixed_a8_skew0, _skew_max, land_phase_mixed_b8_skew0, _skew_max | make test | yes |
+| Forwarding latency, one hop at 8 lanes and the other at 16, corrected flit and those behind it | 36 | at most 33 corrected, at most 30 behind | tb_fwd/fix_latency_mixed_a8_skew0, _skew_max, fix_latency_mixed_b8_skew0, _skew_max | make test | yes |
+| Receive reset in the lane-test window, at the neighbor's SDS and in every training step, hop back in ACTIVE | before the 65,536-cycle step timeout (testbench bound 20,000 cycles) | 2,139 to 2,167 cycles in the window, 4,007 to 4,298 at the SDS, 143 to 4,267 over all steps | tb_fwd/retrain_rx_reset_lane_a, _lane_b, _align_a, _align_b, retrain_rx_reset_steps | make test | yes |
+| Lane counters after lane tests cut short by a disable, a TRN_DOWN or a receive reset | errors of completed lane tests only | 0 on a clean channel | tb_fwd/lane_test_cut_en_a, _en_b, lane_test_cut_trn_down, lane_test_rx_reset_at_limit | make test | yes |
 | Clean flit by slot phase 0, 1, 2 and 3, store-and-forward, 16 lanes, EB_DEPTH 8, zero skew | 24 | 19 to 20, 19 to 21, 20 to 21, 19 to 21 | tb_fwd/latency_skew0, land_phase_skew0 | make test | yes |
 | Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, zero skew | 18 (goal) | 16, 14 to 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow | make test | yes |
 | Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 8, largest skew | 24 | 19 to 21, 19 to 21, 20, 19 to 21 | tb_fwd/latency_skew_max, land_phase_skew_max | make test | yes |
@@ -258,7 +264,8 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.9 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +149 ps and +31 ps on clk, 539,575 cells (release RTL: the same slacks, 520,158 cells) | mrt_top | make synth | yes |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
+| Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 
 `make model` has twelve runs: the hop protocol model in nine
@@ -456,11 +463,16 @@ first to watch.
 make synth took about 35 minutes on this machine beside three layout runs,
 synthesis about 24 of them.
 
-make synth of the present RTL, with the cut-through mode, gives 539,575
-cells and 105,609 um2 in all, and the same worst slacks on clk as the
-release (+149 ps setup, +31 ps hold), with +1,031 and +1,054 ps of setup on
-the receive clocks. It took 33 minutes beside two layout runs and a CI run.
-The units the mode changed grow as below, and every other unit stays within
+make synth of the present RTL, with the cut-through mode and the receive
+reset taken on a clk edge, gives 539,414 cells and 105,589 um2 in all, +146
+ps of setup and +31 ps of hold on clk, +1,031 and +1,054 ps of setup on the
+receive clocks, and no flop whose reset crosses a clock domain. The worst
+setup slack is still the 300 ps bound on the elastic buffer's write pointer,
+which now covers every bit of the pointer. The same check on the release RTL
+finds the read side of mrt_rxeb and the clk side of mrt_rxln_cross cleared
+from the receive reset (two flops in a run of mrt_rxeb alone). It took about
+65 minutes beside two layout runs, a make gate and a CI run. The units that
+changed since the release grow as below, and every other unit stays within
 5 % of its release figure.
 
 | Module | Instance | Cells, release | Cells, present RTL | Area (um2), present RTL |
@@ -471,9 +483,11 @@ The units the mode changed grow as below, and every other unit stays within
 | mrt_lrx | u_port_b.u_lrx | 23,979 | 24,116 | 3,181 |
 | mrt_sfb | u_sfb_ab | 59,083 | 60,853 | 23,807 |
 | mrt_sfb | u_sfb_ba | 59,458 | 61,820 | 23,872 |
-| mrt_trn | u_port_a.u_trn | 10,385 | 10,330 | 1,361 |
-| mrt_trn | u_port_b.u_trn | 10,391 | 10,382 | 1,367 |
-| mrt_csr | u_csr | 24,941 | 26,400 | 3,446 |
+| mrt_trn | u_port_a.u_trn | 10,385 | 10,407 | 1,372 |
+| mrt_trn | u_port_b.u_trn | 10,391 | 10,423 | 1,373 |
+| mrt_csr | u_csr | 24,941 | 26,087 | 3,422 |
+| mrt_rxeb | u_port_a.u_rxeb | 26,482 | 27,447 | 3,796 |
+| mrt_rxeb | u_port_b.u_rxeb | 26,482 | 27,447 | 3,797 |
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
