@@ -126,6 +126,22 @@ failing.
        passes at 8.5 GB. A route takes 20 to 35
        minutes a pass for units of 10,000 to 30,000 cells with 3 threads
        beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
+   * - Units not laid out with the present constraints
+     - The constraints now time the reset inputs of a unit and the handshake
+       data of mrt_cdc_bus, and recovery and removal count in every
+       layout figure. make pnr with these constraints routed mrt_trn,
+       mrt_rxeb, mrt_sb and mrt_lpc with 0 DRC and no negative slack
+       (README, Place and route), and the routed mrt_txs was timed again
+       with them. mrt_rxln, whose clk side of the receive reset changed,
+       was not laid out: its detailed route took 17.3 GB at the first
+       settings and could not run beside the other routes and a CI run
+       on this machine. mrt_lrx, mrt_csr, mrt_ftx and mrt_sfb were not
+       laid out with the present constraints either, so their rows in
+       the README are of the earlier constraints, which false-path the
+       reset inputs and the handshake data and leave recovery and
+       removal out. make pnr of mrt_fdec and mrt_rply was started and
+       stopped in detailed route unfinished for lack of time. make pnr
+       of every unit therefore does not pass yet.
    * - Detailed route of mrt_ftx
      - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
        after 2 hours 20 minutes with 7,048 violations left. Its global route
@@ -689,18 +705,11 @@ failing.
        margin at the largest skew (20 cycles at slot phase 2 in
        ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
        corrected flits take up to 35 cycles at 8 lanes against 33 with it
-       off, with their nullified copy sent first. Still missing for the
-       feature: a detailed route of mrt_txs. make synth of the
-       present RTL has no negative slack (+149 ps setup and +31 ps hold on
-       clk, as in the release), and make pnr of the changed units reached
-       global route with no negative slack (README, Synthesis and Place and
-       route), mrt_txs with +14 ps on a path from the input
-       rply_replay_start to the output txs_push_entry. mrt_lrx is routed
-       with +163 ps and +33 ps. The detailed route of mrt_txs was stopped
-       for memory, so the new paths of mrt_txs (the CRC tree
-       behind sfb_rd_data, the registered CRC sum, the verdict into the CRC
-       field of beat 3 and the ring push, and the registered width of the
-       other port) are timed at global route only.
+       off, with their nullified copy sent first. make pnr routed mrt_txs
+       with 0 DRC violations, +46 ps of setup and +33 ps of hold with the
+       earlier constraints, and timed again with the present ones it has
+       +46 ps setup, +34 ps hold, +1,265 ps recovery and +60 ps removal
+       (README, Place and route).
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

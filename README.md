@@ -96,9 +96,10 @@ at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
 runs), and the limits of the store-and-forward mode with the mode on
 (ct_fix_latency runs). Measured results gives the latency of both modes
 side by side, phase by phase. make pnr took the units it changed through
-global route with no negative slack, mrt_lrx is routed, and make synth of
-the whole design has no negative slack, but mrt_txs, which holds most of the
-mode, is not routed yet (Synthesis, Place and route, doc/known_issues.rst).
+global route with no negative slack, mrt_lrx is routed, make synth of the
+whole design has no negative slack, and mrt_txs, which holds most of the
+mode, is routed with no DRC violation and no negative slack (Synthesis,
+Place and route).
 
 ## Layout
 
@@ -267,6 +268,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
+| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb and mrt_lpc routed with 0 DRC and no negative slack, the routed mrt_txs timed again without negative slack, the other units not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -514,8 +516,11 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-make gate passed both runs on the netlist of the table above, the release
-RTL, in 34 minutes beside layout runs and test builds. The Icarus run goes on
+make gate passed both runs on the netlist of the present RTL (539,414 cells)
+in about 28 minutes beside layout runs and a CI run, with the same link-up
+cycle (3,057), 3,010 good flits and no bad one at each neighbor, and every
+output known from X. It passed them on the release RTL in 34 minutes beside
+layout runs and test builds. The Icarus run goes on
 while Verilator builds. Earlier netlists (518,136, 517,161 and 551,995 cells)
 passed as well, with the same cycle of link-up, flit counts and ID.
 
@@ -613,6 +618,36 @@ and output budgets, as in the release.
 | mrt_trn | global route | 9,983 | 1,351 | 40 % | +767 | 0 | +32 | not routed | not run |
 | mrt_csr | global route | 29,200 | 3,674 | 43 % | +310 | 0 | +33 | not routed | not run |
 | mrt_sfb | global route | 68,044 (8 macros) | 25,653 | 43 % | +1 | 0 | +34 | not routed | not tried |
+
+The rows below are make pnr of the present RTL with the present
+syn/config.mk and syn/constraints.sdc, in which the reset inputs of a unit
+and the handshake data of mrt_cdc_bus are timed and recovery and removal
+count in every figure from the clock tree on (their own columns give the
+worst of each). The receive reset change altered mrt_rxeb, mrt_rxln and
+mrt_trn, and the lane counter change mrt_port, which is flattened into
+mrt_top. mrt_txs, which these changes did not touch, was routed by make pnr
+with the earlier constraints, and its layout was then timed with the
+present constraints and recovery and removal by OpenSTA on its routed
+database and extracted parasitics, outside make pnr.
+The other units have not been laid out with the present constraints: mrt_rxln,
+whose detailed route needs most of the machine for hours, mrt_lrx, mrt_csr,
+mrt_ftx, mrt_sfb, mrt_fdec and mrt_rply (doc/known_issues.rst).
+
+| Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mrt_trn | routed | 10,099 | 1,365 | 40 % | +247 | 0 | +29 | +1,094 | +64 | 0 | 4 passes, 4.6 GB, 57 minutes in all |
+| mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB, 81 minutes in all |
+| mrt_sb | routed | 3,235 | 462 | 42 % | +621 | 0 | +27 | +1,277 | +73 | 0 | 3 passes |
+| mrt_txs | routed, timed again | 30,975 | 4,731 | 41 % | +46 | 0 | +34 | +1,265 | +60 | 0 | routed by make pnr with the earlier constraints (+46 and +33 ps there) |
+| mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +63 | 0 | 3 passes |
+
+make pnr of mrt_fdec and mrt_rply with the present constraints was started
+and stopped unfinished in detailed route for lack of time, so they have no
+row here.
+
+The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
+the lane test capture to the output trn_lanes_capture, against the input
+and output budgets.
 
 Utilization counts the standard cells and macros without tap cells against
 the core area. The worst setup path of most units starts or ends at a port,
