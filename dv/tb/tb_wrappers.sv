@@ -104,39 +104,45 @@ module tb_wrappers;
     end
 
     /* verilator lint_off ZERODLY */  // random placement between clock edges
+    // side 1 is the source, side 0 the destination
+    task automatic enter_reset(input bit source, input int edges);
+      repeat (edges) begin
+        if (source) @(posedge src_clk);
+        else @(posedge dst_clk);
+      end
+      #($urandom_range(2 * int'((source ? SRC_HALF : DST_HALF) / 1ps) - 1, 1) * 1ps);
+      if (source) src_rst_n = 1'b0;
+      else dst_rst_n = 1'b0;
+    endtask
+
+    task automatic leave_reset(input bit source, input int edges);
+      repeat (edges) begin
+        if (source) @(negedge src_clk);
+        else @(negedge dst_clk);
+      end
+      if (source) src_rst_n = 1'b1;
+      else dst_rst_n = 1'b1;
+    endtask
+
     task automatic reset_apart(input bit source_first, input int lag);
+      bit source_released_first;
+
       episode_open = 1'b1;
       while (sent_queue.size() > 0) maybe_queue.push_back(sent_queue.pop_front());
       if (received > 0) maybe_queue.push_back(last_received);
-      if (source_first) begin
-        @(posedge src_clk);
-        #($urandom_range(2 * int'(SRC_HALF / 1ps) - 1, 1) * 1ps);
-        src_rst_n = 1'b0;
-        repeat (lag) @(posedge dst_clk);
-        #($urandom_range(2 * int'(DST_HALF / 1ps) - 1, 1) * 1ps);
-        dst_rst_n = 1'b0;
-      end else begin
-        @(posedge dst_clk);
-        #($urandom_range(2 * int'(DST_HALF / 1ps) - 1, 1) * 1ps);
-        dst_rst_n = 1'b0;
-        repeat (lag) @(posedge src_clk);
-        #($urandom_range(2 * int'(SRC_HALF / 1ps) - 1, 1) * 1ps);
-        src_rst_n = 1'b0;
-      end
+
+      enter_reset(source_first, 1);
+      enter_reset(!source_first, lag);
+
       // nothing sent so far can arrive once both sides are in reset
       maybe_queue.delete();
       episode_open = 1'b0;
       repeat (4) @(negedge dst_clk);
       repeat (4) @(negedge src_clk);
-      if ($urandom_range(1)) begin
-        src_rst_n = 1'b1;
-        repeat ($urandom_range(3)) @(negedge dst_clk);
-        dst_rst_n = 1'b1;
-      end else begin
-        dst_rst_n = 1'b1;
-        repeat ($urandom_range(3)) @(negedge src_clk);
-        src_rst_n = 1'b1;
-      end
+
+      source_released_first = $urandom_range(1) != 0;
+      leave_reset(source_released_first, 0);
+      leave_reset(!source_released_first, $urandom_range(3));
       episodes++;
     endtask
     /* verilator lint_on ZERODLY */
