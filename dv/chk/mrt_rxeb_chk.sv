@@ -381,26 +381,26 @@ module mrt_rxeb_chk #(
   // receive reset seen from the read side
   // ---------------------------------------------------------------------
   // mrt_fdec, mrt_lrx and mrt_sfb take only rst_n, so every read-side output
-  // may move only at a rising edge of clk, a receive reset included. The
-  // change is compared with the time of the last rising edge, which is
-  // taken in the same time step before any flop of the edge updates. Only
+  // may move only at a rising edge of clk, a receive reset included. Only
   // the core reset, which holds the readers too, may clear them in between.
-  bit edges_watched = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst_n) edges_watched <= 1'b1;
-  end
-
-  always @(rxeb_rd_valid or rxeb_rd_tag or rxeb_rd_data or rxeb_underflow or rxeb_overflow or
-           rxeb_skip_deleted or rxeb_skip_inserted or rxeb_fill) begin
-    if (edges_watched && rst_n) begin
-      a_rd_out_on_clk_edge :
-      assert ($realtime == clk_last_rise)
-      else
-        $error("mrt_rxeb: read-side output changed %0.3f ns after the rising edge of clk",
-               $realtime - clk_last_rise);
-    end
-  end
+  mrt_clk_edge_chk #(
+      .WIDTH($bits({rxeb_rd_valid, rxeb_rd_tag, rxeb_rd_data, rxeb_underflow, rxeb_overflow,
+                    rxeb_skip_deleted, rxeb_skip_inserted, rxeb_fill})),
+      .WHAT ("mrt_rxeb: read-side output")
+  ) u_rd_out_on_clk_edge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .watched({
+        rxeb_rd_valid,
+        rxeb_rd_tag,
+        rxeb_rd_data,
+        rxeb_underflow,
+        rxeb_overflow,
+        rxeb_skip_deleted,
+        rxeb_skip_inserted,
+        rxeb_fill
+      })
+  );
 
   // The read side is in reset from the third rising edge of clk after
   // rx_rst_n falls, and until then it flags no error on a write pointer that

@@ -150,28 +150,27 @@ module mrt_rxln_chk (
 
   // clk-side outputs
   // mrt_trn takes only rst_n, so the clk side may move only at a rising edge
-  // of clk, a receive reset included. The change is compared with the time of
-  // the last rising edge, taken in the same time step before any flop of the
-  // edge updates. Only the core reset, which holds mrt_trn too, may clear
-  // them in between.
-  realtime clk_last_rise = 0.0;
-  bit      edges_watched = 1'b0;
-
-  always @(posedge clk) begin
-    clk_last_rise = $realtime;
-    if (rst_n) edges_watched <= 1'b1;
-  end
-
-  always @(rxln_lane_locked or rxln_lane_id or rxln_test_done or rxln_lane_good or
-           rxln_lane_errors or rxln_deskewed or rxln_active or rxln_align_lost or rxln_rx_reset) begin
-    if (edges_watched && rst_n) begin
-      a_clk_side_on_clk_edge :
-      assert ($realtime == clk_last_rise)
-      else
-        $error("mrt_rxln: clk-side output changed %0.3f ns after the rising edge of clk",
-               $realtime - clk_last_rise);
-    end
-  end
+  // of clk, a receive reset included. Only the core reset, which holds
+  // mrt_trn too, may clear them in between.
+  mrt_clk_edge_chk #(
+      .WIDTH($bits({rxln_lane_locked, rxln_lane_id, rxln_test_done, rxln_lane_good,
+                    rxln_lane_errors, rxln_deskewed, rxln_active, rxln_align_lost, rxln_rx_reset})),
+      .WHAT ("mrt_rxln: clk-side output")
+  ) u_clk_side_on_clk_edge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .watched({
+        rxln_lane_locked,
+        rxln_lane_id,
+        rxln_test_done,
+        rxln_lane_good,
+        rxln_lane_errors,
+        rxln_deskewed,
+        rxln_active,
+        rxln_align_lost,
+        rxln_rx_reset
+      })
+  );
 
   // the clk side is in reset from the third rising edge after the receive reset
   int rx_reset_edges = 0;

@@ -8,6 +8,7 @@ rtl/mrt_rxln_align.v
 rtl/mrt_rxln_cross.v
 rtl/mrt_rxln.v
 dv/chk/mrt_cdc_bus_chk.sv
+dv/chk/mrt_clk_edge_chk.sv
 dv/chk/mrt_ftx_chk.sv
 dv/chk/mrt_rxln_chk.sv
 dv/tb/tb_lane.sv

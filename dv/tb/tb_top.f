@@ -36,6 +36,7 @@ rtl/mrt_port.v
 rtl/mrt_top.v
 dv/models/fakeram7_64x256.v
 dv/chk/mrt_cdc_bus_chk.sv
+dv/chk/mrt_clk_edge_chk.sv
 dv/chk/mrt_csr_chk.sv
 dv/chk/mrt_csr_sbq_chk.sv
 dv/chk/mrt_fdec_chk.sv
