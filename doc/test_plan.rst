@@ -1021,13 +1021,16 @@ can.
    * - tb_lane rxreset8
      - The same at 8 lanes
      - As rxreset, at 8 lanes with the receive clock shifted 800 ps.
-   * - tb_wrappers cdc_resets
+   * - tb_wrappers cdc_resets, cdc_resets_b to cdc_resets_e
      - Crossing sides reset apart
      - Twelve times on each mrt_cdc_bus lane (fast to slow and slow to
        fast), one side is reset and the other up to six of its cycles later,
        each at a random point of its cycle. A source in reset must read busy,
        only values the source held may arrive until both sides are in reset,
        and every value sent after both resets must arrive once and in order.
+       The five runs differ in their random seed. A source reset just after
+       a load may give two copies back to back, which the checker allows
+       for three destination cycles after the reset.
    * - tb_trn rx_reset, rx_reset_s18
      - Receive reset in each training step
      - 20 retrains started by side A, with a receive reset of B in the lane

@@ -32,16 +32,13 @@ module mrt_cdc_bus_chk #(
   // A destination reset clears the acknowledge, which reaches src_busy through
   // the two synchronizer stages, so for three src_clk edges after it src_busy
   // may also rise without a load.
-  realtime dst_reset_fell = -1.0e9;
-  realtime src_rises[3] = '{-1.0e9, -1.0e9, -1.0e9};
-  bit      dst_reset_recent = 1'b0;
+  bit dst_reset_recent;
 
-  always @(negedge dst_rst_n) dst_reset_fell = $realtime;
-
-  always @(posedge src_clk) begin
-    dst_reset_recent <= !dst_rst_n || dst_reset_fell >= src_rises[2];
-    src_rises = '{$realtime, src_rises[0], src_rises[1]};
-  end
+  mrt_cdc_reset_recent u_dst_reset_recent (
+      .clk        (src_clk),
+      .other_rst_n(dst_rst_n),
+      .recent     (dst_reset_recent)
+  );
 
   a_src_busy_after_load :
   assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_reset_seen) $rose(
@@ -60,12 +57,27 @@ module mrt_cdc_bus_chk #(
       cdc_src_data_q
   ));
 
+  // A source reset clears the request toggle, and the destination may take
+  // that as one more request of the value it has just copied. When the reset
+  // comes within a dst_clk cycle of a load, the two copies are back to back,
+  // so for three dst_clk edges after it dst_valid may stay up a second cycle.
+  bit src_reset_recent;
+
+  mrt_cdc_reset_recent u_src_reset_recent (
+      .clk        (dst_clk),
+      .other_rst_n(src_rst_n),
+      .recent     (src_reset_recent)
+  );
+
   // destination pulse and hold
   a_dst_valid_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) dst_valid |=> !dst_valid);
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) dst_valid |=> !dst_valid ||
+                   src_reset_recent);
 
   a_dst_data_held :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) !dst_valid |-> $stable(dst_data));
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_reset_seen) !dst_valid |-> $stable(
+      dst_data
+  ));
 
   // Every copy the destination goes on to use must come from a source register
   // that stood still for a full dst_clk cycle before the copying edge. A copy
@@ -98,6 +110,29 @@ module mrt_cdc_bus_chk #(
       else $error("mrt_cdc_bus: dst_data copied within a cycle of a change of the source register");
       copy_used = 1'b0;
     end
+  end
+
+endmodule
+
+// Set at a clk edge while the other side's reset is low or fell within the
+// last three edges of clk, for checks that allow the reset's effect through a
+// synchronizer.
+module mrt_cdc_reset_recent (
+    input  logic clk,
+    input  logic other_rst_n,
+    output bit   recent
+);
+
+  realtime reset_fell = -1.0e9;
+  realtime rises[3] = '{-1.0e9, -1.0e9, -1.0e9};
+
+  initial recent = 1'b0;
+
+  always @(negedge other_rst_n) reset_fell = $realtime;
+
+  always @(posedge clk) begin
+    recent <= !other_rst_n || reset_fell >= rises[2];
+    rises = '{$realtime, rises[0], rises[1]};
   end
 
 endmodule
