@@ -117,7 +117,8 @@ failing.
        mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr,
        and took mrt_ftx, mrt_rxln and mrt_sfb through global route with no
        negative slack (README,
-       Place and route). The detailed router needs far more memory than the
+       Place and route). mrt_rxln of the present RTL is routed (next
+       item). The detailed router needs far more memory than the
        rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
        for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
        or three routes could run at a time. The route of mrt_csr was killed
@@ -128,20 +129,19 @@ failing.
        beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
    * - Units not laid out with the present constraints
      - The constraints now time the reset inputs of a unit and the handshake
-       data of mrt_cdc_bus, and recovery and removal count in every
-       layout figure. make pnr with these constraints routed mrt_trn,
-       mrt_rxeb, mrt_sb and mrt_lpc with 0 DRC and no negative slack
-       (README, Place and route), and the routed mrt_txs was timed again
-       with them. mrt_rxln, whose clk side of the receive reset changed,
-       was not laid out: its detailed route took 17.3 GB at the first
-       settings and could not run beside the other routes and a CI run
-       on this machine. mrt_lrx, mrt_csr, mrt_ftx and mrt_sfb were not
-       laid out with the present constraints either, so their rows in
-       the README are of the earlier constraints, which false-path the
-       reset inputs and the handshake data and leave recovery and
-       removal out. make pnr of mrt_fdec and mrt_rply was started and
-       stopped in detailed route unfinished for lack of time. make pnr
-       of every unit therefore does not pass yet.
+       data of mrt_cdc_bus, and recovery and removal count in every layout
+       figure. With them make pnr routed mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc,
+       mrt_rply, mrt_fdec, mrt_lrx and mrt_rxln with 0 DRC and no negative
+       slack, and the routed mrt_txs was timed again with them (README,
+       Place and route). mrt_csr reached global route with no negative
+       slack, recovery or removal, but its detailed route, run beside those
+       of mrt_fdec and mrt_lrx after the 20.1 GB route of mrt_rxln, was
+       stopped for memory in its second pass. mrt_ftx reached global route with them too, and its detailed
+       route was not run again (see below). mrt_sfb was not laid out with
+       these constraints, so its figures are those of the earlier
+       constraints, which false-path the reset inputs and the handshake data
+       and leave recovery and removal out. make pnr of every unit therefore
+       does not pass.
    * - Detailed route of mrt_ftx
      - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
        after 2 hours 20 minutes with 7,048 violations left. Its global route
@@ -156,19 +156,24 @@ failing.
        That layout still left 10,120 violations after the first pass of
        detailed route (4,314 of them end-of-line keep-out on M2) and was
        stopped in its second pass for memory and time, so the fix is not
-       shown to work. The next step would be a second look at the pass
-       results by area, or a RS encoder split over two stages.
-   * - Detailed route of mrt_rxln and mrt_sfb
-     - The first detailed route of mrt_rxln, at the default 40 % and 0.55,
-       left 16,068 violations after a first pass of 26 minutes, mostly on
-       M2, and was stopped in its second pass at 17.3 GB. It is now placed
-       like mrt_ftx and has reached global route at those settings, with
-       its detailed route not yet run, because at that size it needs most of
-       the machine for some hours and could not run beside the other routes.
-       mrt_sfb (66,841 cells with its 8 macros) reached global route from a
-       fresh run in 66 minutes. Its detailed route was not tried for the
-       same reason. Both rows stay at global route until a route of each can
-       run with nothing else on the machine.
+       shown to work. mrt_rxln, placed at the same settings, left 13,439
+       violations after its first pass and was routed clean in 7 passes, so
+       the next step is a route of mrt_ftx at these settings run to its end
+       with the machine to itself. An RS encoder split over two stages would
+       be the fallback.
+   * - Detailed route of mrt_sfb
+     - mrt_rxln, placed like mrt_ftx, is routed with 0 DRC at a peak of
+       20.1 GB in the detailed router (README, Place and route), so a unit
+       of about 60,000 cells needs the whole machine for about 1.5 hours.
+       mrt_sfb (68,044 cells with its 8 macros) reached global route, and its
+       detailed route was not tried, because at that size it needs most of
+       the machine for hours. No parameter value makes it small enough for a
+       layout at reduced size. About 45,000 of its cells are the landing
+       storage of mrt_sfb_land (8 slots of 2,048 bits in flops with their
+       beat-pair select and byte patch), which neither SFB_DEPTH nor
+       NUM_STACKS changes. At SFB_DEPTH 33, the smallest value that keeps
+       the grid of 8 macros and every port width, the flow's synthesis step
+       (run with VERILOG_TOP_PARAMS, outside make pnr) gives 57,761 cells.
    * - Timing of the landing read path
      - In make synth the worst path timed against the clk period runs from the
        mrt_trn active flag through the mrt_txs round robin, the read entry,

@@ -140,12 +140,13 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores (4 test and proof jobs) beside two layout runs,
-a make gate and test builds, took 2,875 s and about 9,470 CPU-s: make lint
-30 s (118 CPU-s), make test 2,004 s (6,725), make elab 36 s (127), make
-coverage 8 s (8), make formal 588 s (1,527) and make mutants 205 s (962).
-The CPU time of a run grows when the cores are shared, so this is an upper
-figure, but it leaves little room under the limit.
+with an empty HOME on 8 cores (3 test and proof jobs) beside a detailed
+route of 4 threads and two other layout runs, took 3,561 s and about
+10,090 CPU-s: make lint 36 s (114 CPU-s), make test 2,551 s (6,951), make
+elab 35 s (139), make coverage 12 s (12), make formal 708 s (1,884) and
+make mutants 218 s (990). That is 90 CPU-s above the limit. The CPU time
+of a run grows when the cores are shared, so this is an upper figure, and
+an earlier run beside lighter load took about 9,470.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -268,7 +269,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
-| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb and mrt_lpc routed with 0 DRC and no negative slack, the routed mrt_txs timed again without negative slack, the other units not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx and mrt_rxln routed with 0 DRC and no negative slack, the routed mrt_txs timed again without negative slack, mrt_csr and mrt_ftx at global route with no negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -297,8 +298,7 @@ mrt_rxeb pause tasks came after that run. Their rows are from `make formal
 PROOFS=dv/formal/mrt_rxeb.sby FORMAL_JOBS=3` on the same shared machine,
 which passed all 12 mrt_rxeb tasks with 719 s of process time, 120 s of it
 in the pause tasks. In the last `.ci/run` make formal passed all 31 tasks in
-347 s and 1,143 CPU-s, at 4 jobs on 8 cores beside a layout run and a make
-synth. The mrt_sfb rows are from `make formal PROOFS=dv/formal/mrt_sfb.sby
+708 s and 1,884 CPU-s, at 3 jobs on 8 cores beside three layout runs. The mrt_sfb rows are from `make formal PROOFS=dv/formal/mrt_sfb.sby
 FORMAL_JOBS=2` after mrt_sfb was changed to hold only a clean cut-through
 decision, which passed all five tasks in 182 s of wall time. The equivalence
 proofs of mutant rows M046 (mrt_txs_m046) and M037 (mrt_lrx_m037), two abc
@@ -626,12 +626,17 @@ count in every figure from the clock tree on (their own columns give the
 worst of each). The receive reset change altered mrt_rxeb, mrt_rxln and
 mrt_trn, and the lane counter change mrt_port, which is flattened into
 mrt_top. mrt_txs, which these changes did not touch, was routed by make pnr
-with the earlier constraints, and its layout was then timed with the
-present constraints and recovery and removal by OpenSTA on its routed
-database and extracted parasitics, outside make pnr.
-The other units have not been laid out with the present constraints: mrt_rxln,
-whose detailed route needs most of the machine for hours, mrt_lrx, mrt_csr,
-mrt_ftx, mrt_sfb, mrt_fdec and mrt_rply (doc/known_issues.rst).
+with the earlier constraints, and its routed database and extracted
+parasitics were then timed with the present constraints by
+syn/retime_routed.tcl (run by hand at commit 31db734, outside make pnr).
+
+The detailed router of mrt_rxln took up to 20.1 GB of this machine's 24 GB,
+so no other route could run beside it. The routes of mrt_fdec, mrt_lrx and
+mrt_csr ran together after it, each restarted from its own global route,
+and the route of mrt_csr was stopped for memory, so it stops at global
+route here. The detailed route of mrt_ftx was not run again, after the two earlier routes
+left thousands of violations, and mrt_sfb has no row with these
+constraints (doc/known_issues.rst).
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -640,10 +645,12 @@ mrt_ftx, mrt_sfb, mrt_fdec and mrt_rply (doc/known_issues.rst).
 | mrt_sb | routed | 3,235 | 462 | 42 % | +621 | 0 | +27 | +1,277 | +73 | 0 | 3 passes |
 | mrt_txs | routed, timed again | 30,975 | 4,731 | 41 % | +46 | 0 | +34 | +1,265 | +60 | 0 | routed by make pnr with the earlier constraints (+46 and +33 ps there) |
 | mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +63 | 0 | 3 passes |
-
-make pnr of mrt_fdec and mrt_rply with the present constraints was started
-and stopped unfinished in detailed route for lack of time, so they have no
-row here.
+| mrt_rply | routed | 7,828 | 1,039 | 41 % | +340 | 0 | +48 | +1,268 | +71 | 0 | 3 passes, 3.4 GB, 22 minutes for the whole flow |
+| mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB, 48 minutes beside two other routes |
+| mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB, 73 minutes beside two other routes |
+| mrt_csr | global route | 29,213 | 3,674 | 43 % | +335 | 0 | +36 | +915 | +68 | not routed | stopped in its second pass for memory |
+| mrt_ftx | global route | 27,187 | 3,858 | 31 % | +498 | 0 | +32 | +824 | +86 | not routed | not run |
+| mrt_rxln | routed | 58,075 | 7,869 | 34 % | +1,135 (clk), +337 (rx_clk) | 0 | +28 (clk), +12 (rx_clk) | +1,364 | +53 | 0 | 7 passes, 20.1 GB, 1 hour 32 minutes (2 hours 9 minutes for the whole flow) |
 
 The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
 the lane test capture to the output trn_lanes_capture, against the input
