@@ -3,12 +3,7 @@
 source [file join [file dirname [info script]] slack.tcl]
 source [file join [file dirname [info script]] reset_crossings.tcl]
 
-define_corners WC BC
-foreach corner {WC BC} {
-  foreach lib $::env(${corner}_LIB_FILES) {
-    read_liberty -corner $corner $lib
-  }
-}
+mrt_read_corners
 read_db $::env(RESULTS_DIR)/2_1_floorplan.odb
 read_sdc $::env(RESULTS_DIR)/2_1_floorplan.sdc
 

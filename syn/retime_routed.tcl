@@ -7,12 +7,9 @@
 # It reads the routed database and extracted parasitics of the unit and
 # writes 6_mrt_unit.rpt and 6_mrt_paths.rpt again, which scripts/pnr_table.py
 # then reads as usual.
-define_corners WC BC
-foreach corner {WC BC} {
-  foreach lib $::env(${corner}_LIB_FILES) {
-    read_liberty -corner $corner $lib
-  }
-}
+source [file join [file dirname [info script]] slack.tcl]
+
+mrt_read_corners
 read_db $::env(RESULTS_DIR)/6_final.odb
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]

@@ -1,5 +1,15 @@
 # Slack per clock and corner, cells, area and utilization in a fixed format
 
+# both corners for a script run outside the flow steps
+proc mrt_read_corners {} {
+  define_corners WC BC
+  foreach corner {WC BC} {
+    foreach lib $::env(${corner}_LIB_FILES) {
+      read_liberty -corner $corner $lib
+    }
+  }
+}
+
 # Setup is taken at the slow corner and hold at the fast one. Recovery and
 # removal count as setup and hold, and get lines of their own, whenever the
 # caller has sta_recovery_removal_checks_enabled set.
