@@ -569,7 +569,8 @@ failed attempt waits 4,096 cycles in DOWN. ``mrt_trn_lanes`` reduces the lane
 test to the good-lane mask and builds the transmit and receive maps in three
 registered steps. It pulses ``trn_lanes_capture`` only when it takes the
 result of a lane test, and ``mrt_port`` adds that test's errors to the lane
-counters only then. While ``rxln_rx_reset`` is high in training it holds the
+counters only then. It ignores an ``rxln_test_done`` in the cycle of its own
+``trn_rx_test_start``, which can only close an earlier window. While ``rxln_rx_reset`` is high in training it holds the
 receive mode at train, restarts the lane test in LANE_TEST and the deskew in
 CONFIG, and in ALIGN retrains when no SDS has been seen 1,024 cycles after its
 own. ``lpc_trn_sleep`` takes an ACTIVE port to LOW_POWER,
@@ -695,7 +696,9 @@ trn_rx_map          80    in  physical receive lane of logical lane L in bits
 trn_rx_test_start   1     in  pulse: start a 1,024-word lane test window
 rxln_lane_locked    18    out lane has bit and word alignment to training sets
 rxln_lane_id        90    out transmit lane number seen in TS word 1, 5 bits a lane
-rxln_test_done      1     out pulse: lane test window finished, results below valid
+rxln_test_done      1     out pulse: window of the latest start finished, results
+                              below valid. A pulse in the cycle of a start belongs
+                              to the window before it.
 rxln_lane_good      18    out lane passed the window (aligned, consistent id, at
                               most 2 words in error)
 rxln_lane_errors    198   out words in error per lane over the window, 11 bits each
@@ -767,7 +770,11 @@ that is not locked counts as an error, and so does a word that differs from
 the expected training set word. A lane is good only if it is still locked at
 the end of the window. At 8 lanes the SDS and the skip set are recognised on
 their first word time. The status outputs lag the receive side by up to about
-10 clk cycles. rxln_align_lost is set by a reset of either domain and stays
+10 clk cycles. A window that is cut short runs on to its end whatever the
+mode, so its done can still be in the crossing when the next start is sent.
+Each window therefore keeps the start toggle that opened it and returns it
+with its done, and the clk side passes on only the done of the latest start.
+A start in the last word of a window ends that window with no done at all. rxln_align_lost is set by a reset of either domain and stays
 set until trn_rx_mode leaves 2. The receive side has four stages after its
 input register: bit alignment, remap with deskew, descramble, and the write
 into the elastic buffer.
@@ -1064,6 +1071,9 @@ trn_rx_mode, width8,  clk to rx   one mrt_cdc_bus in mrt_rxln_cross, resent back
 map, test start                   back. The test start pulse travels as a toggle
 rxln_* status         rx to clk   a second mrt_cdc_bus in mrt_rxln_cross, resent back
                                   to back. The test done pulse travels as a toggle
+                                  with the start toggle of its window, and the
+                                  done of a window that a later start replaced
+                                  is dropped
 x_rx_detect           async       2-stage mrt_sync in mrt_trn
 x_sb_rx_clk, data     async       mrt_sync in mrt_sb_rxphy, oversampled
 ===================== =========== ====================================================

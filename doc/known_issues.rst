@@ -281,15 +281,6 @@ failing.
        three-stage synchronizer (not kept) showed the spurious underflow and
        overflow flags that a_no_error_on_write_reset checks for, so one more
        stage there would be a fault.
-   * - Stale lane test result after a quick disable and enable
-     - mrt_trn takes a window's result on the done pulse that follows its
-       start. If the port is disabled and enabled again while the done of an
-       earlier window is still in the status crossing, and a TRN_DETECT held
-       from the neighbor lets training reach LANE_TEST again at once, that
-       stale done can be taken as the result of the new window. This was
-       found by reading mrt_trn, no run reaches it, and it is older than the
-       receive reset handling. The effect is one lane mask from the earlier
-       window of the same hop.
    * - Gaps in the write stream
      - The read side counts on a beat in every write cycle once the port is
        active, as mrt_rxln delivers them. A missing beat makes every later

@@ -1047,6 +1047,35 @@ can.
        down. B must not take that result, and both sides must be ACTIVE
        within 150,000 cycles, after A's step timeout, with the expected
        width and maps and no link down.
+   * - tb_trn lane_restart
+     - Lane test restarted as the cut window ends
+     - Eight rounds. B is disabled 200 to 300 cycles into its lane test and
+       A restarts its training at once, so B holds A's TRN_DETECT and goes
+       back to LANE_TEST as soon as it is enabled 100 cycles later. The time
+       A's training sets reach B's lanes is moved so that B's new start falls
+       in the cycle in which the done of the cut window is out (four rounds),
+       or one cycle before or after it. Each side must take exactly one lane
+       test result per round, none within 1,100 cycles (the stand-in's
+       window) of its latest start, and come back to ACTIVE with the expected
+       width and maps and no link down.
+   * - tb_lane lane_cut, lane_cut_rx_phase
+     - Lane test restarted while the cut window is in the crossings
+     - mrt_ftx into mrt_rxln with a shuffled lane order, one dead lane and
+       delays up to 40 bits, with the receive clock in phase with clk or
+       shifted 1,100 ps. A lane test is cut 200 cycles after its start by
+       taking both modes to 0 for 100 cycles, and the next one starts 0 to 31
+       cycles before the done of the cut window would reach clk, measured on
+       a clean test. At least one restart must come before the cut window
+       ends in x_rx_clk (11 and 10 of the 32 do). Every new done must come at
+       least 1,024 cycles after its start and report the live lanes good with
+       no word in error and the dead lane failed.
+
+Two checker assertions hold the same rule in every run that binds them.
+a_done_own_window of mrt_rxln_chk requires every done passed to training to
+close a full window of 1,024 words opened by the latest trn_rx_test_start, and
+a_capture_own_window of mrt_trn_chk requires every result taken to come at
+least 960 cycles after the latest start, which leaves room for a receive
+clock up to 5% fast.
 
 Nullified flits at the ports
 ----------------------------

@@ -113,6 +113,7 @@ module mrt_rxln (
   wire                       rxln_width8_rx;
   wire [          MAP_W-1:0] rxln_map_rx;
   wire                       rxln_test_start_rx;
+  wire                       rxln_start_tgl_rx;
 
   wire                       rxln_data_mode;
   wire [      MRT_LANES-1:0] rxln_used;
@@ -133,8 +134,13 @@ module mrt_rxln (
   end
 
   // lane test window
+  // The window keeps the start toggle that opened it, and its done carries it
+  // back, so that the clk side can drop the done of a window that a later
+  // start has replaced. A start in the last word of a window ends it without
+  // a result, because the error counts are already cleared for the new one.
   reg  [WINDOW_W-1:0] rxln_window_q;
   reg                 rxln_window_end_q;
+  reg                 rxln_window_tag_q;
   wire                rxln_window_open;
 
   assign rxln_window_open = (rxln_window_q != {WINDOW_W{1'b0}});
@@ -143,10 +149,13 @@ module mrt_rxln (
     if (!rxln_rx_rst_n) begin
       rxln_window_q     <= {WINDOW_W{1'b0}};
       rxln_window_end_q <= 1'b0;
+      rxln_window_tag_q <= 1'b0;
     end else begin
-      rxln_window_end_q <= (rxln_window_q == {{(WINDOW_W - 1) {1'b0}}, 1'b1});
+      rxln_window_end_q <= (rxln_window_q == {{(WINDOW_W - 1) {1'b0}}, 1'b1}) &&
+          !rxln_test_start_rx;
       if (rxln_test_start_rx) begin
-        rxln_window_q <= WINDOW_WORDS;
+        rxln_window_q     <= WINDOW_WORDS;
+        rxln_window_tag_q <= rxln_start_tgl_rx;
       end else if (rxln_window_open) begin
         rxln_window_q <= rxln_window_q - 1'b1;
       end
@@ -197,6 +206,7 @@ module mrt_rxln (
   reg     [MRT_PHYS_LANES-1:0] rxln_good_rx;
   reg     [     ERR_ALL_W-1:0] rxln_err_result_rx;
   reg                          rxln_done_tgl_rx;
+  reg                          rxln_done_tag_rx;
 
   integer                      lane_index;
 
@@ -205,9 +215,11 @@ module mrt_rxln (
       rxln_good_rx       <= {MRT_PHYS_LANES{1'b0}};
       rxln_err_result_rx <= {ERR_ALL_W{1'b0}};
       rxln_done_tgl_rx   <= 1'b0;
+      rxln_done_tag_rx   <= 1'b0;
     end else if (rxln_window_end_q) begin
       rxln_err_result_rx <= rxln_errors_rx;
       rxln_done_tgl_rx   <= ~rxln_done_tgl_rx;
+      rxln_done_tag_rx   <= rxln_window_tag_q;
       for (lane_index = 0; lane_index < MRT_PHYS_LANES; lane_index = lane_index + 1) begin
         rxln_good_rx[lane_index] <= rxln_locked_rx[lane_index] &&
             rxln_id_valid_rx[lane_index] && !rxln_id_changed_rx[lane_index] &&
@@ -650,10 +662,12 @@ module mrt_rxln (
       .cross_width8_rx    (rxln_width8_rx),
       .cross_map_rx       (rxln_map_rx),
       .cross_test_start_rx(rxln_test_start_rx),
+      .cross_start_tgl_rx (rxln_start_tgl_rx),
       .cross_lost_rx      (rxln_lost_rx),
       .cross_active_rx    (rxln_active_rx),
       .cross_deskewed_rx  (rxln_deskewed_rx),
       .cross_done_tgl_rx  (rxln_done_tgl_rx),
+      .cross_done_tag_rx  (rxln_done_tag_rx),
       .cross_errors_rx    (rxln_err_result_rx),
       .cross_good_rx      (rxln_good_rx),
       .cross_id_rx        (rxln_id_rx),

@@ -1,6 +1,8 @@
 // Resets and clock crossings of mrt_rxln. Both crossings run back to back
 // through mrt_cdc_bus, so the far side is refreshed every few cycles and a
-// test start pulse travels as a toggle. Either reset clears the front end and
+// test start pulse travels as a toggle. The done of a window comes back with
+// the start toggle that opened it, and only the done of the latest start is
+// passed on to training. Either reset clears the front end and
 // both crossings. The core reset clears both sides at once, while a receive
 // reset reaches the clk side through a synchronizer, two or three clk cycles
 // after the receive side.
@@ -18,10 +20,12 @@ module mrt_rxln_cross (
     cross_width8_rx,
     cross_map_rx,
     cross_test_start_rx,
+    cross_start_tgl_rx,
     cross_lost_rx,
     cross_active_rx,
     cross_deskewed_rx,
     cross_done_tgl_rx,
+    cross_done_tag_rx,
     cross_errors_rx,
     cross_good_rx,
     cross_id_rx,
@@ -47,11 +51,12 @@ module mrt_rxln_cross (
   localparam ERR_ALL_W = MRT_PHYS_LANES * ERR_W;
   localparam LANE_INFO_W = ERR_ALL_W + MRT_PHYS_LANES + ID_ALL_W + MRT_PHYS_LANES;
   localparam CFG_W = 1 + 1 + MAP_W + 2;
-  localparam STATUS_W = 4 + LANE_INFO_W;
+  localparam STATUS_W = 5 + LANE_INFO_W;
   localparam DONE_BIT = LANE_INFO_W;
   localparam DESKEWED_BIT = LANE_INFO_W + 1;
   localparam ACTIVE_BIT = LANE_INFO_W + 2;
   localparam LOST_BIT = LANE_INFO_W + 3;
+  localparam DONE_TAG_BIT = LANE_INFO_W + 4;
 
   localparam [MRT_LANE_MODE_W-1:0] MODE_OFF = 2'd0;
   localparam [MRT_LANE_MODE_W-1:0] MODE_DATA = 2'd2;
@@ -69,10 +74,12 @@ module mrt_rxln_cross (
   output reg cross_width8_rx;
   output reg [MAP_W-1:0] cross_map_rx;
   output reg cross_test_start_rx;
+  output reg cross_start_tgl_rx;
   input wire cross_lost_rx;
   input wire cross_active_rx;
   input wire cross_deskewed_rx;
   input wire cross_done_tgl_rx;
+  input wire cross_done_tag_rx;
   input wire [ERR_ALL_W-1:0] cross_errors_rx;
   input wire [MRT_PHYS_LANES-1:0] cross_good_rx;
   input wire [ID_ALL_W-1:0] cross_id_rx;
@@ -136,7 +143,6 @@ module mrt_rxln_cross (
   wire             cross_cfg_busy;
   wire [CFG_W-1:0] cross_cfg_dst;
   wire             cross_cfg_valid;
-  reg              cross_start_tgl_rx;
 
   always @(posedge clk or negedge cross_core_rst_n) begin
     if (!cross_core_rst_n) begin
@@ -185,6 +191,7 @@ module mrt_rxln_cross (
   wire                cross_status_valid;
 
   assign cross_status_src = {
+    cross_done_tag_rx,
     cross_lost_rx,
     cross_active_rx,
     cross_deskewed_rx,
@@ -211,8 +218,10 @@ module mrt_rxln_cross (
 
   reg  cross_done_tgl_q;
   wire cross_trn_data;
+  wire cross_start_tgl_next;
 
   assign cross_trn_data = (trn_rx_mode == MODE_DATA);
+  assign cross_start_tgl_next = cross_start_tgl_q ^ trn_rx_test_start;
 
   // The data mode flags are dropped as soon as training leaves data mode. A
   // front end reset leaves rxln_align_lost set until then.
@@ -233,7 +242,11 @@ module mrt_rxln_cross (
         {rxln_lane_errors, rxln_lane_good, rxln_lane_id, rxln_lane_locked} <=
             cross_status_dst[LANE_INFO_W-1:0];
         cross_done_tgl_q <= cross_status_dst[DONE_BIT];
-        rxln_test_done <= cross_status_dst[DONE_BIT] ^ cross_done_tgl_q;
+        // A done of an older window is dropped, also against a start in this
+        // cycle. One tag bit is enough because mrt_trn leaves at least 256
+        // cycles between starts, far longer than both crossings take.
+        rxln_test_done <= (cross_status_dst[DONE_BIT] ^ cross_done_tgl_q) &&
+            (cross_status_dst[DONE_TAG_BIT] == cross_start_tgl_next);
       end
       if (!cross_trn_data) begin
         rxln_deskewed   <= 1'b0;

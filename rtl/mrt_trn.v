@@ -526,11 +526,12 @@ module mrt_trn (
                 trn_phase_next = LT_TEST;
               end
             end
-            // a receive reset clears the window, so it starts again after a new lock wait
+            // A receive reset clears the window, so it starts again after a new
+            // lock wait. A done in the cycle of our start is that of an older window.
             LT_TEST: begin
               if (trn_rx_lost) begin
                 trn_phase_next = LT_LOCK;
-              end else if (rxln_test_done) begin
+              end else if (rxln_test_done && !trn_rx_test_start) begin
                 trn_phase_next = LT_MASK;
               end
             end

@@ -4,6 +4,7 @@ module mrt_rxln_chk (
     input logic         rst_n,
     input logic         rx_rst_in_n,
     input logic         cross_core_rst_n,
+    input logic         trn_rx_test_start,
     input logic [ 17:0] rxln_lane_locked,
     input logic [ 89:0] rxln_lane_id,
     input logic         rxln_test_done,
@@ -25,6 +26,8 @@ module mrt_rxln_chk (
     input logic [ 71:0] rxln_tap_hot_q,
     input logic [367:0] rxln_lfsr_q,
     input logic [ 10:0] rxln_window_q,
+    input logic         rxln_test_start_rx,
+    input logic         rxln_window_end_q,
     input logic         rxeb_wr_valid,
     input logic [  2:0] rxeb_wr_tag
 );
@@ -81,6 +84,48 @@ module mrt_rxln_chk (
 
   a_window_bound :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rxln_window_q <= 11'd1024);
+
+  // Every done passed to training closes a full window of 1,024 words opened
+  // by the latest trn_rx_test_start before it. The starts are counted on clk,
+  // and each window takes the count when its start reaches rx_clk. A receive
+  // reset drops an open window but not the last done, which the clk side can
+  // still deliver in the cycles before its own reset.
+  localparam int WINDOW_WORDS = 1024;
+
+  int starts_sent = 0;
+  int window_start = -1;
+  int window_words = 0;
+  int done_start = -1;
+  int done_words = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && trn_rx_test_start) starts_sent <= starts_sent + 1;
+  end
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      window_start <= -1;
+      window_words <= 0;
+    end else if (rxln_test_start_rx) begin
+      window_start <= starts_sent;
+      window_words <= 0;
+    end else if (window_words < WINDOW_WORDS + 1) begin
+      window_words <= window_words + 1;
+    end
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (rx_rst_n && rxln_window_end_q) begin
+      done_start <= window_start;
+      done_words <= window_words;
+    end
+  end
+
+  a_done_own_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxln_test_done |-> done_start == starts_sent && done_words == WINDOW_WORDS)
+  else $error("mrt_rxln: done of a window of start %0d after %0d words, latest start %0d",
+              done_start, done_words, starts_sent);
 
   // beat stream into the elastic buffer
   a_one_write_per_two_at_8 :
@@ -216,6 +261,7 @@ bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (
     .rst_n           (rst_n),
     .rx_rst_in_n     (rx_rst_n),
     .cross_core_rst_n(u_cross.cross_core_rst_n),
+    .trn_rx_test_start(trn_rx_test_start),
     .rxln_lane_locked(rxln_lane_locked),
     .rxln_lane_id    (rxln_lane_id),
     .rxln_test_done  (rxln_test_done),
@@ -237,6 +283,8 @@ bind mrt_rxln mrt_rxln_chk u_mrt_rxln_chk (
     .rxln_tap_hot_q  (rxln_tap_hot_q),
     .rxln_lfsr_q     (rxln_lfsr_q),
     .rxln_window_q   (rxln_window_q),
+    .rxln_test_start_rx(rxln_test_start_rx),
+    .rxln_window_end_q(rxln_window_end_q),
     .rxeb_wr_valid   (rxeb_wr_valid),
     .rxeb_wr_tag     (rxeb_wr_tag)
 );

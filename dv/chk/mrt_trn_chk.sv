@@ -132,11 +132,14 @@ module mrt_trn_chk (
   localparam logic [2:0] AL_DATA = 3'd1;
   localparam int LOCK_WAIT_MAX = 8192;
   localparam int SDS_WAIT_MAX = 1024;
+  // a 1,024-word window, with room for a receive clock up to 5% fast
+  localparam int WINDOW_MIN = 960;
 
   logic        test_armed;
   logic        align_reset;
   logic [13:0] lock_wait;
   logic [10:0] sds_wait;
+  logic [10:0] test_age;
   logic        rx_gone;
   logic        in_lock;
   logic        in_sds_wait;
@@ -151,6 +154,7 @@ module mrt_trn_chk (
       align_reset <= 1'b0;
       lock_wait <= '0;
       sds_wait <= '0;
+      test_age <= '0;
     end else begin
       if (rxln_rx_reset) test_armed <= 1'b0;
       else if (trn_rx_test_start) test_armed <= 1'b1;
@@ -160,6 +164,8 @@ module mrt_trn_chk (
       else if (lock_wait != '1) lock_wait <= lock_wait + 14'd1;
       if (!in_sds_wait || rx_gone) sds_wait <= '0;
       else if (sds_wait != '1) sds_wait <= sds_wait + 11'd1;
+      if (trn_rx_test_start) test_age <= '0;
+      else if (test_age != '1) test_age <= test_age + 11'd1;
     end
   end
 
@@ -169,6 +175,9 @@ module mrt_trn_chk (
       trn_phase == LT_TEST);
   a_capture_taken :
   assert property (trn_lanes_capture |=> trn_step == LS_LANE_TEST && trn_phase == LT_MASK);
+  // the result taken is that of a full window opened by the latest start
+  a_capture_own_window :
+  assert property (trn_lanes_capture |-> !trn_rx_test_start && test_age >= 11'(WINDOW_MIN));
   a_mask_captured :
   assert property (trn_step == LS_LANE_TEST && trn_phase == LT_MASK |-> $past(trn_lanes_capture));
 

@@ -277,6 +277,11 @@ module tb_lane;
     end
     case (case_name)
       "identity", "rxreset": ;
+      "lane_cut": begin
+        shuffle_perm();
+        dead[$urandom_range(PHYS-1)] = 1'b1;
+        for (int lane = 0; lane < PHYS; lane++) delay_bits[lane] = $urandom_range(40);
+      end
       "tolerant", "from_idle": begin
         shuffle_perm();
         for (int lane = 0; lane < PHYS; lane++) delay_bits[lane] = $urandom_range(40);
@@ -805,12 +810,9 @@ module tb_lane;
   int            link_ups = 0;
   bit            sds_from_idle = 1'b0;
 
-  // training as mrt_trn would run it, from the receiver's own results
-  task automatic link_up();
-    bit [PHYS-1:0] good_tx = '0;
-    int            good_count = 0;
-    int            waited = 0;
-
+  // training sets on all lanes both ways until every live lane is locked
+  task automatic train_all_lanes();
+    int waited = 0;
     trn_tx_lanes  = '1;
     trn_tx_width8 = 1'b0;
     trn_rx_width8 = 1'b0;
@@ -825,6 +827,37 @@ module tb_lane;
       end
     end
     $display("all live lanes locked after %0d cycles", waited);
+  endtask
+
+  task automatic pulse_test_start();
+    trn_rx_test_start = 1'b1;
+    @(negedge clk);
+    trn_rx_test_start = 1'b0;
+  endtask
+
+  // results of a clean window: live lanes good without errors, dead lanes failed
+  task automatic check_lane_results(input string label);
+    if (rxln_lane_good !== live_rx)
+      fail($sformatf("%s: good lanes %b, expected %b", label, rxln_lane_good, live_rx));
+    for (int rx_lane = 0; rx_lane < PHYS; rx_lane++) begin
+      automatic int count = int'(rxln_lane_errors[11*rx_lane+:11]);
+      if (live_rx[rx_lane] && count != 0)
+        fail($sformatf("%s: rx lane %0d shows %0d word errors", label, rx_lane, count));
+      if (!live_rx[rx_lane] && count <= 2)
+        fail($sformatf("%s: dead rx lane %0d shows only %0d word errors", label, rx_lane, count));
+    end
+  endtask
+
+  // start to done of the last full lane test, in clk cycles
+  int test_cycles = 0;
+
+  // training as mrt_trn would run it, from the receiver's own results
+  task automatic link_up();
+    bit [PHYS-1:0] good_tx = '0;
+    int            good_count = 0;
+    longint        started;
+
+    train_all_lanes();
     repeat (20) @(negedge clk);
     for (int tx_lane = 0; tx_lane < PHYS; tx_lane++) begin
       automatic int rx_lane = perm[tx_lane];
@@ -834,19 +867,11 @@ module tb_lane;
              ));
     end
 
-    trn_rx_test_start = 1'b1;
-    @(negedge clk);
-    trn_rx_test_start = 1'b0;
+    started = cycles;
+    pulse_test_start();
     wait_for("lane test done", rxln_test_done, STEP_TIMEOUT);
-    if (rxln_lane_good !== live_rx)
-      fail($sformatf("good lanes %b, expected %b", rxln_lane_good, live_rx));
-    for (int rx_lane = 0; rx_lane < PHYS; rx_lane++) begin
-      automatic int count = int'(rxln_lane_errors[11*rx_lane+:11]);
-      if (live_rx[rx_lane] && count != 0)
-        fail($sformatf("rx lane %0d shows %0d word errors", rx_lane, count));
-      if (!live_rx[rx_lane] && count <= 2)
-        fail($sformatf("dead rx lane %0d shows only %0d word errors", rx_lane, count));
-    end
+    test_cycles = int'(cycles - started);
+    check_lane_results("lane test");
 
     for (int rx_lane = 0; rx_lane < PHYS; rx_lane++) begin
       if (rxln_lane_good[rx_lane]) good_tx[rxln_lane_id[5*rx_lane+:5]] = 1'b1;
@@ -1007,6 +1032,64 @@ module tb_lane;
     retrain_with_new_traffic();
   endtask
 
+  // A lane test is cut short by leaving train mode, and the next one starts
+  // `early` cycles before the done of the cut window would reach clk. Both
+  // crossings are still busy with the old window then, and the new test must
+  // still wait for a full window of its own and report clean lanes.
+  localparam int WINDOW_WORDS = 1024;
+  localparam int CUT_AFTER = 200;
+  localparam int CUT_LENGTH = 100;
+
+  int     cut_rounds = 0;
+  int     cut_ends_late = 0;
+  longint restart_at = -1;  // cycle of the new start, -1 outside a restart
+  bit     cut_end_seen = 1'b0;
+
+  // The cut window ends in rx_clk after the new start was issued, which is
+  // the case the sweep is after. The new window ends a full window later.
+  always @(posedge rx_clk) begin
+    if (restart_at >= 0 && cycles - restart_at < WINDOW_WORDS / 2 &&
+        u_rxln.rxln_window_end_q === 1'b1)
+      cut_end_seen = 1'b1;
+  end
+
+  task automatic cut_and_restart(input int early);
+    automatic string label = $sformatf("restart %0d cycles early", early);
+    longint old_start;
+    longint new_start;
+    int taken;
+
+    train_all_lanes();
+    old_start = cycles;
+    pulse_test_start();
+    repeat (CUT_AFTER) @(negedge clk);
+    trn_rx_mode = 2'd0;
+    trn_tx_mode = 2'd0;
+    wire_state  = WIRE_QUIET;
+    repeat (CUT_LENGTH) @(negedge clk);
+    if (wire_state != WIRE_OFF) fail($sformatf("%s: transmitter not idle in mode 0", label));
+    train_all_lanes();
+    if (cycles + 20 > old_start + longint'(test_cycles - early))
+      fail($sformatf("%s: lanes locked too late for the restart", label));
+    while (cycles < old_start + longint'(test_cycles - early)) @(negedge clk);
+
+    new_start = cycles;
+    cut_end_seen = 1'b0;
+    restart_at = new_start;
+    pulse_test_start();
+    wait_for("lane test done", rxln_test_done, STEP_TIMEOUT);
+    restart_at = -1;
+    taken = int'(cycles - new_start);
+    if (cut_end_seen) cut_ends_late++;
+    $display("%s: done %0d cycles after the start%s", label, taken,
+             cut_end_seen ? ", cut window ended after it" : "");
+    if (taken < WINDOW_WORDS)
+      fail($sformatf("%s: done %0d cycles after the start, a window is %0d words", label, taken,
+                     WINDOW_WORDS));
+    check_lane_results(label);
+    cut_rounds++;
+  endtask
+
   // rxln_align_lost must rise once 16,384 beats have passed without a skip set
   int beats_since_skip = 0;
   bit lost_checked = 1'b0;
@@ -1087,6 +1170,19 @@ module tb_lane;
       if (case_name == "leave8")
         for (int offset = 0; offset < 8; offset++) leave_and_retrain(offset);
       if (sds_from_idle) repeat (3) idle_and_retrain();
+      if (case_name == "lane_cut") begin
+        trn_rx_mode = 2'd0;
+        repeat (40) @(negedge rx_clk);
+        trn_tx_mode = 2'd0;
+        wire_state  = WIRE_QUIET;
+        repeat (10) @(negedge clk);
+        source_on = 1'b0;
+        for (int early = 0; early < 32; early++) cut_and_restart(early);
+        if (cut_ends_late == 0) fail("no cut window ended after the new start");
+        $display("%0d restarts, %0d with the cut window ending after the new start", cut_rounds,
+                 cut_ends_late);
+        retrain_with_new_traffic();
+      end
     end
     if (corrupt_patterns && patterns_corrupted < 50)
       fail($sformatf("only %0d skip sets and SDS corrupted", patterns_corrupted));

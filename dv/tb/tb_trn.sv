@@ -255,6 +255,9 @@ module tb_trn;
   // deskewed when it passes.
   int lock_time[SIDES][LANES];
   int test_left[SIDES] = '{0, 0};
+  // what was left of the window, and whether its done was out, at the last start
+  int left_at_start[SIDES] = '{0, 0};
+  bit done_at_start[SIDES] = '{0, 0};
   bit test_lost[SIDES][LANES];
   int deskew_time[SIDES] = '{0, 0};
   bit sds_seen[SIDES] = '{0, 0};
@@ -265,6 +268,7 @@ module tb_trn;
   bit stop_flits[SIDES] = '{0, 0};
   bit force_align_lost[SIDES] = '{0, 0};
   bit progress_on = 1'b1;
+  longint lit_from[SIDES] = '{0, 0};  // training sets reach this side's lanes from this cycle
 
   initial begin
     lock_time = '{default: 0};
@@ -288,7 +292,8 @@ module tb_trn;
       // lane alignment and lane test
       for (int p = 0; p < LANES; p++) begin
         automatic int t = source_lane(r, p);
-        automatic bit lit = t >= 0 && lane_usable(x, t) && tx_mode[x] == 2'd1 && tx_lanes[x][t];
+        automatic bit lit = t >= 0 && lane_usable(x, t) && tx_mode[x] == 2'd1 && tx_lanes[x][t] &&
+            cycle >= lit_from[r];
         rx_detect[r][p] <= (t >= 0) && !undetected[r][p];
         lock_time[r][p] = (rx_mode[r] == 2'd1 && lit && !rx_reset[r]) ? lock_time[r][p] + 1 : 0;
         lane_locked[r][p]  <= (lock_time[r][p] >= LOCK_CYCLES);
@@ -299,6 +304,8 @@ module tb_trn;
       if (rx_reset[r]) begin
         test_left[r] = 0;
       end else if (test_start[r]) begin
+        left_at_start[r] = test_left[r];
+        done_at_start[r] = test_done[r];
         test_left[r] = TEST_CYCLES;
         for (int p = 0; p < LANES; p++) test_lost[r][p] = 1'b0;
       end else if (test_left[r] > 0) begin
@@ -374,6 +381,8 @@ module tb_trn;
   longint        detect_dwell  [SIDES] = '{0, 0};
   logic   [17:0] last_mask_rx  [SIDES];
   bit            last_kept_rx  [SIDES];
+  longint        test_start_at [SIDES] = '{-1, -1};
+  longint        test_done_at  [SIDES] = '{-1, -1};
 
   // flops hold arbitrary values until the first edge in reset
   always @(posedge clk) begin
@@ -385,6 +394,12 @@ module tb_trn;
       if (retrain_start[s]) n_retrain[s]++;
       if (lane_loss[s]) n_lane_loss[s]++;
       if (lanes_capture[s]) n_capture[s]++;
+      // a result taken less than a window after the latest start is not its own
+      if (test_start[s]) test_start_at[s] = cycle;
+      if (test_done[s]) test_done_at[s] = cycle;
+      if (lanes_capture[s] && cycle - test_start_at[s] < longint'(TEST_CYCLES))
+        fail($sformatf("side %0d took a lane test result %0d cycles after its start", s,
+                       cycle - test_start_at[s]));
       if (state[s] == ST_RETRAIN) saw_retrain_st[s] = 1'b1;
       if (active[s] && !prev_active[s]) n_up[s]++;
       if (!active[s] && prev_active[s]) fall_cycle[s] = cycle;
@@ -653,7 +668,7 @@ module tb_trn;
 
     case (scen)
       "straight", "retrain", "triggers", "fresh", "limit", "timeout", "lowpower", "rx_reset",
-          "lane_abort":
+          "lane_abort", "lane_restart":
       ;
       "null_ok": strip_null[1] = 1;
       "spares": begin
@@ -974,6 +989,64 @@ module tb_trn;
           // progress clears the retrain counts before the next round
           repeat (2000) @(posedge clk);
         end
+      end
+
+      "lane_restart": begin
+        // B is disabled during its lane test, and A restarts its training at
+        // once, so its TRN_DETECT is held by B and B goes straight on to
+        // LANE_TEST when enabled again. The time A's training sets reach B's
+        // lanes is moved each round so that B's new start falls in the cycle
+        // in which the done of its cut window is out (even rounds), or one
+        // cycle before or after it, and B must still take only the result of
+        // its new window.
+        automatic int lit_after = TEST_CYCLES - LOCK_CYCLES;
+        automatic int hits = 0;
+        for (int round = 0; round < 8; round++) begin
+          automatic string label = $sformatf("lane test restarted %0d", round);
+          automatic longint cut_start;
+          automatic int off;
+          automatic int captures0 = n_capture[0];
+          automatic int captures1 = n_capture[1];
+          pulse_retrain(0);
+          wait_down(label, 1, 20_000);
+          while (!test_start[1]) @(posedge clk);
+          cut_start = cycle;
+          lit_from[1] = cut_start + longint'(lit_after);
+          repeat (200 + int'(rand_below(100))) @(posedge clk);
+          enable = '{1'b0, 1'b0};
+          @(posedge clk);
+          enable[0] = 1'b1;
+          repeat (100) @(posedge clk);
+          enable[1] = 1'b1;
+          while (test_start_at[1] <= cut_start) begin
+            @(posedge clk);
+            if (cycle > cut_start + 4 * longint'(TEST_CYCLES)) begin
+              fail($sformatf("%s: no new start", label));
+              break;
+            end
+          end
+          @(posedge clk);
+          lit_from[1] = 0;
+          // cycles from the new start to the done of the cut window
+          if (done_at_start[1]) off = 0;
+          else if (left_at_start[1] > 0) off = left_at_start[1];
+          else off = -int'(test_start_at[1] - test_done_at[1]);
+          $display("INFO %s: new start %0d cycles after the cut one, its done %0d cycles later",
+                   label, test_start_at[1] - cut_start, off);
+          if (off == 0) hits++;
+          lit_after += off - ((round % 2 == 1) ? 0 : (round % 4 == 0) ? 1 : -1);
+          wait_active(label, 150_000);
+          check_link(label);
+          check_captures(label);
+          if (n_capture[0] != captures0 + 1 || n_capture[1] != captures1 + 1)
+            fail($sformatf("%s: %0d and %0d lane test results taken", label,
+                           n_capture[0] - captures0, n_capture[1] - captures1));
+          if (n_down[0] != 0 || n_down[1] != 0) fail($sformatf("%s: link down reported", label));
+          // progress clears the retrain counts before the next round
+          repeat (2000) @(posedge clk);
+        end
+        if (hits == 0) fail("lane_restart: no new start in the cycle of the cut window's done");
+        $display("INFO lane_restart: %0d of 8 rounds with the start in that cycle", hits);
       end
 
       "lowpower": begin
