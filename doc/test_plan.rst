@@ -942,6 +942,17 @@ so every lane is good and nothing is corrected, and after a lane test that was
 cut short or restarted each lane counter may hold at most 2 words for every
 lane test that ended with a TRN_LANES from the port.
 
+A lane test that is cut short and followed at once by a new one must be judged
+by the new window alone. The lane_test_quick runs repeat such a cut over a
+sweep of its timing, one retrain per trial, and go on after a failed trial to
+print how many failed. In every trial the first TRN_LANES of the port after
+the cut, as the neighbor receives it, must carry 0x3FFFF and x_RX_LANES must
+read 0x3FFFF. The hop must come up at its first attempt, so the port sends one
+TRN_LANES and the expected number of TRN_DETECT after the cut and the
+neighbor fails no attempt. The lane counters are checked as above. T is the
+cycle in which the neighbor's training sets start on all 18 lanes, and the
+port's window starts about 190 cycles later.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
@@ -986,6 +997,31 @@ lane test that ended with a TRN_LANES from the port.
        port B must send no TRN_DOWN, its RETRAINS must read 1 (the
        neighbor's retrain) and the hop must be back in ACTIVE within 20,000
        cycles. The lane counters are checked as above.
+   * - lane_test_quick_reenable_a, lane_test_quick_reenable_b
+     - Lane test cut by CTRL.x_EN and started again at once
+     - 41 trials. Neighbor A (B) starts a retrain, and CTRL.x_EN is cleared
+       at T+200 to T+440 in steps of 6 cycles. In the same cycle the neighbor
+       trains again from DETECT, so its TRN_DETECT (kept = 1) reaches the
+       port in DOWN and is held. The enable is set 300 cycles after the
+       disable, and the port uses the held TRN_DETECT and enters LANE_TEST at
+       once with one TRN_DETECT of its own. The port answers the neighbor's
+       TRN_DETECT with SB_ACK before it sends its own, so the new window
+       starts a fixed time after the disable, and the sweep moves it across
+       the end of the cut window (about T+1,210).
+   * - lane_test_quick_trn_down
+     - Lane test cut by TRN_DOWN, new attempt after the wait
+     - 21 trials. Neighbor B starts a retrain and sends TRN_DOWN 0 to 700
+       cycles after the earliest window start of port B, in steps of 35, so
+       that it arrives before the window can end. Both ends wait 4,096
+       cycles in DOWN, and port B must then train with one TRN_DETECT. The
+       flits on their way to or from hop B may be lost.
+   * - lane_test_quick_rx_reset
+     - Receive reset in the window, window started again
+     - 41 trials. Neighbor B starts a retrain, and b_rx_rst_n is held low
+       for 20 cycles from 800 to 920 cycles after the earliest window start
+       of port B, in steps of 3, so the restarted window begins about when
+       the cut one would have ended. Port B must send no TRN_DETECT and no
+       TRN_DOWN, and its RETRAINS must read 1.
 
 Resets and lane tests cut short in the units
 --------------------------------------------

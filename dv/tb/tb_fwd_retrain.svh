@@ -56,7 +56,8 @@ endfunction
 // tests after which a hop has lost its link-layer state on purpose
 function automatic bit retrain_clears_hop(input string name);
   return name == "link_down" || name == "link_down_busy" || name == "link_down_arrivals" ||
-      name == "ct_link_down" || name == "lane_test_cut_trn_down";
+      name == "ct_link_down" || name == "lane_test_cut_trn_down" ||
+      name == "lane_test_quick_trn_down";
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
@@ -213,6 +214,7 @@ localparam int WINDOW_START_MIN = 256;
 localparam int NBR_DOWN_WAIT = 4096;
 localparam int SB_MSG_CYCLES = 256;
 localparam int NBR_TXP_SDS = 2;
+localparam int QUICK_ENABLE_AFTER = 300;
 
 // where a receive reset lands, by what the pins and the sidebands show
 localparam int PT_DETECT = 0;
@@ -334,10 +336,12 @@ end
 // in training that receives TRN_DETECT starts again from DETECT at once, and a neighbor left quiet
 // in DOWN comes back on the first TRN_DETECT that reaches it after nbr_wake_after. Without it a
 // neighbor holds such a TRN_DETECT for its next DETECT step, as every link partner must, so a port
-// that sends one while its neighbor trains waits for the neighbor's step timeout.
+// that sends one while its neighbor trains waits for the neighbor's step timeout. The
+// lane_test_quick runs send a training neighbor back to DETECT with nbr_detect_req.
 bit nbr_restart_on[2] = '{1'b0, 1'b0};
 bit nbr_quiet_req[2] = '{1'b0, 1'b0};
 bit nbr_down_req[2] = '{1'b0, 1'b0};
+bit nbr_detect_req[2] = '{1'b0, 1'b0};
 realtime nbr_wake_after[2] = '{0.0, 0.0};
 
 function automatic bit nbr_detect_since(input int port, input realtime after);
@@ -353,6 +357,28 @@ function automatic bit nbr_detect_since(input int port, input realtime after);
   return 1'b0;
 endfunction
 
+// TRN_LANES of the port that its neighbor received from time after on, and the mask of the first
+function automatic int nbr_lanes_since(input int port, input realtime after,
+                                       output bit [17:0] first_mask);
+  int count;
+  count = 0;
+  first_mask = '0;
+  if (port == 0) begin
+    for (int k = u_nbr_a.sb_log.size() - 1; k >= 0 && u_nbr_a.sb_log[k].at >= after; k--)
+    if (u_nbr_a.sb_log[k].opcode == SB_TRN && u_nbr_a.sb_log[k].body[3:0] == TRN_LANES) begin
+      first_mask = u_nbr_a.sb_log[k].body[22:5];
+      count++;
+    end
+  end else begin
+    for (int k = u_nbr_b.sb_log.size() - 1; k >= 0 && u_nbr_b.sb_log[k].at >= after; k--)
+    if (u_nbr_b.sb_log[k].opcode == SB_TRN && u_nbr_b.sb_log[k].body[3:0] == TRN_LANES) begin
+      first_mask = u_nbr_b.sb_log[k].body[22:5];
+      count++;
+    end
+  end
+  return count;
+endfunction
+
 function automatic bit nbr_in_training(input int state);
   return state == ST_LANE_TEST || state == ST_CONFIG || state == ST_ALIGN;
 endfunction
@@ -365,6 +391,11 @@ always @(negedge nclk_a) begin
     u_nbr_a.trn_send(TRN_DOWN, 44'd0);
     u_nbr_a.clear_link_state();
     u_nbr_a.enter_down(NBR_DOWN_WAIT);
+  end
+  if (nbr_detect_req[0]) begin
+    nbr_detect_req[0] = 1'b0;
+    $display("%0t nbr_a: training again from DETECT", $realtime);
+    u_nbr_a.enter_detect();
   end
   if (nbr_quiet_req[0]) begin
     nbr_quiet_req[0] = 1'b0;
@@ -389,6 +420,11 @@ always @(negedge nclk_b) begin
     u_nbr_b.trn_send(TRN_DOWN, 44'd0);
     u_nbr_b.clear_link_state();
     u_nbr_b.enter_down(NBR_DOWN_WAIT);
+  end
+  if (nbr_detect_req[1]) begin
+    nbr_detect_req[1] = 1'b0;
+    $display("%0t nbr_b: training again from DETECT", $realtime);
+    u_nbr_b.enter_detect();
   end
   if (nbr_quiet_req[1]) begin
     nbr_quiet_req[1] = 1'b0;
@@ -1417,6 +1453,204 @@ class retrain_tests;
     credits_back();
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // a lane test cut short and followed quickly by a new one, which must judge the lanes by its
+  // own window
+  // ------------------------------------------------------------------------------------------
+  static function automatic int nbr_fails(input int port);
+    return (port == 0) ? u_nbr_a.fails : u_nbr_b.fails;
+  endfunction
+
+  // One trial. The offset of the cut counts from the neighbor's first training sets (T) for a
+  // disable, and from the earliest window start for a TRN_DOWN or a receive reset.
+  static task automatic lane_quick_round(input string kind, input int port, input int offset,
+                                         output bit failed);
+    longint from;
+    longint begun;
+    longint first_sets;
+    longint window;
+    longint cut_at;
+    longint new_at;
+    longint back_at;
+    longint acked_at;
+    longint lanes_at;
+    longint new_window;
+    realtime new_time;
+    int errors_before;
+    int fails_before;
+    int detects;
+    int detects_expected;
+    int lanes_sent;
+    int completed;
+    int limit;
+    int over;
+    int worst;
+    longint total;
+    bit [17:0] mask;
+    bit [31:0] word;
+    bit [31:0] corrected;
+    bit [31:0] lanes[18];
+    string line;
+
+    wait_active();
+    retrain_prepare(port);
+    for (int lane = 0; lane < 18; lane++) apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), word);
+    read_counter(port, 0, word);
+    errors_before = errors;
+    fails_before = nbr_fails(port);
+    from = cycles;
+    nbr_retrain(port);
+    wait_window(port, from, begun, window);
+    first_sets = nbr_lane_test_at[port];
+
+    case (kind)
+      "en": begin
+        // the neighbor trains again in the cycle of the disable, so its TRN_DETECT is held
+        wait_cycle(first_sets + offset);
+        cut_at = cycles;
+        apb_write(RT_CTRL, (port == 0) ? 32'h2 : 32'h1);
+        nbr_detect_req[port] = 1'b1;
+        while (tx_idle_of(port) != '1 && cycles - cut_at < 1000) @(posedge clk);
+        check(tx_idle_of(port) == '1, $sformatf(
+              "port %s still transmits 1000 cycles after CTRL.%s_EN was cleared", port_name(port),
+              port_name(port)));
+        wait_cycle(cut_at + QUICK_ENABLE_AFTER);
+        new_at = cycles;
+        apb_write(RT_CTRL, 32'h3);
+        detects_expected = 1;
+      end
+      "trn_down": begin
+        wait_cycle(window + offset);
+        cut_at = cycles;
+        nbr_down_req[port] = 1'b1;
+        new_at = cut_at;
+        detects_expected = 1;
+      end
+      default: begin
+        wait_cycle(window + offset);
+        cut_at = cycles;
+        rx_reset_pulse(port, 20);
+        new_at = cycles;
+        detects_expected = 0;
+      end
+    endcase
+    check(trn_count(port, TRN_LANES, from) == 0, $sformatf(
+          "port %s sent TRN_LANES before its lane test was cut", port_name(port)));
+    new_time = $realtime;
+
+    wait_hop_back(port, new_at, -1, back_at, acked_at);
+    check(back_at >= 0, $sformatf("hop %s not ACTIVE again %0d cycles after its lane test was cut",
+                                  port_name(port), RX_TRAIN_WAIT));
+
+    // the new lane test: one attempt, every lane good
+    detects = trn_count(port, TRN_DETECT, new_at);
+    lanes_sent = nbr_lanes_since(port, new_time, mask);
+    lanes_at = trn_first(port, TRN_LANES, new_at);
+    new_window = (kind == "rx_reset") ? new_at + WINDOW_START_MIN : window_start(port, new_at);
+    check(mask == 18'h3FFFF, $sformatf(
+          "first TRN_LANES of port %s after the cut has mask 0x%05h, expected 0x3FFFF",
+          port_name(port), mask));
+    check(detects == detects_expected && lanes_sent == 1, $sformatf(
+          "hop %s not up at its first attempt after the cut: port %s sent %0d TRN_DETECT (expected %0d) and %0d TRN_LANES (expected 1)",
+          port_name(port), port_name(port), detects, detects_expected, lanes_sent));
+    check(nbr_fails(port) == fails_before, $sformatf(
+          "neighbor %s failed %0d training attempts after the cut", port_name(port),
+          nbr_fails(port) - fails_before));
+    if (kind == "rx_reset") begin
+      check(trn_count(port, TRN_DOWN, from) == 0, $sformatf(
+            "port %s sent TRN_DOWN after a receive reset in the lane-test window", port_name(port)));
+      read_counter(port, CNT_RETRAINS, word);
+      check(word == 1, $sformatf(
+            "RETRAINS of port %s is %0d after a retrain of neighbor %s and a receive reset, expected 1",
+            port_name(port), word, port_name(port)));
+    end
+    apb_read(RT_RX_LANES[port], word);
+    check(word[17:0] == 18'h3FFFF, $sformatf(
+          "RX_LANES of port %s 0x%05h after the new lane test", port_name(port), word[17:0]));
+
+    // lane counters: only the lane tests that ended with TRN_LANES count, at most 2 words a lane
+    completed = trn_count(port, TRN_LANES, from);
+    read_counter(port, 0, corrected);
+    limit = RT_LANE_ERR_MAX * completed + int'(corrected);
+    over = 0;
+    worst = 0;
+    total = 0;
+    line = "";
+    for (int lane = 0; lane < 18; lane++) begin
+      apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), lanes[lane]);
+      line = {line, $sformatf(" %0d", lanes[lane])};
+      total += longint'(lanes[lane]);
+      if (int'(lanes[lane]) > worst) worst = int'(lanes[lane]);
+      if (lanes[lane] > 32'(limit)) over++;
+    end
+    check(over == 0, $sformatf(
+          "%0d lane counters of port %s above %0d after %0d completed lane tests and %0d corrected symbols:%s",
+          over, port_name(port), limit, completed, corrected, line));
+
+    failed = (errors != errors_before);
+    $display(
+        "%0t trial %s offset %0d: cut at T+%0d, new start at T+%0d, last window from T+%0d, TRN_LANES 0x%05h %0d cycles after the new start, %0d TRN_DETECT, back after %0d, lane counters grew by %0d (at most %0d)%s",
+        $realtime, kind, offset, cut_at - first_sets, new_at - first_sets,
+        (new_window >= 0) ? new_window - first_sets : -1, mask,
+        (lanes_at >= 0) ? lanes_at - new_at : -1, detects, back_at - new_at, total, worst,
+        failed ? " FAILED" : "");
+    wait_active();
+    watch_stop();
+    wait_delivered(int'(sb.delivered_all()) + flits / 32);
+  endtask
+
+  // The port acknowledges the neighbor's TRN_DETECT before it sends its own, so the new window
+  // starts a fixed time after the disable, whatever the enable time. We sweep the disable to move
+  // the new window across the end of the cut one. A TRN_DOWN takes about 256 cycles to arrive and
+  // must beat the end of the window, so it stays within the first 700 cycles of it.
+  static task automatic run_lane_quick(input string kind, input int port);
+    int trials;
+    int first;
+    int step;
+    int failures;
+    bit failed;
+    case (kind)
+      "en": begin
+        trials = 41;
+        first = 200;
+        step = 6;
+      end
+      "trn_down": begin
+        trials = 21;
+        first = 0;
+        step = 35;
+      end
+      default: begin
+        trials = 41;
+        first = 800;
+        step = 3;
+      end
+    endcase
+    set_saturate(1'b1);
+    wait_delivered(flits / 4);
+    failures = 0;
+    for (int k = 0; k < trials; k++) begin
+      lane_quick_round(kind, port, first + step * k, failed);
+      if (failed) failures++;
+    end
+    $display("lane tests of port %s cut by %s and started again: %0d of %0d trials failed",
+             port_name(port), kind, failures, trials);
+    stacks_move(flits / 4);
+    if (kind != "trn_down") begin
+      wait_delivered(flits);
+      drain();
+      credits_back();
+      return;
+    end
+    stop_traffic();
+    while (!(la.idle() && lb.idle() && sb.outstanding_all() == lossy_total()) &&
+           cycles < watchdog - 10000)
+      @(posedge clk);
+    repeat (400) @(posedge clk);
+    sb.final_check("drain");
+    credits_back();
+  endtask
+
   static task automatic run_retrain_group(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1442,6 +1676,10 @@ class retrain_tests;
       "lane_test_cut_en_b": run_lane_cut("en", 1);
       "lane_test_cut_trn_down": run_lane_cut("trn_down", 1);
       "lane_test_rx_reset_at_limit": run_lane_cut("rx_reset", 1);
+      "lane_test_quick_reenable_a": run_lane_quick("en", 0);
+      "lane_test_quick_reenable_b": run_lane_quick("en", 1);
+      "lane_test_quick_trn_down": run_lane_quick("trn_down", 1);
+      "lane_test_quick_rx_reset": run_lane_quick("rx_reset", 1);
       default: found = 1'b0;
     endcase
   endtask
