@@ -579,11 +579,11 @@ The slot phase of a flit is the beat time in which it arrives, counted
 back from the next start of a flit or skip set on the transmit port, so
 phase 3 is the last beat time before a slot starts and phase 0 the first
 one after it. At the end of every latency_*, land_phase_*, fix_latency*,
-ct_flow* and ct_fix_latency* run the log gives one line per mode, transmit
-port and class (clean, skip set met, corrected, behind a correction) with
-the limit checked and, at each of the 4 phases, the best and worst latency
-and the number of flits. A phase reads ``none`` where no flit was
-measured. For example::
+ct_flow*, ct_phase*, ct_fix_single* and ct_fix_latency* run the log gives
+one line per mode, transmit port and class (clean, skip set met, corrected,
+behind a correction) with the limit checked and, at each of the 4 phases,
+the best and worst latency and the number of flits. A phase reads ``none``
+where no flit was measured. For example::
 
   latency by slot phase, cut-through, port B, 16 lanes, clean, limit 18, best to worst: 0: 16 to 16 (183 flits) 1: 14 to 15 (190 flits) 2: 14 to 15 (162 flits) 3: 14 to 17 (187 flits)
 
@@ -1331,6 +1331,47 @@ transmissions by one per link down of the hop.
        must send a nullified copy of a corrected flit and a flit counted as
        cut through, no NAK or replay may occur, and x_CT_GOOD and x_CT_NULL
        are checked as above.
+   * - ct_phase_mixed_a8_skew0, ct_phase_mixed_a8_skew_max,
+       ct_phase_mixed_b8_skew0, ct_phase_mixed_b8_skew_max
+     - Clean latency with the hops at different widths
+     - The light traffic of ct_flow (600 flits) with CT_CTRL = 3 from
+       link-up, hop A (a8) or hop B (b8) at 8 lanes and the other at 16, at
+       zero and at the largest skew, both receive clocks at +300 ppm. Each
+       run carries flits from 8 lanes to 16 on one port and from 16 to 8 on
+       the other. The specification gives the cut-through goal only for
+       hops of one width, so here every clean flit must leave within 24
+       cycles at each of the 4 slot phases, with at least 20 flits per phase
+       and port, and a flit meeting a skip set within 28, with at least one
+       such flit per port. Both x_CT_GOOD must count some flits, nothing may
+       be nullified, and CORRECTED, UNCORRECTABLE, CRC_FAIL and NAK_SENT
+       stay 0.
+   * - ct_fix_single_mixed_a8_skew0, ct_fix_single_mixed_a8_skew_max,
+       ct_fix_single_mixed_b8_skew0, ct_fix_single_mixed_b8_skew_max
+     - Corrected flits alone with the hops at different widths
+     - CT_CTRL = 3 and the widths and skews of the ct_phase_mixed runs, the
+       receive clocks at +300 and -300 ppm. In 64 rounds both neighbors send
+       one payload flit with symbol errors in bytes 10 to 243, a few cycles
+       apart, and wait until it has been delivered and at least 36 cycles
+       more. The flit carries one symbol error, one in each codeword or two
+       in each, in turn, and in every fourth round 1 to 3 clean flits follow
+       right behind it, paced on the 16-lane hop as in fix_latency_mixed_a8_skew0.
+       The nullified copy is not the flit's departure, so
+       each corrected flit is timed to its good transmission. Corrected
+       flits and the flits behind them must leave within 36 cycles, every
+       one of the 128 corrected flits must be measured, with at least 3 at
+       each slot phase of each port, and each port must send a nullified
+       copy of a corrected flit. No NAK or replay may occur.
+   * - ct_fix_latency_mixed_a8_skew0, ct_fix_latency_mixed_a8_skew_max,
+       ct_fix_latency_mixed_b8_skew0, ct_fix_latency_mixed_b8_skew_max
+     - Corrected flits in bursts with the hops at different widths
+     - ct_fix_latency with 40 bursts and the widths and skews of the
+       ct_phase_mixed runs, the neighbor on the 16-lane hop paced as in
+       fix_latency_mixed_a8_skew0. The receive clocks are at +90 and +77
+       ppm (a8, zero skew), +77 and +90 ppm (b8, zero skew), +300 and -300
+       ppm (a8, largest skew) and -300 and +300 ppm (b8, largest skew).
+       The limits and checks are those of ct_fix_latency, except that
+       x_CT_GOOD must count some flits in place of a flit counted as cut
+       through.
    * - ct_errors, ct_errors_width8
      - CT-1, CT-3
      - CT_CTRL = 3 and 60 flits per 1,000 slots per stack both ways. Every

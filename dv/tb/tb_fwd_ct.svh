@@ -22,6 +22,11 @@ localparam int CT_CUT_8 = 19;
 // the write, because the flit may have started before it.
 localparam int CT_GRACE = 64;
 
+// corrected flits alone: rounds, the most clean flits behind one, the fewest per phase and port
+localparam int CT_SINGLE_ROUNDS = 64;
+localparam int CT_SINGLE_BEHIND = 3;
+localparam int CT_SINGLE_PHASE_MIN = 3;
+
 // waits in cycles
 localparam int CT_REPLAY_WAIT = 4000;
 localparam int CT_SETTLE = 400;
@@ -113,6 +118,9 @@ bit ct_watch_cut = 1'b0;
 int ct_cut_faults = 0;
 bit [17:0] ct_idle_before[2];
 
+// last CT_GOOD read per port
+bit [31:0] ct_good_read[2];
+
 // next new sequence number each port must send
 bit [7:0] ct_next_seq[2];
 bit ct_next_valid[2];
@@ -143,6 +151,8 @@ initial begin
   end
   #(1ns);
   if (test.substr(0, 2) == "ct_") ct_watch = 1'b1;
+  if (test == "ct_fix_single") fix_watch = 1'b1;
+  if (test == "ct_phase") land_watch = 1'b1;
 end
 
 function automatic int ct_enable_bit(input int port);
@@ -420,6 +430,7 @@ class ct_tests;
     apb_read(CT_GOOD[p], good);
     apb_read(CT_NULL[p], nulled);
     read_counter(p, CT_CNT_FLITS_TX, sent);
+    ct_good_read[p] = good;
     upper = tight ? ct_fast[p] + ct_near[p] + ct_slow_skip[p] : ct_first[p];
     $display(
         "%0t %s: port %s CT_GOOD %0d CT_NULL %0d, seen %0d first transmissions, %0d within %0d cycles and %0d more within %0d, %0d over it after a skip set, %0d nullified (%0d of CRC errors, %0d of corrected flits, %0d of nullified ones)",
@@ -610,7 +621,8 @@ class ct_tests;
   // started as a cut-through copy, nullified at its last beat and sent again from its queue,
   // and it and the flits behind it must still leave within 36 cycles, the others within 24
   // and 28. Each port must show a nullified copy of a corrected flit, so that the slow path
-  // was taken, and a flit within the goal.
+  // was taken, and a flit within the goal. With the hops at different widths no flit is told
+  // as cut through by its latency, so there x_CT_GOOD must count some instead.
   static task automatic run_ct_fix_latency();
     int slack[2];
     ct_no_slack(slack);
@@ -621,10 +633,91 @@ class ct_tests;
     for (int p = 0; p < 2; p++) begin
       check(ct_nulls_fixed_total[p] > 0, $sformatf(
             "no cut-through copy of a corrected flit was seen nullified on port %s", port_name(p)));
-      check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
+      if (ct_limit(p) > 0)
+        check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
     end
     ct_read_counters("ct_fix_latency", slack, 1'b0);
+    for (int p = 0; p < 2; p++)
+      if (ct_limit(p) == 0)
+        check(ct_good_read[p] > 0, $sformatf(
+              "%s_CT_GOOD is 0 with the hops at different widths", port_name(p)));
     ct_check_neighbors("ct_fix_latency");
+    ct_check_nullified_in();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // corrected flits one at a time with both directions cut through
+  // ------------------------------------------------------------------------------------------
+  // In each round both neighbors send one payload flit with symbol errors behind the tag, a
+  // short while apart, and nothing else is under way. The flit has one symbol error, one in
+  // each codeword or two in each, and in every fourth round one to three clean flits follow
+  // right behind it. Its cut-through copy goes out nullified, and the good transmission from
+  // the queue must still leave within 36 cycles, as must the flits behind it, at every slot
+  // phase of both ports. The latency is that of the good transmission, since the nullified
+  // copy does not deliver the flit.
+  static task automatic run_ct_fix_single();
+    int slack[2];
+    int rounds;
+    int slot;
+    int pace[2];
+    int behind;
+    int corrected;
+    bit [2047:0] mask;
+    ct_no_slack(slack);
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = CT_SINGLE_ROUNDS;
+    null_tests::nl_check_offer("link-up");
+    slot = (u_nbr_a.width8 || u_nbr_b.width8) ? 8 : 4;
+    pace[0] = (!u_nbr_a.width8 && u_nbr_b.width8) ? 2 : 1;
+    pace[1] = (!u_nbr_b.width8 && u_nbr_a.width8) ? 2 : 1;
+    phase_mode = 1;
+    ct_write(2'b11);
+    set_rates(0);
+    repeat (1000) @(posedge clk);
+    gap_skips_on(1'b1);
+    fix_check_latency = 1'b1;
+    corrected = 0;
+    for (int round = 0; round < rounds; round++) begin
+      for (int p = 0; p < 2; p++) begin
+        case (round % 4)
+          0: mask = symbol_errors(prng_below(rng, 2), 1, tb_refmodel::FILL_BYTE, CRC_BYTE - 1);
+          1, 3: mask = symbol_errors(0, 1, tb_refmodel::FILL_BYTE, CRC_BYTE - 1) |
+              symbol_errors(1, 1, tb_refmodel::FILL_BYTE, CRC_BYTE - 1);
+          default: mask = symbol_errors(0, 2, tb_refmodel::FILL_BYTE, CRC_BYTE - 1) |
+              symbol_errors(1, 2, tb_refmodel::FILL_BYTE, CRC_BYTE - 1);
+        endcase
+        behind = (round % 4 == 3) ? 1 + prng_below(rng, CT_SINGLE_BEHIND) : 0;
+        if (p == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
+        else u_nbr_b.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
+        links[p].min_gap = pace[p] - 1;
+        links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
+        for (int k = 0; k < behind; k++) links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
+        corrected++;
+        repeat (prng_below(rng, 4 * slot)) @(posedge clk);
+      end
+      while (!(fix_tests::nothing_pending(la) && fix_tests::nothing_pending(lb) &&
+               sb.outstanding_all() == 0))
+        @(posedge clk);
+      repeat ((LATENCY_CORRECTED / slot + 2 + prng_below(rng, 12)) * slot) @(posedge clk);
+    end
+    drain();
+    gap_skips_on(1'b0);
+    fix_check_latency = 1'b0;
+    fix_tests::report_fix_latency();
+    check(fix_over == 0, {"corrected flits alone, ", latency_listed(fix_over)});
+    check(fix_count[LAT_CORRECTED] == corrected, $sformatf(
+          "%0d corrected flits measured of %0d sent", fix_count[LAT_CORRECTED], corrected));
+    check(fix_count[LAT_BEHIND] > 0, "no flit measured behind a corrected one");
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < LAND_PHASES; k++)
+        check(phase_flits[1][p][LAT_CORRECTED][k] >= CT_SINGLE_PHASE_MIN, $sformatf(
+              "%0d corrected flits measured at slot phase %0d of port %s",
+              phase_flits[1][p][LAT_CORRECTED][k], k, port_name(p)));
+      check(ct_nulls_fixed_total[p] > 0, $sformatf(
+            "no cut-through copy of a corrected flit was seen nullified on port %s", port_name(p)));
+    end
+    fix_tests::check_no_nak();
+    ct_read_counters("ct_fix_single", slack, 1'b0);
+    ct_check_neighbors("ct_fix_single");
     ct_check_nullified_in();
   endtask
 
@@ -1304,6 +1397,7 @@ class ct_tests;
     case (name)
       "ct_flow": run_ct_flow();
       "ct_fix_latency": run_ct_fix_latency();
+      "ct_fix_single": run_ct_fix_single();
       "ct_errors": run_ct_errors();
       "ct_null_ok_off": run_ct_null_ok_off();
       "ct_toggle": run_ct_toggle();
@@ -1963,6 +2057,58 @@ class ct_fault_tests;
     ct_tests::ct_check_nullified_in();
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // clean flits at every slot phase with the hops at different widths
+  // ------------------------------------------------------------------------------------------
+  // The light traffic of ct_flow with CT_CTRL = 3 from link-up, hop A or B at 8 lanes and the
+  // other at 16. The cut-through goal is given for hops of one width only, so here every clean
+  // flit must meet the limit of 24 cycles at each slot phase and one meeting a skip set 28.
+  // Both x_CT_GOOD must count some flits, because a flit is still cut through across the
+  // widths.
+  static task automatic run_ct_phase();
+    bit [31:0] good;
+    bit [31:0] value;
+    check(mon_out[0].width != mon_out[1].width, "ct_phase needs the hops at different widths");
+    null_tests::nl_check_offer("link-up");
+    repeat (1000) @(posedge clk);
+    gap_skips_on(1'b1);
+    la.min_gap = 9;
+    lb.min_gap = 9;
+    phase_mode = 1;
+    ct_tests::ct_write(2'b11);
+    clean_limit = LATENCY_CLEAN;
+    land_over = 0;
+    check_latency = 1'b1;
+    land_check_latency = 1'b1;
+    ct_tests::ct_rates(25, 25);
+    wait_delivered(flits);
+    ct_tests::ct_quiet();
+    check_latency = 1'b0;
+    land_check_latency = 1'b0;
+    report_land_latency();
+    ct_report_latency("ct_phase");
+    check(lat_over == 0 && land_over == 0, {"cut-through across the widths, ",
+                                            latency_listed(land_over)});
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < LAND_PHASES; k++)
+        check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
+              "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
+              port_name(p)));
+      check(land_skip_count[p] > 0, $sformatf("no flit to port %s met a skip set", port_name(p)));
+      check(ct_nulls_total[p] == 0, $sformatf(
+            "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
+      ct_read_loose(p, "ct_phase", 0, 0, good);
+      check(good > 0, $sformatf("%s_CT_GOOD is 0 at low load", port_name(p)));
+      foreach (QUIET_INDEX[i]) begin
+        read_counter(p, QUIET_INDEX[i], value);
+        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+      end
+    end
+    ct_tests::ct_check_neighbors("ct_phase");
+    ct_tests::ct_check_nullified_in();
+  endtask
+
   static task automatic run_ct_fault_group(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1971,6 +2117,7 @@ class ct_fault_tests;
       "ct_link_down": run_ct_mid_fault(1'b1);
       "ct_degrade8": run_ct_degrade8();
       "ct_mixed": run_ct_mixed();
+      "ct_phase": run_ct_phase();
       "ct_stall": run_ct_stall();
       "ct_throughput": run_ct_throughput();
       "ct_ber": run_ct_ber();
