@@ -49,29 +49,39 @@ failing.
        tb_fwd degrade8. No run times the latency of flits after a degrade.
    * - Forwarding latency with the hops at different widths
      - A clean flit that comes in on a hop at 8 lanes and leaves on a hop at
-       16 takes up to 25 cycles at the largest skew, one over the limit of
-       24, so tb_fwd land_phase_mixed_a8_skew_max,
-       land_phase_mixed_b8_skew_max and fix_latency_mixed_a8_skew_max fail
-       (make test). The RTL is at fault, because the specification holds
-       every width, mixed widths included, to the same limits. Flits going the other way, from 16 lanes to 8,
-       take 18 to 20 cycles. Corrected flits take at most 33 cycles and the
-       flits behind them at most 30 (limit 36), and flits meeting a skip set
-       at most 25 (limit 28). The table gives the worst latency of clean
-       flits in cycles at slot phases 0, 1, 2 and 3 on the port that sends
-       at 16 lanes.
+       16 can take 25 cycles, one over the limit of 24, in both modes and at
+       zero skew as well as at the largest. The RTL is at fault, because the
+       specification holds every width, mixed widths included, to the same
+       limits. These tb_fwd runs fail (make test): land_phase_mixed_a8_skew_max,
+       land_phase_mixed_b8_skew_max and fix_latency_mixed_a8_skew_max with the
+       mode off, and the four ct_fix_latency_mixed runs with CT_CTRL = 3,
+       where the clean flits of the bursts go store-and-forward. In these the
+       flits over the limit all leave at slot phase 3, 6 to 11 per run, and
+       the zero-skew runs take the receive clocks 90 and 77 ppm fast, at
+       which about one seed in two fails. Flits going the other way, from 16
+       lanes to 8, take at most 21 cycles. Corrected flits take at most 36
+       cycles in ct_fix_single_mixed_a8_skew0 (limit 36) and at most 35 in
+       the other mixed runs, flits behind them at most 31, and flits meeting
+       a skip set at most 25 (limit 28). The table gives the worst latency
+       of clean flits in cycles at slot phases 0, 1, 2 and 3 on the port
+       that sends at 16 lanes.
 
-       ============================= ==== ===========
-       tb_fwd run                    Port Worst
-       ============================= ==== ===========
-       land_phase_mixed_a8_skew0     B    24 23 24 23
-       land_phase_mixed_a8_skew_max  B    24 25 24 25
-       land_phase_mixed_b8_skew0     A    24 23 24 23
-       land_phase_mixed_b8_skew_max  A    24 25 24 25
-       fix_latency_mixed_a8_skew0    B    24 23 24 24
-       fix_latency_mixed_a8_skew_max B    24 23 24 25
-       fix_latency_mixed_b8_skew0    A    22 23 22 23
-       fix_latency_mixed_b8_skew_max A    24 23 24 24
-       ============================= ==== ===========
+       ================================= ==== ===========
+       tb_fwd run                        Port Worst
+       ================================= ==== ===========
+       land_phase_mixed_a8_skew0         B    24 23 24 23
+       land_phase_mixed_a8_skew_max      B    24 25 24 25
+       land_phase_mixed_b8_skew0         A    24 23 24 23
+       land_phase_mixed_b8_skew_max      A    24 25 24 25
+       fix_latency_mixed_a8_skew0        B    24 23 24 24
+       fix_latency_mixed_a8_skew_max     B    24 23 24 25
+       fix_latency_mixed_b8_skew0        A    22 23 22 23
+       fix_latency_mixed_b8_skew_max     A    24 23 24 24
+       ct_fix_latency_mixed_a8_skew0     B    24 24 18 25
+       ct_fix_latency_mixed_a8_skew_max  B    24 23 18 25
+       ct_fix_latency_mixed_b8_skew0     A    24 24 18 25
+       ct_fix_latency_mixed_b8_skew_max  A    24 23 18 25
+       ================================= ==== ===========
 
        The width combinations show where the cycles go. A hop at 8 lanes
        brings a flit in 8 receive words instead of 4, so its last beat
@@ -79,13 +89,12 @@ failing.
        store-and-forward waits for it. Counted from that last beat, a clean
        flit leaves a 16-lane port 16 to 18 cycles later at zero skew,
        whatever width it came in at, and an 8-lane port a cycle sooner. At
-       the largest skew a flit received at 8 lanes takes one cycle more,
-       here as in land_phase_width8 (21 to 23 cycles at zero skew, 22 to 24
-       at the largest), while one received at 16 lanes takes none. With both
-       hops at 8 lanes the shorter 8-lane transmit start makes up for that
-       cycle, which is why those runs meet 24 and the mixed case misses it.
-       Meeting it needs a cycle out of the 8-lane receive path at the
-       largest skew or out of the 16-lane transmit start.
+       the largest skew, and at zero skew for some phases of the receive
+       words against clk, a flit received at 8 lanes takes one cycle more.
+       With both hops at 8 lanes the shorter 8-lane transmit start makes up
+       for that cycle, which is why those runs meet 24 and the mixed case
+       misses it. Meeting it needs a cycle out of the 8-lane receive path or
+       out of the 16-lane transmit start.
 
        In the fix_latency_mixed runs the neighbor on the 16-lane hop sends
        at most one flit per 8-lane slot. At its full rate a burst would
