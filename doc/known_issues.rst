@@ -139,18 +139,16 @@ failing.
    * - Units not laid out with the present constraints
      - The constraints now time the reset inputs of a unit and the handshake
        data of mrt_cdc_bus, and recovery and removal count in every layout
-       figure. With them make pnr routed mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc,
-       mrt_rply, mrt_fdec, mrt_lrx and mrt_rxln with 0 DRC and no negative
-       slack, and the routed mrt_txs was timed again with them (README,
-       Place and route). mrt_csr reached global route with no negative
-       slack, recovery or removal, but its detailed route, run beside those
-       of mrt_fdec and mrt_lrx after the 20.1 GB route of mrt_rxln, was
-       stopped for memory in its second pass. mrt_ftx reached global route with them too, and its detailed
-       route was not run again (see below). mrt_sfb was not laid out with
-       these constraints, so its figures are those of the earlier
-       constraints, which false-path the reset inputs and the handshake data
-       and leave recovery and removal out. make pnr of every unit therefore
-       does not pass.
+       figure. With them make pnr routed mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply,
+       mrt_fdec, mrt_lrx and mrt_csr with 0 DRC and no negative slack, and
+       the routed mrt_txs was timed again with them (README, Place and
+       route). mrt_trn and mrt_rxln were routed the same way before the lane
+       test change, which altered both, and have not been laid out since.
+       mrt_ftx reached global route with these constraints, and its detailed
+       route was not run to its end (see below). mrt_sfb was not laid out
+       with them, so its figures are those of the earlier constraints, which
+       false-path the reset inputs and the handshake data and leave recovery
+       and removal out. make pnr of every unit therefore does not pass.
    * - Detailed route of mrt_ftx
      - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
        after 2 hours 20 minutes with 7,048 violations left. Its global route
