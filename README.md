@@ -223,7 +223,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Forwarding latency, one hop at 8 lanes and the other at 16, clean flit, each slot phase | 24 | worst by slot phase 18 to 20 from 16 lanes to 8, 23 to 24 from 8 lanes to 16 at zero skew and 23 to 25 at the largest skew (missed, doc/known_issues.rst) | tb_fwd/land_phase_mixed_a8_skew0, _skew_max, land_phase_mixed_b8_skew0, _skew_max | make test | yes |
 | Forwarding latency, one hop at 8 lanes and the other at 16, corrected flit and those behind it | 36 | at most 33 corrected, at most 30 behind | tb_fwd/fix_latency_mixed_a8_skew0, _skew_max, fix_latency_mixed_b8_skew0, _skew_max | make test | yes |
 | Receive reset in the lane-test window, at the neighbor's SDS and in every training step, hop back in ACTIVE | before the 65,536-cycle step timeout (testbench bound 20,000 cycles) | 2,139 to 2,167 cycles in the window, 4,007 to 4,298 at the SDS, 143 to 4,267 over all steps | tb_fwd/retrain_rx_reset_lane_a, _lane_b, _align_a, _align_b, retrain_rx_reset_steps | make test | yes |
-| Lane counters after lane tests cut short by a disable, a TRN_DOWN or a receive reset | errors of completed lane tests only | 0 on a clean channel | tb_fwd/lane_test_cut_en_a, _en_b, lane_test_cut_trn_down, lane_test_rx_reset_at_limit | make test | yes |
+| Lane counters after lane tests cut short by a disable, a TRN_DOWN or a receive reset | errors of completed lane tests only | 0 on a clean channel | tb_fwd/lane_test_cut_en_a, _en_b, lane_test_cut_trn_down, lane_test_rx_reset_at_limit, lane_test_quick_reenable_a, _reenable_b, _trn_down, _rx_reset (new lane test at once after the cut) | make test | yes |
 | Clean flit by slot phase 0, 1, 2 and 3, store-and-forward, 16 lanes, EB_DEPTH 8, zero skew | 24 | 19 to 20, 19 to 21, 20 to 21, 19 to 21 | tb_fwd/latency_skew0, land_phase_skew0 | make test | yes |
 | Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, zero skew | 18 (goal) | 16, 14 to 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow | make test | yes |
 | Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 8, largest skew | 24 | 19 to 21, 19 to 21, 20, 19 to 21 | tb_fwd/latency_skew_max, land_phase_skew_max | make test | yes |
