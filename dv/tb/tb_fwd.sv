@@ -1030,6 +1030,7 @@ module tb_fwd #(
     // figures
     report_latency();
     report_phase_worst();
+    report_offset_steps();
     for (int p = 0; p < 2; p++)
     if (replay_checked[p] > 0)
       $display(

@@ -2,6 +2,7 @@
 
   localparam int LAND_PHASES = 4;
   localparam int LAND_PHASE_MIN = 20;
+  localparam int LAND_SKIP_PHASE_MIN = 3;
   localparam int LAND_BOUNDS = 64;
   localparam int LAND_RESERVE = 4;
   localparam int LAND_KINDS = 6;
@@ -54,6 +55,11 @@
   int land_over;
   bit land_check_latency = 1'b0;
 
+  // spacing of first arrivals of payload flits at each receive port while latency is checked
+  localparam int LAND_GAPS = 256;
+  real land_last_arrival[2];
+  int land_gaps[2][LAND_GAPS];
+
   // payload copies leaving each port, first transmissions and replays
   longint land_copies[2];
   longint land_copies_bad[2];
@@ -99,6 +105,36 @@
     return (width == 8) ? rec.time_first - PERIOD : rec.time_first;
   endfunction
 
+  function automatic int clip_gap(int gap);
+    return (gap < 0) ? 0 : (gap >= LAND_GAPS) ? LAND_GAPS - 1 : gap;
+  endfunction
+
+  function automatic void report_land_spacing();
+    int total;
+    int seen;
+    int least;
+    int most;
+    int middle;
+    for (int p = 0; p < 2; p++) begin
+      total = 0;
+      foreach (land_gaps[p][gap]) total += land_gaps[p][gap];
+      if (total == 0) continue;
+      seen = 0;
+      least = -1;
+      middle = -1;
+      for (int gap = 0; gap < LAND_GAPS; gap++) begin
+        if (land_gaps[p][gap] == 0) continue;
+        if (least < 0) least = gap;
+        most = gap;
+        seen += land_gaps[p][gap];
+        if (middle < 0 && 2 * seen >= total) middle = gap;
+      end
+      $display("arrivals at port %s at %0d lanes: %0d payload flits, %0d to %0d cycles apart, median %0d, %0d of them %0d or more",
+               port_name(p), land_in[p].width, total + 1, least, most, middle,
+               land_gaps[p][LAND_GAPS-1], LAND_GAPS - 1);
+    end
+  endfunction
+
   // landing checks of each flit
   class land_checks;
     static function automatic void land_take_in(int port, tb_port_mon::flit_rec_t rec);
@@ -113,6 +149,9 @@
       key = tag_key(fixed);
       if (verdict == RS_FIXED) land_fixed[key] = 1'b1;
       if (land_left.exists(key) || land_arrive[port].exists(key)) return;
+      if (land_check_latency && land_last_arrival[port] > 0.0)
+        land_gaps[port][clip_gap(cycles_between(land_last_arrival[port], rec.time_first))]++;
+      land_last_arrival[port] = rec.time_first;
       land_arrive[port][key] = rec.time_first;
       land_arrive_class[port][key] = (verdict == RS_FIXED) ? LAND_FIXED :
           (rec.skip_near ? LAND_SKIP : LAND_CLEAN);
@@ -244,6 +283,8 @@
       land_deskew[p] = new();
       land_skip_seen[p] = land_out[p].last_skip_time;
       land_skip_count[p] = 0;
+      land_last_arrival[p] = -1.0;
+      for (int gap = 0; gap < LAND_GAPS; gap++) land_gaps[p][gap] = 0;
       land_skip_min[p] = 0;
       land_skip_max[p] = 0;
       land_copies[p] = 0;
@@ -292,9 +333,28 @@
   int phase_limit[PHASE_MODES][2][PHASE_CLASSES];
   bit phase_noted[PHASE_MODES];
 
+  // Receive clock offsets of land_offsets in ppm, a_rx_clk/b_rx_clk and optionally the cycles
+  // of checked traffic, as in +ppm_steps=90/77:40000,-150/40 (+step_cycles by default)
+  localparam int OFFSET_STEPS_MAX = 16;
+  int step_ppm[OFFSET_STEPS_MAX][2];
+  int step_length[OFFSET_STEPS_MAX];
+  int offset_steps = 0;
+  int offset_step = 0;
+  int step_cycles = 20000;
+  int step_flits[OFFSET_STEPS_MAX][2][PHASE_CLASSES][LAND_PHASES];
+  int step_worst[OFFSET_STEPS_MAX][2][PHASE_CLASSES][LAND_PHASES];
+  int step_over[OFFSET_STEPS_MAX][2][PHASE_CLASSES];
+
   function automatic void phase_note(int port, int kind, int phase, int latency, int limit);
     int mode;
     mode = phase_mode;
+    if (offset_steps > 0) begin
+      if (step_flits[offset_step][port][kind][phase] == 0 ||
+          latency > step_worst[offset_step][port][kind][phase])
+        step_worst[offset_step][port][kind][phase] = latency;
+      step_flits[offset_step][port][kind][phase]++;
+      if (latency > limit) step_over[offset_step][port][kind]++;
+    end
     if (phase_flits[mode][port][kind][phase] == 0 || latency > phase_worst[mode][port][kind][phase])
       phase_worst[mode][port][kind][phase] = latency;
     if (phase_flits[mode][port][kind][phase] == 0 || latency < phase_best[mode][port][kind][phase])
@@ -338,6 +398,82 @@
                    modes[mode], port_name(p), mon_out[p].width, names[k], limit, line);
         end
       end
+    end
+  endfunction
+
+  function automatic bit parse_offset_steps(input string text);
+    string part;
+    int start;
+    int a;
+    int b;
+    int length;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] != ",") continue;
+      part = text.substr(start, i - 1);
+      start = i + 1;
+      length = step_cycles;
+      if (offset_steps == OFFSET_STEPS_MAX || $sscanf(part, "%d/%d:%d", a, b, length) < 2 ||
+          length <= 0)
+        return 1'b0;
+      step_ppm[offset_steps] = '{a, b};
+      step_length[offset_steps] = length;
+      offset_steps++;
+    end
+    return offset_steps > 0;
+  endfunction
+
+  initial begin
+    string text;
+    for (int step = 0; step < OFFSET_STEPS_MAX; step++)
+    for (int p = 0; p < 2; p++)
+    for (int k = 0; k < PHASE_CLASSES; k++) begin
+      step_over[step][p][k] = 0;
+      for (int phase = 0; phase < LAND_PHASES; phase++) begin
+        step_flits[step][p][k][phase] = 0;
+        step_worst[step][p][k][phase] = 0;
+      end
+    end
+    if ($value$plusargs("ppm_steps=%s", text)) begin
+      void'($value$plusargs("step_cycles=%d", step_cycles));
+      if (!parse_offset_steps(text)) begin
+        check(1'b0, {"unreadable +ppm_steps=", text});
+        offset_steps = 0;
+      end else begin
+        // after the harness has read +ppm_a and +ppm_b and before the receive clocks start, so
+        // that the hops come up at the first step
+        #(0.2ns);
+        ppm_offset[0] = real'(step_ppm[0][0]);
+        ppm_offset[1] = real'(step_ppm[0][1]);
+      end
+    end
+  end
+
+  // worst latency by slot phase in each offset step, with the flits over the limit
+  function automatic void report_offset_steps();
+    string names[PHASE_CLASSES];
+    string line;
+    names = '{"clean", "skip set met", "corrected", "behind a correction"};
+    for (int step = 0; step < offset_steps; step++)
+    for (int p = 0; p < 2; p++)
+    for (int k = 0; k < PHASE_CLASSES; k++) begin
+      line = "";
+      for (int phase = 0; phase < LAND_PHASES; phase++)
+      if (step_flits[step][p][k][phase] == 0) line = {line, $sformatf(" %0d: none", phase)};
+      else
+        line = {
+          line,
+          $sformatf(
+              " %0d: %0d (%0d flits)",
+              phase,
+              step_worst[step][p][k][phase],
+              step_flits[step][p][k][phase]
+          )
+        };
+      if (line == " 0: none 1: none 2: none 3: none") continue;
+      $display("offset step %0d (%0d/%0d ppm, %0d cycles), port %s, %0s, worst by slot phase:%s, %0d over the limit",
+               step, step_ppm[step][0], step_ppm[step][1], step_length[step], port_name(p),
+               names[k], line, step_over[step][p][k]);
     end
   endfunction
 
@@ -598,6 +734,7 @@
       wait_delivered(flits);
       drain();
       report_land_latency();
+      report_land_spacing();
       check(land_over == 0, latency_listed(land_over));
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < LAND_PHASES; k++)
@@ -612,11 +749,98 @@
       end
     endtask
 
+    // retrain of one hop over CTRL, back when its STATUS reads ACTIVE again
+    static task automatic land_retrain(input int port);
+      bit [31:0] word;
+      bit left;
+      longint start;
+      apb_write(RT_CTRL, (port == 0) ? 32'h0000_0103 : 32'h0000_0203);
+      left  = 1'b0;
+      start = cycles;
+      while (cycles - start < LAND_WAIT) begin
+        apb_read(RT_STATUS[port], word);
+        if (word[3:0] != 4'(ST_ACTIVE)) left = 1'b1;
+        else if (left) break;
+      end
+      check(left && word[3:0] == 4'(ST_ACTIVE), $sformatf(
+            "port %s not retrained and ACTIVE again within %0d cycles", port_name(port), LAND_WAIT));
+      wait_active();
+    endtask
+
+    // The neighbor of the 8-lane hop sends single flits, one every 9 of its slots with 0 to 3
+    // skip sets after each, and the other neighbor sends at low load.
+    static task automatic land_offsets_traffic(input bit on);
+      for (int p = 0; p < 2; p++) begin
+        if ((p == 0) ? u_nbr_a.width8 : u_nbr_b.width8) begin
+          links[p].min_gap = 8;
+          links[p].saturate = on;
+        end else begin
+          links[p].min_gap = 9;
+          for (int s = 0; s < NUM_STACKS; s++) links[p].rate[s] = on ? 25 : 0;
+        end
+      end
+    endtask
+
+    static task automatic run_land_offsets();
+      bit [31:0] value;
+      int narrow;
+      bit retrain;
+      retrain = $test$plusargs("step_retrain");
+      check(offset_steps > 0, "land_offsets needs +ppm_steps");
+      narrow = u_nbr_b.width8 ? 1 : 0;
+      check(u_nbr_a.width8 != u_nbr_b.width8, "land_offsets needs one hop at 8 lanes");
+      repeat (1000) @(posedge clk);
+      gap_skips_on(1'b1);
+      for (int step = 0; step < offset_steps; step++) begin
+        offset_step = step;
+        ppm_offset[0] = real'(step_ppm[step][0]);
+        ppm_offset[1] = real'(step_ppm[step][1]);
+
+        // With +step_retrain the hop at 8 lanes trains again at the new offsets, once every
+        // flit has left, so the step starts from its own deskew and elastic buffer start.
+        if (step > 0 && retrain) begin
+          land_offsets_traffic(1'b0);
+          while (!(la.idle() && lb.idle() && sb.outstanding_all() == 0)) @(posedge clk);
+          repeat (200) @(posedge clk);
+          land_check_latency = 1'b0;
+          land_retrain(narrow);
+          repeat (300) @(posedge clk);
+          for (int p = 0; p < 2; p++) land_last_arrival[p] = -1.0;
+        end
+        $display("%0t offset step %0d: a_rx_clk %0d ppm, b_rx_clk %0d ppm, %0d cycles", $realtime,
+                 step, step_ppm[step][0], step_ppm[step][1], step_length[step]);
+        land_check_latency = 1'b1;
+        land_offsets_traffic(1'b1);
+        repeat (step_length[step]) @(posedge clk);
+      end
+      drain();
+      report_land_latency();
+      report_land_spacing();
+      check(land_over == 0, latency_listed(land_over));
+      for (int p = 0; p < 2; p++) begin
+        for (int k = 0; k < LAND_PHASES; k++) begin
+          check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
+                "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
+                port_name(p)));
+          if (p != narrow)
+            check(phase_flits[0][p][LAND_SKIP][k] >= LAND_SKIP_PHASE_MIN, $sformatf(
+                  "%0d flits meeting a skip set measured at slot phase %0d of port %s",
+                  phase_flits[0][p][LAND_SKIP][k], k, port_name(p)));
+        end
+        foreach (QUIET_INDEX[i]) begin
+          read_counter(p, QUIET_INDEX[i], value);
+          check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                      COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
+        end
+      end
+    endtask
+
     static task automatic run_land_group(input string name, output bit found);
       found = 1'b1;
       case (name)
         "land_header": run_land_header();
         "land_phase": run_land_phase();
+        "land_offsets": run_land_offsets();
         default: found = 1'b0;
       endcase
     endtask
