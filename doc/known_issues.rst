@@ -53,12 +53,16 @@ failing.
        zero skew as well as at the largest. The RTL is at fault, because the
        specification holds every width, mixed widths included, to the same
        limits. These tb_fwd runs fail (make test): land_phase_mixed_a8_skew_max,
-       land_phase_mixed_b8_skew_max and fix_latency_mixed_a8_skew_max with the
-       mode off, and the four ct_fix_latency_mixed runs with CT_CTRL = 3,
-       where the clean flits of the bursts go store-and-forward. In these the
+       land_phase_mixed_b8_skew_max, fix_latency_mixed_a8_skew_max and the
+       four land_offsets_mixed runs with the mode off, and the four
+       ct_fix_latency_mixed runs with CT_CTRL = 3, where the clean flits of
+       the bursts go store-and-forward. In the ct_fix_latency_mixed runs the
        flits over the limit all leave at slot phase 3, 6 to 11 per run, and
        the zero-skew runs take the receive clocks 90 and 77 ppm fast, at
-       which about one seed in two fails. Flits going the other way, from 16
+       which about one seed in two fails. The land_offsets_mixed runs step
+       the receive clock offsets inside 200 ppm, and a few flits in some
+       steps take 25 (one flit at +90/+190 ppm in
+       land_offsets_mixed_b8_skew_max, for example). Flits going the other way, from 16
        lanes to 8, take at most 21 cycles. Corrected flits take at most 36
        cycles in ct_fix_single_mixed_a8_skew0 (limit 36) and at most 35 in
        the other mixed runs, flits behind them at most 31, and flits meeting

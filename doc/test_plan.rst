@@ -644,6 +644,19 @@ count of flits over the limit.
    * - fix_latency_mixed_b8_skew_max
      - As fix_latency_mixed_b8_skew0, with both hops at the largest skew.
      - 24, 28 and 36 cycles
+   * - land_offsets_mixed_a8_skew0, land_offsets_mixed_b8_skew0
+     - Hop A (or B) at 8 lanes and the other at 16, no skew. The receive
+       clock offsets step through several pairs inside 200 ppm (+90/+77,
+       -150/+40, +10/-190 and 0/0 ppm), and the 8-lane neighbor sends single
+       payload flits 72 to 78 cycles apart. Clean flits and flits meeting a
+       skip set are timed at every slot phase, with at least 20 clean flits
+       per phase and port, and the quiet counters must stay at 0.
+     - 24 and 28 cycles
+   * - land_offsets_mixed_a8_skew_max, land_offsets_mixed_b8_skew_max
+     - As the zero-skew runs, with both hops at the largest skew, eight
+       offset pairs, and the 8-lane hop trained again at each new pair so
+       that each step starts from its own deskew and elastic buffer start.
+     - 24 and 28 cycles
    * - replay_phase
      - Both neighbors drop a flit of the retimer now and then and NAK it
        while the retimer sends payload back to back. Skip sets from the
