@@ -62,7 +62,10 @@ failing.
        which about one seed in two fails. The land_offsets_mixed runs step
        the receive clock offsets inside 200 ppm, and a few flits in some
        steps take 25 (one flit at +90/+190 ppm in
-       land_offsets_mixed_b8_skew_max, for example). Flits going the other way, from 16
+       land_offsets_mixed_b8_skew_max, for example). In trial runs at zero
+       skew, 25 came only with the 8-lane receive clock 40 to 90 ppm fast,
+       whatever the other offset, and at the largest skew it depended on
+       the offset at which the 8-lane hop had trained. Flits going the other way, from 16
        lanes to 8, take at most 21 cycles. Corrected flits take at most 36
        cycles in ct_fix_single_mixed_a8_skew0 (limit 36) and at most 35 in
        the other mixed runs, flits behind them at most 31, and flits meeting
@@ -130,8 +133,8 @@ failing.
        mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr,
        and took mrt_ftx, mrt_rxln and mrt_sfb through global route with no
        negative slack (README,
-       Place and route). mrt_rxln of the present RTL is routed (next
-       item). The detailed router needs far more memory than the
+       Place and route). mrt_ftx and mrt_rxln were routed later with the
+       present constraints (next item). The detailed router needs far more memory than the
        rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
        for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
        or three routes could run at a time. The route of mrt_csr was killed
@@ -144,34 +147,14 @@ failing.
      - The constraints now time the reset inputs of a unit and the handshake
        data of mrt_cdc_bus, and recovery and removal count in every layout
        figure. With them make pnr routed mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply,
-       mrt_fdec, mrt_lrx and mrt_csr with 0 DRC and no negative slack, and
-       the routed mrt_txs was timed again with them (README, Place and
-       route). mrt_trn and mrt_rxln were routed the same way before the lane
-       test change, which altered both, and have not been laid out since.
-       mrt_ftx reached global route with these constraints, and its detailed
-       route was not run to its end (see below). mrt_sfb was not laid out
+       mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx with 0 DRC and no negative
+       slack, and the routed mrt_txs was timed again with them (README,
+       Place and route). mrt_trn and mrt_rxln were routed the same way before
+       the lane test change, which altered both, and have not been laid out
+       since. mrt_sfb was not laid out
        with them, so its figures are those of the earlier constraints, which
        false-path the reset inputs and the handshake data and leave recovery
        and removal out. make pnr of every unit therefore does not pass.
-   * - Detailed route of mrt_ftx
-     - The earlier detailed route of mrt_ftx at 40 % utilization was stopped
-       after 2 hours 20 minutes with 7,048 violations left. Its global route
-       (rerun at those settings with the flow's grt target, for this look)
-       has no overflow on any layer, with M2 and M3 at 51 % of their
-       capacity, so the trouble is local. Binning the placed cells by 8 um
-       shows the densest bins at 0.61 to 0.68 against a median of 0.44, all
-       of them in the RS parity encoder (mrt_ftx_rs), whose XOR trees pack
-       tightly. The lane steering and the scrambler, which cross all 18
-       lanes, are not among them. syn/pnr_blocks.txt therefore places mrt_ftx
-       at 30 % utilization and a density of 0.45 with one site of padding.
-       That layout still left 10,120 violations after the first pass of
-       detailed route (4,314 of them end-of-line keep-out on M2) and was
-       stopped in its second pass for memory and time, so the fix is not
-       shown to work. mrt_rxln, placed at the same settings, left 13,439
-       violations after its first pass and was routed clean in 7 passes, so
-       the next step is a route of mrt_ftx at these settings run to its end
-       with the machine to itself. An RS encoder split over two stages would
-       be the fallback.
    * - Detailed route of mrt_sfb
      - mrt_rxln, placed like mrt_ftx, is routed with 0 DRC at a peak of
        20.1 GB in the detailed router (README, Place and route), so a unit

@@ -269,7 +269,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
-| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx and mrt_csr routed with 0 DRC and no negative slack, mrt_trn and mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_ftx at global route with no negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx routed with 0 DRC and no negative slack, mrt_trn and mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -633,10 +633,11 @@ syn/retime_routed.tcl (run by hand at commit 31db734, outside make pnr).
 The detailed router of mrt_rxln took up to 20.1 GB of this machine's 24 GB,
 so no other route could run beside it. The routes of mrt_fdec and mrt_lrx
 ran together after it, each restarted from its own global route, and
-mrt_csr was laid out again from synthesis later. The detailed route of
-mrt_ftx was not run to its end after the two earlier routes left thousands
-of violations, and mrt_sfb has no row with these constraints
-(doc/known_issues.rst). The lane test change that followed altered
+mrt_csr and mrt_ftx were laid out again from synthesis later, side by
+side. mrt_ftx, placed at 30 % utilization and a density of 0.45 with one
+site of padding, routed clean in 7 passes, after the two earlier routes at
+the earlier settings were stopped with thousands of violations. mrt_sfb
+has no row with these constraints (doc/known_issues.rst). The lane test change that followed altered
 mrt_rxln, mrt_rxln_cross and mrt_trn, so their rows are of the RTL before
 it, and neither unit has been laid out since.
 
@@ -651,7 +652,7 @@ it, and neither unit has been laid out since.
 | mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB, 48 minutes beside two other routes |
 | mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB, 73 minutes beside two other routes |
 | mrt_csr | routed | 29,213 | 3,674 | 43 % | +368 | 0 | +38 | +968 | +64 | 0 | 5 passes, 9.0 GB, 89 minutes (2 hours for the whole flow) beside the route of mrt_ftx |
-| mrt_ftx | global route | 27,187 | 3,858 | 31 % | +498 | 0 | +32 | +824 | +86 | not routed | not run |
+| mrt_ftx | routed | 27,187 | 3,858 | 31 % | +478 | 0 | +31 | +848 | +75 | 0 | 7 passes (10,051 violations after the first), 11.6 GB, 2 hours 7 minutes (2 hours 48 minutes for the whole flow) |
 | mrt_rxln | routed | 58,075 | 7,869 | 34 % | +1,135 (clk), +337 (rx_clk) | 0 | +28 (clk), +12 (rx_clk) | +1,364 | +53 | 0 | 7 passes, 20.1 GB, 1 hour 32 minutes (2 hours 9 minutes for the whole flow) |
 
 The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
