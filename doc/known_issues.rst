@@ -146,11 +146,11 @@ failing.
    * - Units not laid out with the present constraints
      - The constraints now time the reset inputs of a unit and the handshake
        data of mrt_cdc_bus, and recovery and removal count in every layout
-       figure. With them make pnr routed mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply,
-       mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx with 0 DRC and no negative
-       slack, and the routed mrt_txs was timed again with them (README,
-       Place and route). mrt_trn and mrt_rxln were routed the same way before
-       the lane test change, which altered both, and have not been laid out
+       figure. With them make pnr routed mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc,
+       mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx with 0 DRC and no
+       negative slack, and the routed mrt_txs was timed again with them
+       (README, Place and route). mrt_rxln was routed the same way before
+       the lane test change, which altered it, and has not been laid out
        since. mrt_sfb was not laid out
        with them, so its figures are those of the earlier constraints, which
        false-path the reset inputs and the handshake data and leave recovery

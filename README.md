@@ -140,13 +140,15 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores (3 test and proof jobs) beside a detailed
-route of 4 threads and two other layout runs, took 3,561 s and about
-10,090 CPU-s: make lint 36 s (114 CPU-s), make test 2,551 s (6,951), make
-elab 35 s (139), make coverage 12 s (12), make formal 708 s (1,884) and
-make mutants 218 s (990). That is 90 CPU-s above the limit. The CPU time
-of a run grows when the cores are shared, so this is an upper figure, and
-an earlier run beside lighter load took about 9,470.
+with an empty HOME on 8 cores (3 test and proof jobs) beside two layout
+runs of 2 and 3 threads, took 3,873 s and about 10,760 CPU-s: make lint
+32 s (130 CPU-s), make test 2,876 s (7,561), make elab 44 s (170), make
+coverage 10 s (10), make formal 664 s (1,769) and make mutants 243 s
+(1,118). That is 760 CPU-s above the limit, about 450 of them from the
+runs added with it (the lane_test_quick, land_offsets_mixed and
+cut-through mixed-width runs of tb_fwd). No run was cut to make up for
+them. The CPU time of a run grows when the cores are shared, so this is an
+upper figure.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
@@ -269,7 +271,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
-| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx routed with 0 DRC and no negative slack, mrt_trn and mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx routed with 0 DRC and no negative slack, mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -638,12 +640,12 @@ side. mrt_ftx, placed at 30 % utilization and a density of 0.45 with one
 site of padding, routed clean in 7 passes, after the two earlier routes at
 the earlier settings were stopped with thousands of violations. mrt_sfb
 has no row with these constraints (doc/known_issues.rst). The lane test change that followed altered
-mrt_rxln, mrt_rxln_cross and mrt_trn, so their rows are of the RTL before
-it, and neither unit has been laid out since.
+mrt_rxln, mrt_rxln_cross and mrt_trn. mrt_trn was laid out again after it,
+and the row of mrt_rxln is of the RTL before it.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mrt_trn | routed | 10,099 | 1,365 | 40 % | +247 | 0 | +29 | +1,094 | +64 | 0 | 4 passes, 4.6 GB, 57 minutes in all |
+| mrt_trn | routed | 10,176 | 1,372 | 40 % | +249 | 0 | +29 | +986 | +64 | 0 | 6 passes, 4.3 GB, 88 minutes in all beside two other routes |
 | mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB, 81 minutes in all |
 | mrt_sb | routed | 3,235 | 462 | 42 % | +621 | 0 | +27 | +1,277 | +73 | 0 | 3 passes |
 | mrt_txs | routed, timed again | 30,975 | 4,731 | 41 % | +46 | 0 | +34 | +1,265 | +60 | 0 | routed by make pnr with the earlier constraints (+46 and +33 ps there) |
