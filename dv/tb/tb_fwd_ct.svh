@@ -604,11 +604,7 @@ class ct_tests;
     for (int p = 0; p < 2; p++) begin
       check(ct_nulls_total[p] == 0, $sformatf(
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
-      foreach (QUIET_INDEX[i]) begin
-        read_counter(p, QUIET_INDEX[i], value);
-        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-      end
+      check_quiet_counters(p);
     end
     ct_check_neighbors("ct_flow");
     ct_check_nullified_in();
@@ -687,7 +683,7 @@ class ct_tests;
         endcase
         behind = (round % 4 == 3) ? 1 + prng_below(rng, CT_SINGLE_BEHIND) : 0;
         if (p == 0) u_nbr_a.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
-        else u_nbr_b.inject(u_nbr_a.MATCH_PAYLOAD, 0, 1, '0, mask);
+        else u_nbr_b.inject(u_nbr_b.MATCH_PAYLOAD, 0, 1, '0, mask);
         links[p].min_gap = pace[p] - 1;
         links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
         for (int k = 0; k < behind; k++) links[p].add_payloads(prng_below(rng, NUM_STACKS), 1);
@@ -1955,7 +1951,6 @@ class ct_fault_tests;
   // payload share must meet the same target as in store-and-forward mode.
   static task automatic run_ct_throughput();
     int slack[2];
-    bit [31:0] value;
     ct_tests::ct_no_slack(slack);
     ct_tests::ct_write(2'b11);
     forwarding_tests::run_flow();
@@ -1964,11 +1959,7 @@ class ct_fault_tests;
                ct_fast[p], ct_first[p], port_name(p));
       check(ct_nulls_total[p] == 0, $sformatf(
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
-      foreach (QUIET_INDEX[i]) begin
-        read_counter(p, QUIET_INDEX[i], value);
-        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-      end
+      check_quiet_counters(p);
     end
     ct_tests::ct_read_counters("ct_throughput", slack, 1'b0);
     ct_tests::ct_check_neighbors("ct_throughput");
@@ -2022,7 +2013,6 @@ class ct_fault_tests;
   // As in ct_flow nothing may be nullified, and flits must be cut through both ways.
   static task automatic run_ct_mixed();
     bit [31:0] good;
-    bit [31:0] value;
     check(mon_out[0].width != mon_out[1].width, "ct_mixed needs the hops at different widths");
     ct_tests::ct_write(2'b11);
     la.min_gap = 9;
@@ -2047,11 +2037,7 @@ class ct_fault_tests;
       check(ct_nulls_total[p] == 0, $sformatf(
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
       ct_read_loose(p, "ct_mixed under load", 0, 0, good);
-      foreach (QUIET_INDEX[i]) begin
-        read_counter(p, QUIET_INDEX[i], value);
-        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-      end
+      check_quiet_counters(p);
     end
     ct_tests::ct_check_neighbors("ct_mixed");
     ct_tests::ct_check_nullified_in();
@@ -2067,7 +2053,6 @@ class ct_fault_tests;
   // widths.
   static task automatic run_ct_phase();
     bit [31:0] good;
-    bit [31:0] value;
     check(mon_out[0].width != mon_out[1].width, "ct_phase needs the hops at different widths");
     null_tests::nl_check_offer("link-up");
     repeat (1000) @(posedge clk);
@@ -2099,11 +2084,7 @@ class ct_fault_tests;
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
       ct_read_loose(p, "ct_phase", 0, 0, good);
       check(good > 0, $sformatf("%s_CT_GOOD is 0 at low load", port_name(p)));
-      foreach (QUIET_INDEX[i]) begin
-        read_counter(p, QUIET_INDEX[i], value);
-        check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                    COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-      end
+      check_quiet_counters(p);
     end
     ct_tests::ct_check_neighbors("ct_phase");
     ct_tests::ct_check_nullified_in();

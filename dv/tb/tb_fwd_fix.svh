@@ -456,6 +456,16 @@
       CNT_CORRECTED, CNT_UNCORRECTABLE, CNT_CRC_FAIL, CNT_NAK_SENT
   };
 
+  // the correction counters of a port on clean hops
+  task automatic check_quiet_counters(input int port);
+    bit [31:0] value;
+    foreach (QUIET_INDEX[i]) begin
+      read_counter(port, QUIET_INDEX[i], value);
+      check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
+                                  COUNTER_NAMES[QUIET_INDEX[i]], port_name(port), value));
+    end
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // error patterns
   // ------------------------------------------------------------------------------------------

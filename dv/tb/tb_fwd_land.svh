@@ -721,7 +721,6 @@
 
     // clean flits at low load, each slot phase, at the width the neighbors force
     static task automatic run_land_phase();
-      bit [31:0] value;
       repeat (1000) @(posedge clk);
       land_check_latency = 1'b1;
       gap_skips_on(1'b1);
@@ -741,11 +740,7 @@
         check(land_count[p][k] >= LAND_PHASE_MIN, $sformatf(
               "%0d clean flits measured at slot phase %0d of port %s", land_count[p][k], k,
               port_name(p)));
-        foreach (QUIET_INDEX[i]) begin
-          read_counter(p, QUIET_INDEX[i], value);
-          check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                      COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-        end
+        check_quiet_counters(p);
       end
     endtask
 
@@ -782,7 +777,6 @@
     endtask
 
     static task automatic run_land_offsets();
-      bit [31:0] value;
       int narrow;
       bit retrain;
       retrain = $test$plusargs("step_retrain");
@@ -827,11 +821,7 @@
                   "%0d flits meeting a skip set measured at slot phase %0d of port %s",
                   phase_flits[0][p][LAND_SKIP][k], k, port_name(p)));
         end
-        foreach (QUIET_INDEX[i]) begin
-          read_counter(p, QUIET_INDEX[i], value);
-          check(value == 0, $sformatf("%s of port %s is %0d on a clean hop",
-                                      COUNTER_NAMES[QUIET_INDEX[i]], port_name(p), value));
-        end
+        check_quiet_counters(p);
       end
     endtask
 
