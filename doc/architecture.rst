@@ -523,29 +523,33 @@ case.
 mrt_ftx
 ~~~~~~~
 
-Every cycle a slot is chosen (idle, a training set word, an SDS, a skip set or
-a flit beat) and carried through three registers: the input register, the
-parity and scrambler stage, and the steered output register. ``mrt_ftx_rs``
-does one Horner step of the two RS encoders per beat, so beat 3 leaves with
-its parity bytes filled without holding back the flit. At 8 lanes each beat
-takes two word times.
+Every cycle a slot is chosen (idle, a training set word, an SDS or a data
+slot) and carried through three registers: the slot register, the parity and
+scrambler stage, and the steered output register. ``mrt_ftx_rs`` does one
+Horner step of the two RS encoders per beat, so beat 3 leaves with its parity
+bytes filled without holding back the flit. At 8 lanes each beat takes two
+word times.
 
-At 8 lanes a data slot is decided late. The sequencer sends it down the
-pipeline undecided, and it takes a beat from ``mrt_txs``, or becomes a skip
-set, in the cycle its first half is in the second stage and its second half
-in the input register. That is the cycle in which ``ftx_beat_ready`` is high.
-The first word carries beat lanes 0 to 7 and no parity byte (the parity of
-beat 3 is in lanes 14 and 15), so it goes from ``txs_beat_data`` through the
-scrambler and the lane steering straight into the output register. In the
-same cycle the whole beat takes the RS step and the scrambler into the second
-stage, from which the second word follows. A beat taken in cycle t therefore
-has its first word on x_tx_data in cycle t+1 and its second in t+2, where at
-16 lanes the whole beat is there in t+3. Training sets, SDS and idle go
-through all three registers at both widths, so the words on the wire keep
-their order and spacing. The path from the beat register of ``mrt_txs``
-through the scrambler and the steering select into the output register is
-new at 8 lanes. It meets the period in make synth, and the worst setup slack
-of the mrt_ftx layout at global route is +516 ps (make pnr).
+A data slot is decided late. The sequencer sends it down the pipeline
+undecided, and it takes a beat from ``mrt_txs``, or becomes a skip set, in
+the cycle in which ``ftx_beat_ready`` is high. At 16 lanes that is the cycle
+the slot is in the slot register, and the beat goes from ``txs_beat_data``
+through the RS step and the scrambler into the second stage, so a beat taken
+in cycle t is on x_tx_data in cycle t+2. At 8 lanes it is the cycle the
+slot's first half is in the second stage and its second half in the slot
+register. The first word carries beat lanes 0 to 7 and no parity byte (the
+parity of beat 3 is in lanes 14 and 15), so it goes from ``txs_beat_data``
+through the scrambler and the lane steering straight into the output
+register. In the same cycle the whole beat takes the RS step and the
+scrambler into the second stage, from which the second word follows. A beat
+taken in cycle t therefore has its first word on x_tx_data in cycle t+1 and
+its second in t+2, so at both widths the beat is complete on the wire two
+cycles after it is taken. Training sets, SDS and idle go through all three
+registers at both widths, so the words on the wire keep their order and
+spacing. The path from the beat register of ``mrt_txs`` through the RS step
+and the scrambler into the second stage is the same at both widths, and at 8
+lanes the path through the steering select into the output register is
+added.
 
 ``mrt_ftx`` leaves idle only in odd cycles of the sfb RAM phase, from its own
 copy of the phase flop on the same core reset. Training sets, SDS, skip sets
@@ -757,7 +761,7 @@ from mrt_txs. A change to 0 idles the lanes at once, a change from 0 to 1 or 2
 starts the training sets or the SDS within two cycles (in an odd cycle of the
 RAM phase, see mrt_ftx), and a change from 2 to 1 takes effect at the next
 beat boundary with the training set starting at word 0. At 16 lanes a beat
-accepted in cycle t is on x_tx_data in cycle t+3. At 8 lanes its first word is
+accepted in cycle t is on x_tx_data in cycle t+2. At 8 lanes its first word is
 there in cycle t+1 and its second in t+2. ftx_ts_end is high while word 7 of a
 training set is on x_tx_data, and ftx_data_active while skip set or flit words
 are. If no beat is offered while ftx_beat_ready is high, a skip set is sent.
@@ -1170,8 +1174,8 @@ beats 1 to 3 of the flit                                     3
 syndrome and CRC final, verdict                              2
 commit and slot decision                                     1
 landing read phase and read of beat 0                        1 to 3
-header rewrite, scramble and steer, output register          3
-best case                                                    19
+header rewrite, scramble and steer, output register          2
+best case                                                    18
 transmit slot alignment, overlapping the landing read        up to 3
 correction path, corrected flit and flits waiting behind it  up to 9
 =========================================================== ========
@@ -1207,7 +1211,7 @@ flit in its queue, chosen                   1        1
 read accepted (odd cycle of the RAM phase)  1 or 2   1 or 2
 beat 0 back from the sfb                    3 or 4   3 or 4
 beat 0 taken by mrt_ftx                     4 or 5   4 or 5
-beat 0 complete on x_tx_data                7 or 8   6 or 7
+beat 0 complete on x_tx_data                6 or 7   6 or 7
 =========================================== ======== ========
 
 A NOP that ``mrt_ftx`` took before the flit was chosen must finish. At 16
@@ -1216,7 +1220,7 @@ cycles, so no NOP starts while a landing flit holds the port (see mrt_txs).
 A clean flit holds the port from two cycles after its beat 0, which at 8
 lanes is 6 cycles before its decision, and a NOP taken just before that ends
 before the flit's beat 0 is back from the sfb. The transmit side then takes 6
-or 7 cycles at 8 lanes in every slot phase, and 7 or 8 at 16 lanes. Because
+or 7 cycles at both widths in every slot phase. Because
 ``mrt_ftx`` starts in the RAM phase, the beat is taken in the cycle after it
 comes back, and only the read phase decides between the two.
 

@@ -1,10 +1,10 @@
 // Transmit back end of one port. Every cycle a slot is chosen (idle, a
-// training set word, an SDS, a skip set or a flit beat) and carried through
-// three registers: the input register, the parity and scrambler stage, and
-// the steered output register. RS parity is built up beat by beat, so beat 3
-// leaves with its parity bytes filled without holding back the flit. At 8
-// lanes a data slot is decided only when it reaches the output register, and
-// the beat taken then skips the input register.
+// training set word, an SDS or a data slot) and carried through three
+// registers: the slot register, the parity and scrambler stage, and the
+// steered output register. RS parity is built up beat by beat, so beat 3
+// leaves with its parity bytes filled without holding back the flit. A data
+// slot takes its flit beat or skip set late, in stage 1 at 16 lanes and in
+// stage 2 at 8 lanes, and the beat goes straight into the scrambler stage.
 module mrt_ftx (
     clk,
     rst_n,
@@ -161,28 +161,24 @@ module mrt_ftx (
   reg  [   SLOT_W-1:0] ftx_slot;
   wire                 ftx_beat_end;
   wire                 ftx_take_flit;
+  wire                 ftx_decide_s1;
   wire                 ftx_decide_s2;
 
-  // An 8-lane data slot goes down the pipeline as SLOT_PEND and takes its beat
-  // in the cycle its first half reaches stage 2, while the second half is in
-  // stage 1. The beat then goes straight to the output register and stage 2,
-  // so its first word is on the wire one cycle after it is taken.
+  // A data slot goes down the pipeline as SLOT_PEND. At 16 lanes it takes its
+  // beat when it reaches stage 1, and at 8 lanes when its first half reaches
+  // stage 2 while the second half is in stage 1. Either way the beat goes
+  // straight into stage 2, and at 8 lanes also to the output register, so a
+  // beat offered late still leaves as early as the pipeline allows. A skip set
+  // goes out if no beat is offered, so the line stays legal.
   assign ftx_beat_end   = !ftx_width8_q || ftx_half_q;
-  assign ftx_beat_ready = ftx_width8_q ? ftx_decide_s2 : ((ftx_state_q == ST_DATA) && !ftx_half_q);
+  assign ftx_beat_ready = ftx_width8_q ? ftx_decide_s2 : ftx_decide_s1;
   assign ftx_take_flit  = ftx_beat_ready && (txs_beat_kind == MRT_TXK_FLIT);
 
   always @(*) begin
     case (ftx_state_q)
       ST_TS:   ftx_slot = SLOT_TS;
       ST_SDS:  ftx_slot = SLOT_SDS;
-      ST_DATA: begin
-        if (ftx_width8_q) begin
-          ftx_slot = SLOT_PEND;
-        end else begin
-          // a skip set goes out if no beat is offered, so the line stays legal
-          ftx_slot = ftx_take_flit ? SLOT_FLIT : SLOT_SKIP;
-        end
-      end
+      ST_DATA: ftx_slot = SLOT_PEND;
       default: ftx_slot = SLOT_IDLE;
     endcase
   end
@@ -242,40 +238,26 @@ module mrt_ftx (
     end
   end
 
-  // stage 1: input register
-  reg [        SLOT_W-1:0] ftx_slot_s1;
-  reg [     TS_WORD_W-1:0] ftx_ts_word_s1;
-  reg                      ftx_half_s1;
-  reg [MRT_BEAT_IDX_W-1:0] ftx_idx_s1;
-  reg [    MRT_BEAT_W-1:0] ftx_beat_s1;
+  // stage 1: slot register
+  reg [   SLOT_W-1:0] ftx_slot_s1;
+  reg [TS_WORD_W-1:0] ftx_ts_word_s1;
+  reg                 ftx_half_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftx_slot_s1    <= SLOT_IDLE;
       ftx_ts_word_s1 <= {TS_WORD_W{1'b0}};
       ftx_half_s1    <= 1'b0;
-      ftx_idx_s1     <= 2'd0;
     end else begin
       ftx_slot_s1    <= ftx_slot;
       ftx_ts_word_s1 <= ftx_ts_word_q;
       ftx_half_s1    <= ftx_half_q;
-      if (ftx_take_flit && !ftx_width8_q) begin
-        ftx_idx_s1 <= txs_beat_idx;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    if (ftx_take_flit && !ftx_width8_q) begin
-      ftx_beat_s1 <= txs_beat_data;
-    end
-  end
-
-  // stage 2: RS parity and scrambling, of the beat in stage 1 at 16 lanes and
-  // of the beat taken in this cycle at 8 lanes
+  // stage 2: RS parity and scrambling of the beat taken in this cycle
   reg  [        SLOT_W-1:0] ftx_slot_s2;
   reg                       ftx_half_s2;
-  wire                      ftx_new_flit_s1;
   wire                      ftx_scramble;
   wire [    MRT_BEAT_W-1:0] ftx_beat_in;
   wire [MRT_BEAT_IDX_W-1:0] ftx_idx_in;
@@ -286,12 +268,12 @@ module mrt_ftx (
   wire [    MRT_BEAT_W-1:0] ftx_beat_par;
   reg  [      PARITY_W-1:0] ftx_rs_acc_q;
 
+  assign ftx_decide_s1 = (ftx_slot_s1 == SLOT_PEND) && !ftx_width8_q;
   assign ftx_decide_s2 = (ftx_slot_s2 == SLOT_PEND) && !ftx_half_s2 &&
       (ftx_slot_s1 == SLOT_PEND) && ftx_half_s1;
-  assign ftx_new_flit_s1 = (ftx_slot_s1 == SLOT_FLIT) && !ftx_half_s1;
-  assign ftx_scramble = ftx_width8_q ? ftx_take_flit : ftx_new_flit_s1;
-  assign ftx_beat_in = ftx_width8_q ? txs_beat_data : ftx_beat_s1;
-  assign ftx_idx_in = ftx_width8_q ? txs_beat_idx : ftx_idx_s1;
+  assign ftx_scramble = ftx_take_flit;
+  assign ftx_beat_in = txs_beat_data;
+  assign ftx_idx_in = txs_beat_idx;
   assign ftx_last_in = (ftx_idx_in == LAST_BEAT);
   assign ftx_rs_in = ftx_last_in ?
       {{PARITY_W{1'b0}}, ftx_beat_in[MRT_PARITY_BEAT3_LSB-1:0]} : ftx_beat_in;
@@ -338,14 +320,15 @@ module mrt_ftx (
   reg [ TS_WORD_W-1:0] ftx_ts_word_s2;
   reg [MRT_BEAT_W-1:0] ftx_beat_s2;
 
-  // the second half of a decided 8-lane slot follows as a flit beat or a skip set
+  // a 16-lane slot, or the second half of an 8-lane one, follows as a flit beat
+  // or a skip set once decided
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftx_slot_s2    <= SLOT_IDLE;
       ftx_ts_word_s2 <= {TS_WORD_W{1'b0}};
       ftx_half_s2    <= 1'b0;
     end else begin
-      if (ftx_decide_s2) begin
+      if (ftx_decide_s1 || ftx_decide_s2) begin
         ftx_slot_s2 <= ftx_take_flit ? SLOT_FLIT : SLOT_SKIP;
       end else begin
         ftx_slot_s2 <= ftx_slot_s1;

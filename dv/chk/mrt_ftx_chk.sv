@@ -84,7 +84,7 @@ endmodule
 bind mrt_ftx mrt_ftx_chk u_mrt_ftx_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .ftx_data_state((ftx_state_q == ST_DATA) || ftx_decide_s2),
+    .ftx_data_state((ftx_state_q == ST_DATA) || ftx_decide_s1 || ftx_decide_s2),
     .ftx_width8_q  (ftx_width8_q),
     .trn_tx_mode   (trn_tx_mode),
     .ftx_beat_ready(ftx_beat_ready),

@@ -11,9 +11,9 @@ module tb_lane;
   localparam int LOCK_TIMEOUT = 4000;
   localparam int STEP_TIMEOUT = 3000;
   localparam int PREFILL_BITS = 64;
-  // offered in cycle t, taken at the edge ending it, on x_tx_data in cycle t+3,
+  // offered in cycle t, taken at the edge ending it, on x_tx_data in cycle t+2,
   // or at 8 lanes its first word in cycle t+1
-  localparam int TX_LATENCY = 3;
+  localparam int TX_LATENCY = 2;
   localparam int TX_LATENCY_8 = 1;
   // input register of the beat's last word to the rxeb write, in rx_clk cycles
   localparam int RX_LATENCY_16 = 4;
