@@ -1035,6 +1035,48 @@ port's window starts about 190 cycles later.
        of port B, in steps of 3, so the restarted window begins about when
        the cut one would have ended. Port B must send no TRN_DETECT and no
        TRN_DOWN, and its RETRAINS must read 1.
+   * - rx_reset_short_active_a, rx_reset_short_active_b
+     - Receive reset shorter than a clk cycle in ACTIVE
+     - Seven pulses of a_rx_rst_n (b_rx_rst_n) under saturating traffic, at
+       +200 ppm on hop A (-300 ppm on hop B). Each pulse takes one of seven
+       places: a clk rising edge at its middle, ending 20 ps before or
+       starting 20 ps after a clk rising edge, a clk falling edge at its
+       middle, an x_rx_clk rising edge at its middle, ending 20 ps before an
+       x_rx_clk rising edge, and x_rx_clk held low from its last falling edge
+       before the pulse until 6 to 44 clk cycles after it (the pulse then at
+       one of the four clk places). The width steps through 50, 400, 1,000,
+       1,600, 2,150 and 2,200 ps from round to round. The read side of the
+       elastic buffer and the clk side of the front end's crossings, read at
+       the ports of their checkers, must be cleared on rising clk edge 1 to 3
+       after the fall. The port must retrain once, reading RETRAIN until it
+       is back, with RETRAINS 1 and its retrain status bit set. Within 20,000
+       cycles it must be ACTIVE again with the neighbor's earlier flits
+       acknowledged, after one TRN_DETECT and one TRN_LANES of 0x3FFFF. After
+       every pulse the neighbor starts a retrain, whose lane test must end at
+       the first attempt within 20,000 cycles with TRN_LANES and x_RX_LANES
+       0x3FFFF and RETRAINS 1. The lane counters are checked as above after
+       both. Both runs fail on mrt_rxeb_chk and are listed as known failing.
+   * - rx_reset_short_lane_a, rx_reset_short_lane_b
+     - Receive reset shorter than a clk cycle in LANE_TEST
+     - The same pulses, places and checks of the clk side in a retrain
+       started by the neighbor, at -200 ppm on hop A (+300 ppm on hop B).
+       The pulse falls 20 to 200 cycles into LANE_TEST, before the window,
+       and 50 to 900 cycles after the earliest window start in turn. The
+       port must send no TRN_DOWN and only the TRN_DETECT of the neighbor's
+       retrain, and its RETRAINS must read 1. Its one TRN_LANES after the
+       pulse must carry 0x3FFFF and start at least 1,272 cycles after the
+       pulse, that is 256 cycles to the window and 1,024 words, less 8
+       cycles for the clock offset. The hop, the later lane test and the
+       lane counters are checked as in the ACTIVE runs.
+   * - rx_reset_short_align_a, rx_reset_short_align_b
+     - Receive reset shorter than a clk cycle in ALIGN
+     - The same pulses in a retrain started by the neighbor, in turn after
+       the port's TRN_ALIGNED while the exchange is not complete and at the
+       neighbor's SDS, at 0 ppm on hop A (+150 ppm on hop B). The port may
+       catch the SDS or retrain from DETECT once more, so it sends one or
+       two TRN_DETECT in the round, one TRN_LANES of 0x3FFFF for each
+       retrain after the pulse, and RETRAINS must equal its TRN_DETECT
+       count. The rest is checked as in the ACTIVE runs.
 
 Resets and lane tests cut short in the units
 --------------------------------------------

@@ -1680,6 +1680,473 @@ class retrain_tests;
       "lane_test_quick_reenable_b": run_lane_quick("en", 1);
       "lane_test_quick_trn_down": run_lane_quick("trn_down", 1);
       "lane_test_quick_rx_reset": run_lane_quick("rx_reset", 1);
+      default: rx_short_tests::run_rx_short_group(name, found);
+    endcase
+  endtask
+endclass
+
+// ------------------------------------------------------------------------------------------
+// receive resets shorter than a clk cycle
+// ------------------------------------------------------------------------------------------
+localparam int SHORT_WIDTHS = 6;
+localparam int SHORT_WIDTH_PS[SHORT_WIDTHS] = '{50, 400, 1000, 1600, 2150, 2200};
+localparam realtime SHORT_MARGIN = 20ps;
+localparam int SHORT_PLACES = 7;
+localparam int SHORT_STOPPED = 6;
+localparam string SHORT_PLACE_NAMES[SHORT_PLACES] = '{
+    "a clk rising edge at its middle",
+    "ending 20 ps before a clk rising edge",
+    "starting 20 ps after a clk rising edge",
+    "a clk falling edge at its middle",
+    "an x_rx_clk rising edge at its middle",
+    "ending 20 ps before an x_rx_clk rising edge",
+    "x_rx_clk stopped"
+};
+localparam int SHORT_STOP_MAX = 40;
+localparam int WINDOW_WORDS = 1024;
+localparam int WINDOW_SLACK = 8;
+
+// clock edges seen during a pulse
+int short_clk_rises = 0;
+int short_clk_falls = 0;
+realtime short_clk_rise_time = 0.0;
+int short_rx_rises[2] = '{0, 0};
+
+/* verilator lint_off BLKSEQ */
+always @(posedge clk) begin
+  short_clk_rises++;
+  short_clk_rise_time = $realtime;
+end
+always @(negedge clk) short_clk_falls++;
+always @(posedge a_rx_clk) short_rx_rises[0]++;
+always @(posedge b_rx_clk) short_rx_rises[1]++;
+/* verilator lint_on BLKSEQ */
+
+// Rising clk edge count at which the clk side of each port was last cleared, the read side of
+// the elastic buffer and the front end's crossings, as their checkers see them.
+int short_eb_cleared[2] = '{-1, -1};
+int short_cross_cleared[2] = '{-1, -1};
+
+/* verilator lint_off BLKSEQ */
+always @(negedge u_dut.u_port_a.u_rxeb.u_mrt_rxeb_chk.rxeb_rd_rst_n)
+  short_eb_cleared[0] = short_clk_rises;
+always @(negedge u_dut.u_port_b.u_rxeb.u_mrt_rxeb_chk.rxeb_rd_rst_n)
+  short_eb_cleared[1] = short_clk_rises;
+always @(negedge u_dut.u_port_a.u_rxln.u_mrt_rxln_chk.cross_core_rst_n)
+  short_cross_cleared[0] = short_clk_rises;
+always @(negedge u_dut.u_port_b.u_rxln.u_mrt_rxln_chk.cross_core_rst_n)
+  short_cross_cleared[1] = short_clk_rises;
+/* verilator lint_on BLKSEQ */
+
+// receive clocks held low, as a PHY does while its clock is stopped
+bit short_rx_stop[2] = '{1'b0, 1'b0};
+
+always @(posedge short_rx_stop[0]) force a_rx_clk = 1'b0;
+always @(negedge short_rx_stop[0]) release a_rx_clk;
+always @(posedge short_rx_stop[1]) force b_rx_clk = 1'b0;
+always @(negedge short_rx_stop[1]) release b_rx_clk;
+
+class rx_short_tests;
+  static task automatic rx_rise(input int port);
+    if (port == 0) @(posedge a_rx_clk);
+    else @(posedge b_rx_clk);
+  endtask
+
+  static task automatic set_rx_rst_n(input int port, input bit value);
+    if (port == 0) a_rx_rst_n = value;
+    else b_rx_rst_n = value;
+  endtask
+
+  // One pulse of x_rx_rst_n at the chosen place against clk or x_rx_clk. With the receive clock
+  // stopped, the pulse takes one of the four clk places at random.
+  static task automatic short_pulse(input int port, input int place, input int width_ps,
+                                    output longint pulse_at, output realtime pulse_time,
+                                    output string how);
+    realtime width;
+    realtime fall_at;
+    int clk_place;
+    int rises;
+    int falls;
+    int rx_rises;
+    int stop_cycles;
+    int at_fall;
+    int fall_offset_ps;
+    int eb_edge;
+    int cross_edge;
+    width = real'(width_ps) * 1ps;
+    clk_place = place;
+    stop_cycles = 0;
+    if (place == SHORT_STOPPED) begin
+      clk_place = prng_below(rng, 4);
+      stop_cycles = 2 + prng_below(rng, SHORT_STOP_MAX - 1);
+      if (port == 0) @(negedge a_rx_clk);
+      else @(negedge b_rx_clk);
+      short_rx_stop[port] = 1'b1;
+    end
+
+    case (clk_place)
+      0: begin
+        @(posedge clk);
+        fall_at = $realtime + PERIOD - width / 2.0;
+      end
+      1: begin
+        @(posedge clk);
+        fall_at = $realtime + PERIOD - SHORT_MARGIN - width;
+      end
+      2: begin
+        @(posedge clk);
+        fall_at = $realtime + SHORT_MARGIN;
+      end
+      3: begin
+        @(posedge clk);
+        fall_at = $realtime + PERIOD / 2.0 - width / 2.0;
+      end
+      4: begin
+        rx_rise(port);
+        fall_at = $realtime + 2.0 * half_period(port) - width / 2.0;
+      end
+      default: begin
+        rx_rise(port);
+        fall_at = $realtime + 2.0 * half_period(port) - SHORT_MARGIN - width;
+      end
+    endcase
+
+    #(fall_at - $realtime);
+    pulse_at = cycles;
+    pulse_time = $realtime;
+    rises = short_clk_rises;
+    falls = short_clk_falls;
+    rx_rises = short_rx_rises[port];
+    short_eb_cleared[port] = -1;
+    short_cross_cleared[port] = -1;
+    fall_offset_ps = int'((pulse_time - short_clk_rise_time) / 1ps);
+    set_rx_rst_n(port, 1'b0);
+    #(width);
+    set_rx_rst_n(port, 1'b1);
+    at_fall = rises;
+    rises = short_clk_rises - rises;
+    falls = short_clk_falls - falls;
+    rx_rises = short_rx_rises[port] - rx_rises;
+    how = $sformatf("%s_rx_rst_n low for %0d ps, %s", (port == 0) ? "a" : "b", width_ps,
+                    SHORT_PLACE_NAMES[place]);
+    if (place == SHORT_STOPPED)
+      how = $sformatf("%s (%s, held low for %0d clk cycles after it)", how,
+                      SHORT_PLACE_NAMES[clk_place], stop_cycles + 4);
+    how = $sformatf("%s, %0d rising and %0d falling clk edges and %0d rising x_rx_clk edges inside",
+                    how, rises, falls, rx_rises);
+
+    // the clk side is cleared on the second rising edge after the fall, or the third
+    while (short_clk_rises - at_fall < 4) @(posedge clk);
+    #(PERIOD / 4.0);
+    eb_edge = (short_eb_cleared[port] < 0) ? -1 : short_eb_cleared[port] - at_fall;
+    cross_edge = (short_cross_cleared[port] < 0) ? -1 : short_cross_cleared[port] - at_fall;
+    check(eb_edge >= 1 && eb_edge <= 3 && cross_edge >= 1 && cross_edge <= 3, $sformatf(
+          "clk side of port %s after %s: elastic buffer read side cleared on rising clk edge %0d and front end crossings on edge %0d after the fall (-1 for none in 4), expected 1 to 3",
+          port_name(port), how, eb_edge, cross_edge));
+    how = $sformatf("%s, fall %0d ps after a clk rising edge, clk side cleared on rising edges %0d and %0d",
+                    how, fall_offset_ps, eb_edge, cross_edge);
+
+    // The clock starts again in the low half of its own cycle, so it gives no short phase.
+    if (place == SHORT_STOPPED) begin
+      repeat (stop_cycles) @(posedge clk);
+      if (port == 0) @(negedge nclk_a);
+      else @(negedge nclk_b);
+      #(FORWARD_PHASE + 0.1ns);
+      short_rx_stop[port] = 1'b0;
+    end
+  endtask
+
+  static task automatic clear_lane_counts(input int port);
+    bit [31:0] word;
+    for (int lane = 0; lane < 18; lane++) apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), word);
+    read_counter(port, 0, word);
+  endtask
+
+  // at most 2 words a lane for each lane test that ended with TRN_LANES since from
+  static task automatic check_lane_counts(input int port, input longint from, input string after,
+                                          output string summary);
+    int completed;
+    int limit;
+    int over;
+    longint total;
+    bit [31:0] corrected;
+    bit [31:0] count;
+    string line;
+    completed = trn_count(port, TRN_LANES, from);
+    read_counter(port, 0, corrected);
+    limit = RT_LANE_ERR_MAX * completed + int'(corrected);
+    over = 0;
+    total = 0;
+    line = "";
+    for (int lane = 0; lane < 18; lane++) begin
+      apb_read(RT_LANE_COUNTERS[port] + 12'(4 * lane), count);
+      line = {line, $sformatf(" %0d", count)};
+      total += longint'(count);
+      if (count > 32'(limit)) over++;
+    end
+    check(over == 0, $sformatf(
+          "%0d lane counters of port %s above %0d after %s, with %0d completed lane tests and %0d corrected symbols:%s",
+          over, port_name(port), limit, after, completed, corrected, line));
+    summary = $sformatf("lane counters grew by %0d (at most %0d a lane)", total, limit);
+  endtask
+
+  static task automatic check_rx_lanes(input int port, input string after);
+    bit [31:0] word;
+    apb_read(RT_RX_LANES[port], word);
+    check(word[17:0] == 18'h3FFFF, $sformatf(
+          "RX_LANES of port %s 0x%05h after %s", port_name(port), word[17:0], after));
+  endtask
+
+  // A neighbor retrain after each pulse, whose lane test must end on time with every lane good.
+  static task automatic later_lane_test(input int port, input string after);
+    longint from;
+    longint begun;
+    longint back_at;
+    longint acked_at;
+    realtime from_time;
+    int fails_before;
+    int detects;
+    int lanes_sent;
+    bit [17:0] mask;
+    bit [31:0] word;
+    string counts;
+    wait_active();
+    retrain_tests::retrain_prepare(port);
+    clear_lane_counts(port);
+    fails_before = retrain_tests::nbr_fails(port);
+    from = cycles;
+    from_time = $realtime;
+    retrain_tests::nbr_retrain(port);
+    retrain_tests::wait_lane_test(port, from, begun);
+    retrain_tests::wait_hop_back(port, from, -1, back_at, acked_at);
+    check(back_at >= 0 && back_at - from <= RX_TRAIN_BOUND, $sformatf(
+          "hop %s not back in ACTIVE %0d cycles into the lane test after %s (bound %0d cycles)",
+          port_name(port), (back_at >= 0) ? back_at - from : cycles - from, after,
+          RX_TRAIN_BOUND));
+
+    detects = trn_count(port, TRN_DETECT, from);
+    lanes_sent = nbr_lanes_since(port, from_time, mask);
+    check(detects == 1 && lanes_sent == 1 && retrain_tests::nbr_fails(port) == fails_before,
+          $sformatf(
+          "lane test after %s not done at the first attempt: port %s sent %0d TRN_DETECT and %0d TRN_LANES, neighbor %s failed %0d attempts",
+          after, port_name(port), detects, lanes_sent, port_name(port),
+          retrain_tests::nbr_fails(port) - fails_before));
+    check(lanes_sent == 0 || mask == 18'h3FFFF, $sformatf(
+          "TRN_LANES of port %s carries 0x%05h in the lane test after %s, expected 0x3FFFF",
+          port_name(port), mask, after));
+    check_rx_lanes(port, {"the lane test after ", after});
+    read_counter(port, CNT_RETRAINS, word);
+    check(word == 1, $sformatf(
+          "RETRAINS of port %s is %0d after the neighbor retrain that followed %s, expected 1",
+          port_name(port), word, after));
+    check_lane_counts(port, from, {"the lane test after ", after}, counts);
+    $display("%0t later lane test of port %s: back after %0d cycles, TRN_LANES 0x%05h, %s",
+             $realtime, port_name(port), back_at - from, mask, counts);
+    wait_active();
+    retrain_tests::watch_stop();
+  endtask
+
+  // One pulse in ACTIVE under traffic, in LANE_TEST before (point 0) or in (point 1) the
+  // window, or in ALIGN before the TRN_ALIGNED exchange is done (point 0) or at the neighbor's
+  // SDS (point 1).
+  static task automatic short_round(input string state, input int port, input int point,
+                                    input int place, input int width_ps);
+    longint from;
+    longint begun;
+    longint window;
+    longint own_aligned;
+    longint nbr_aligned;
+    longint deadline;
+    longint target;
+    longint pulse_at;
+    longint left_at;
+    longint back_at;
+    longint acked_at;
+    longint lanes_at;
+    realtime pulse_time;
+    int fails_before;
+    int detects;
+    int lanes_sent;
+    bit landed;
+    bit [17:0] mask;
+    bit [31:0] word;
+    string where;
+    string how;
+    string after;
+    string counts;
+
+    wait_active();
+    retrain_tests::retrain_prepare(port);
+    clear_lane_counts(port);
+    fails_before = retrain_tests::nbr_fails(port);
+    retrain_kind = "rx_short";
+    from = cycles;
+    begun = -1;
+    window = -1;
+
+    // reach the state
+    case (state)
+      "lane": begin
+        retrain_tests::nbr_retrain(port);
+        if (point == 0) begin
+          retrain_tests::wait_lane_test(port, from, begun);
+          retrain_tests::wait_cycle(begun + 20 + prng_below(rng, 181));
+        end else begin
+          retrain_tests::wait_window(port, from, begun, window);
+          retrain_tests::wait_cycle(window + 50 + prng_below(rng, 851));
+        end
+      end
+      "align": begin
+        retrain_tests::nbr_retrain(port);
+        if (point == 0) begin
+          while (trn_first(port, TRN_ALIGNED, from) < 0 && cycles - from < RX_TRAIN_WAIT)
+            @(posedge clk);
+          nbr_aligned = trn_first(2 + port, TRN_ALIGNED, from);
+          deadline = (nbr_aligned < 0 ? cycles : nbr_aligned) + SB_MSG_CYCLES - 16;
+          if (deadline > cycles) repeat (prng_below(rng, int'(deadline - cycles))) @(posedge clk);
+        end else begin
+          while (retrain_tests::nbr_tx_phase(port) != NBR_TXP_SDS && cycles - from < RX_TRAIN_WAIT)
+            retrain_tests::nbr_edge(port);
+        end
+      end
+      default: ;
+    endcase
+
+    // where the pulse lands, as the pins and sidebands show it
+    own_aligned = trn_first(port, TRN_ALIGNED, from);
+    nbr_aligned = trn_first(2 + port, TRN_ALIGNED, from);
+    case (state)
+      "lane": begin
+        landed = retrain_tests::tx_idle_of(port) == '0 && trn_count(port, TRN_LANES, from) == 0 &&
+            ((point == 0) ? cycles < begun + WINDOW_START_MIN : window >= 0 && cycles >= window);
+        where = (point == 0) ? $sformatf("LANE_TEST before the window, %0d cycles in", cycles - begun) :
+            $sformatf("the lane-test window, %0d cycles after its earliest start", cycles - window);
+      end
+      "align": begin
+        if (point == 0) begin
+          landed = own_aligned >= 0 && retrain_tests::tx_idle_of(port) != '0 &&
+              retrain_tests::tx_idle_of(port) != '1 && nbr_state(port) != ST_ACTIVE &&
+              retrain_tests::nbr_tx_phase(port) != NBR_TXP_SDS &&
+              (nbr_aligned < 0 || cycles < nbr_aligned + SB_MSG_CYCLES);
+          where = "ALIGN before the TRN_ALIGNED exchange";
+        end else begin
+          landed = retrain_tests::nbr_tx_phase(port) == NBR_TXP_SDS;
+          where = "ALIGN at the neighbor's SDS";
+        end
+      end
+      default: begin
+        landed = nbr_state(port) == ST_ACTIVE;
+        where = "ACTIVE under traffic";
+      end
+    endcase
+    check(landed, $sformatf("receive reset meant for %s of port %s landed elsewhere", where,
+                            port_name(port)));
+
+    target = links[port].next_seq;
+    rx_train_hold[port] = 1'b1;
+    short_pulse(port, place, width_ps, pulse_at, pulse_time, how);
+    after = $sformatf("%s in %s", how, where);
+    $display("%0t %s", $realtime, after);
+
+    // back in ACTIVE, with what the neighbor sent before the pulse acknowledged
+    if (state == "active") begin
+      retrain_tests::follow_retrain(port, 1'b1, RX_TRAIN_BOUND, left_at, back_at);
+      retrain_tests::retrain_report(port, 1);
+    end
+    retrain_tests::wait_hop_back(port, pulse_at, target, back_at, acked_at);
+    rx_train_hold[port] = 1'b0;
+    check(back_at >= 0 && back_at - pulse_at <= RX_TRAIN_BOUND, $sformatf(
+          "hop %s not back in ACTIVE %0d cycles after %s (bound %0d cycles)", port_name(port),
+          (back_at >= 0) ? back_at - pulse_at : cycles - pulse_at, after, RX_TRAIN_BOUND));
+    check(acked_at >= 0 && acked_at - pulse_at <= RX_TRAIN_BOUND, $sformatf(
+          "flits of neighbor %s sent before %s not acknowledged after %0d cycles (bound %0d cycles)",
+          port_name(port), after, (acked_at >= 0) ? acked_at - pulse_at : cycles - pulse_at,
+          RX_TRAIN_BOUND));
+
+    // What the port did on the sideband. Its own TRN_DETECT of the neighbor's retrain can still
+    // be on the wire at the pulse, so the count starts with the round.
+    detects = trn_count(port, TRN_DETECT, from);
+    lanes_sent = nbr_lanes_since(port, pulse_time, mask);
+    lanes_at = trn_first(port, TRN_LANES, pulse_at);
+    check(trn_count(port, TRN_DOWN, from) == 0, $sformatf("port %s sent TRN_DOWN after %s",
+                                                          port_name(port), after));
+    check(retrain_tests::nbr_fails(port) == fails_before, $sformatf(
+          "neighbor %s failed %0d training attempts after %s", port_name(port),
+          retrain_tests::nbr_fails(port) - fails_before, after));
+    case (state)
+      "active": begin
+        check(detects == 1 && lanes_sent == 1, $sformatf(
+              "port %s sent %0d TRN_DETECT and %0d TRN_LANES after %s, expected one each",
+              port_name(port), detects, lanes_sent, after));
+      end
+      "lane": begin
+        // the window starts again at least 256 cycles after the front end leaves reset
+        check(detects == 1 && lanes_sent == 1, $sformatf(
+              "port %s sent %0d TRN_DETECT in the round and %0d TRN_LANES after %s, expected one each",
+              port_name(port), detects, lanes_sent, after));
+        check(lanes_at < 0 || lanes_at - pulse_at >= WINDOW_START_MIN + WINDOW_WORDS - WINDOW_SLACK,
+              $sformatf(
+              "port %s sent TRN_LANES %0d cycles after %s, before a window started again could end (%0d)",
+              port_name(port), lanes_at - pulse_at, after,
+              WINDOW_START_MIN + WINDOW_WORDS - WINDOW_SLACK));
+        read_counter(port, CNT_RETRAINS, word);
+        check(word == 1, $sformatf("RETRAINS of port %s is %0d after %s, expected 1",
+                                   port_name(port), word, after));
+      end
+      default: begin
+        // either the SDS is caught, or the port retrains from DETECT once more
+        check((detects == 1 || detects == 2) && lanes_sent == detects - 1, $sformatf(
+              "port %s sent %0d TRN_DETECT in the round and %0d TRN_LANES after %s",
+              port_name(port), detects, lanes_sent, after));
+        read_counter(port, CNT_RETRAINS, word);
+        check(word == 32'(detects), $sformatf(
+              "RETRAINS of port %s is %0d after %s and %0d TRN_DETECT in the round",
+              port_name(port), word, after, detects));
+      end
+    endcase
+    check(lanes_sent == 0 || mask == 18'h3FFFF, $sformatf(
+          "TRN_LANES of port %s carries 0x%05h after %s, expected 0x3FFFF", port_name(port), mask,
+          after));
+    check_rx_lanes(port, after);
+    check_lane_counts(port, from, after, counts);
+    $display("%0t hop %s back %0d cycles after the pulse, acknowledged after %0d, %0d TRN_DETECT, TRN_LANES 0x%05h %0d cycles after the pulse, %s",
+             $realtime, port_name(port), back_at - pulse_at, acked_at - pulse_at, detects, mask,
+             (lanes_at >= 0) ? lanes_at - pulse_at : -1, counts);
+    wait_active();
+    retrain_tests::watch_stop();
+    wait_delivered(int'(sb.delivered_all()) + flits / 16);
+
+    later_lane_test(port, after);
+    wait_delivered(int'(sb.delivered_all()) + flits / 16);
+  endtask
+
+  // Every place of the pulse once per run, with the width moving on by one each round, and a
+  // run offset so that the runs of a state meet other widths at each place.
+  static task automatic run_rx_short(input string state, input int port);
+    int offset;
+    int point;
+    offset = 2 * ((state == "active") ? 0 : (state == "lane") ? 1 : 2) + port;
+    set_saturate(1'b1);
+    wait_delivered(flits / 4);
+    for (int k = 0; k < SHORT_PLACES; k++) begin
+      point = (k + port) % 2;
+      short_round(state, port, point, k, SHORT_WIDTH_PS[(k + offset) % SHORT_WIDTHS]);
+    end
+    retrain_tests::stacks_move(flits / 4);
+    wait_delivered(flits);
+    drain();
+    retrain_tests::credits_back();
+  endtask
+
+  static task automatic run_rx_short_group(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "rx_reset_short_active_a": run_rx_short("active", 0);
+      "rx_reset_short_active_b": run_rx_short("active", 1);
+      "rx_reset_short_lane_a": run_rx_short("lane", 0);
+      "rx_reset_short_lane_b": run_rx_short("lane", 1);
+      "rx_reset_short_align_a": run_rx_short("align", 0);
+      "rx_reset_short_align_b": run_rx_short("align", 1);
       default: found = 1'b0;
     endcase
   endtask
