@@ -1055,7 +1055,9 @@ port's window starts about 190 cycles later.
        every pulse the neighbor starts a retrain, whose lane test must end at
        the first attempt within 20,000 cycles with TRN_LANES and x_RX_LANES
        0x3FFFF and RETRAINS 1. The lane counters are checked as above after
-       both. Both runs fail on mrt_rxeb_chk and are listed as known failing.
+       both. mrt_rxeb_chk checks reads only once the read side has been in
+       reset since the write side last cleared its records, because the
+       read side still reads once at the edge on which its reset falls.
    * - rx_reset_short_lane_a, rx_reset_short_lane_b
      - Receive reset shorter than a clk cycle in LANE_TEST
      - The same pulses, places and checks of the clk side in a retrain

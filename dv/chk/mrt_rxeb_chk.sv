@@ -119,9 +119,13 @@ module mrt_rxeb_chk #(
   realtime              write_spacing;
   realtime              last_write;
   realtime              last_gap;
+  int unsigned          wipe_count;
+  int unsigned          wipe_seen;
 
   initial begin
     slot_valid = '0;
+    wipe_count = 0;
+    wipe_seen = 0;
     write_spacing = 0.0;
     last_write = 0.0;
     last_gap = 0.0;
@@ -132,6 +136,7 @@ module mrt_rxeb_chk #(
   always @(posedge rx_clk) begin
     if (!rxeb_wr_rst_n) begin
       slot_valid <= '0;
+      wipe_count <= wipe_count + 1;
       last_write = 0.0;
     end else if (rxeb_wr_valid) begin
       slot_written[rxeb_wr_ptr[ADDR_W-1:0]] <= $realtime;
@@ -218,8 +223,13 @@ module mrt_rxeb_chk #(
                 age, fill_low);
   endtask
 
+  // A receive reset shorter than a clk period can clear the write side and
+  // the records with it while the read side still reads once more, at the
+  // edge on which its own reset falls. Reads are therefore checked only once
+  // the read side has been in reset since the last clear of the records.
   always @(posedge clk) begin
-    if (rxeb_rd_rst_n && rxeb_wr_rst_n && rxeb_rd_take_s0) begin
+    if (!rxeb_rd_rst_n) wipe_seen = wipe_count;
+    if (rxeb_rd_rst_n && rxeb_wr_rst_n && rxeb_rd_take_s0 && wipe_seen == wipe_count) begin
       check_read(rxeb_rd_ptr, "head");
       check_fill(rxeb_rd_ptr);
       if (rxeb_rd_delete_s0) begin
