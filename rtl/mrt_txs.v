@@ -351,8 +351,7 @@ module mrt_txs (
   localparam [CT_W-1:0] CT_SEND = 2'd2;
 
   reg [CT_W-1:0] txs_ct_state_q;
-  reg txs_ct_end_q;
-  wire txs_ct_busy;
+  reg txs_ct_lock_q;
   wire txs_ct_enter;
   wire txs_ct_write;
   wire txs_ct_taken;
@@ -362,8 +361,6 @@ module mrt_txs (
   wire txs_ct_ready;
   wire txs_ct_go;
   wire [STW-1:0] txs_ct_stack;
-
-  assign txs_ct_busy = (txs_ct_state_q != CT_IDLE) | txs_ct_end_q;
 
   // takeback on a replay start or when the hop stops
   wire txs_takeback;
@@ -422,7 +419,7 @@ module mrt_txs (
 
   assign txs_can_read = (txs_rd_wait_q == 2'd0) & sfb_rd_ready;
   assign txs_buf_free = ~(&txs_buf_valid_q) | rply_replay_start;
-  assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full & ~txs_ct_busy;
+  assign txs_pick_allow = txs_enable & txs_buf_free & ~rply_replay_valid & ~rply_full & ~txs_ct_lock_q;
   assign txs_replay_go = txs_enable & txs_buf_free & rply_replay_valid & txs_can_read;
 
   // A stack with a queued flit is a candidate whether or not its head can be
@@ -942,17 +939,33 @@ module mrt_txs (
   assign txs_ct_end = ((txs_ct_state_q == CT_PEND) & ~txs_ct_taken & (~txs_ct_pend_ok | txs_ct_stop)) |
       ((txs_ct_state_q == CT_SEND) & (txs_ct_last | txs_ct_stop));
 
+  // slot lock
+  // A stream locks the round robin only once it owns the slot: its first
+  // beat is loaded, or the sfb holds its flit out of the queue after a clean
+  // decision. Until then a flit that turns up in a queue is picked at once
+  // and the stream ends, which it would anyway since the start rules fail.
+  // A held flit returns to the head of its queue in the cycle after the
+  // stream ends, so the lock lasts that cycle too and no pop meets the push.
+  // The lock is a register to keep the stream state off the pick path.
+  wire txs_ct_held;
+  wire txs_ct_lock_next;
+
+  assign txs_ct_held = sfb_ct_decided & sfb_ct_clean;
+  assign txs_ct_lock_next = (txs_ct_state_q != CT_IDLE) &
+      (txs_ct_lock_q | txs_ct_start_load | txs_ct_held) &
+      (~txs_ct_end | (txs_ct_held & ~txs_ct_push));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txs_ct_state_q <= CT_IDLE;
-      txs_ct_end_q   <= 1'b0;
+      txs_ct_lock_q  <= 1'b0;
       txs_ct_want    <= 1'b0;
       txs_ct_good    <= 1'b0;
       txs_ct_abort_q <= 1'b0;
       txs_ct_age_q   <= {AGE_W{1'b0}};
     end else begin
-      txs_ct_end_q <= txs_ct_end;
-      txs_ct_good  <= txs_ct_push;
+      txs_ct_lock_q <= txs_ct_lock_next;
+      txs_ct_good   <= txs_ct_push;
       case (txs_ct_state_q)
         CT_IDLE: begin
           if (txs_ct_enter) txs_ct_state_q <= CT_PEND;

@@ -373,17 +373,60 @@ module mrt_txs_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) chk_owed && chk_nop_start);
 
   // cut-through
-  // A flit being cut through is never taken from its queue, and nothing
-  // else is chosen while it streams or is on the wire. A nullified copy
-  // changes no count: no ring push, no credit, no deficit, no FLITS_TX.
+  // A stream owns the slot once its first beat is loaded or the sfb holds its
+  // flit after a clean decision, and a held flit goes back to its queue in
+  // the cycle after the stream ends. Nothing is chosen while the stream owns
+  // the slot. Before that, a flit the round robin could take is chosen at
+  // once and the stream ends. A nullified copy changes no count: no ring
+  // push, no credit, no deficit, no FLITS_TX.
   localparam int CT_IDLE = 0;
+  localparam int CT_PEND = 1;
   localparam int CT_SEND = 2;
   localparam int UNIT_CT = 3;
   localparam int CRC_BIT = 1952;
 
+  logic ct_held;
+  logic ct_claim_q;
+  logic ct_front_q;
+  logic ct_owned;
+  logic ct_queued;
+
+  assign ct_held = sfb_ct_decided && sfb_ct_clean;
+  assign ct_owned = (int'(ct_state) != CT_IDLE && ct_claim_q) || int'(ct_state) == CT_SEND ||
+      (int'(ct_state) == CT_IDLE && ct_front_q);
+
+  always_comb begin
+    ct_queued = 1'b0;
+    for (int s = 0; s < NS; s++) if (sfb_q_valid[s] && chk_limit[s] != chk_used[s]) ct_queued = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_claim_q <= 1'b0;
+      ct_front_q <= 1'b0;
+    end else begin
+      ct_claim_q <= int'(ct_state) != CT_IDLE && (ct_claim_q || ct_start_load || ct_held);
+      ct_front_q <= int'(ct_state) != CT_IDLE && ct_held && !ct_push;
+    end
+  end
+
   a_ct_no_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ct_state) != CT_IDLE |-> !txs_q_pop && !drr_take)
-  else $error("mrt_txs: flit chosen from a queue while a cut-through flit is in progress");
+  assert property (@(posedge clk) disable iff (!rst_n) ct_owned |-> !txs_q_pop && !drr_take)
+  else $error("mrt_txs: flit chosen from a queue while a cut-through flit owns the slot");
+
+  a_ct_gives_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txs_enable && txs_buf_valid_q != 2'b11 && !rply_replay_valid && !rply_replay_start && !rply_full &&
+          ct_queued && !ct_owned |-> txs_pick_valid)
+  else $error("mrt_txs: a queued flit with credit kept from the round robin by a cut-through stream");
+
+  a_ct_pick_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ct_state) == CT_PEND && txs_pick_valid |=> int'(ct_state) == CT_IDLE)
+  else $error("mrt_txs: cut-through stream went on after a round robin choice");
+
+  cp_ct_gives_way :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(ct_state) == CT_PEND && txs_pick_valid);
 
   a_ct_push_only_good :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -54,6 +54,7 @@ module tb_txs;
   int ct_min = 20;
   int ct_retrain_pct = 0;
   int ct_lat_least = 0;
+  int ct_meet_pct = 0;
 
   // clock and reset
   logic clk;
@@ -543,6 +544,10 @@ module tb_txs;
         if (rply_next_seq != tb_next) fail("push sequence number");
         seq_flit[tb_next]  = flit_mem[entry];
         seq_stack[tb_next] = int'(txs_q_stack);
+        if (entry == meet_entry) begin
+          meet_seq = tb_next;
+          meet_popped = 1;
+        end
         if (cr_used[txs_q_stack] >= cr_limit[txs_q_stack]) begin
           fail($sformatf("send of stack %0d without credit", txs_q_stack));
         end
@@ -746,9 +751,54 @@ module tb_txs;
   bit ct_on_wire = 0;
   int ct_wire_kind = 0;
 
+  // A flit committed straight to its queue just as a stream starts, the way
+  // a flit decided after a correction meets the stream of the flit behind
+  // it. That stream has no hold yet, since the far receiver's E moves only
+  // with the commit. The flit takes another stack than the landing one,
+  // whose next flit number is already spent.
+  bit land_meet = 0;
+  int meet_due = -1;
+  int meet_entry = -1;
+  logic [7:0] meet_seq = 0;
+  bit meet_popped = 0;
+  int meets = 0;
+  int meets_pending = 0;
+  int meets_dropped = 0;
+  int meet_worst = 0;
+
+  task automatic step_meet();
+    if (meet_entry >= 0 && cyc == shown_at[meet_entry] && u_txs.txs_ct_state_q == 2'd1) meets_pending++;
+    // a replay or a full ring may keep the flit back, so such meetings do not count
+    if (meet_entry >= 0 && (rply_replay_valid || rply_replay_start || rply_full || down != 0)) begin
+      meet_entry = -1;
+      meets_dropped++;
+    end
+    if (meet_due >= 0 && cyc == meet_due) begin
+      int picked;
+      int options;
+      meet_due = -1;
+      picked = -1;
+      options = 0;
+      for (int s = 0; s < NS; s++) begin
+        if (s != land_stack && stack_q[s].size() == 0 && cr_used[s] < cr_limit[s]) begin
+          options++;
+          if (below(options) == 0) picked = s;
+        end
+      end
+      if (picked >= 0 && free_list.size() > 0 && meet_entry < 0) begin
+        commit(picked);
+        meet_entry = stack_q[picked][$];
+        meet_popped = 0;
+        meets++;
+      end
+    end
+  endtask
+
   task automatic step_landing(input bit read_beat_next);
     int entry;
     int k;
+
+    step_meet();
 
     // the stream ends when the txs no longer wants it
     if (land_stream && !txs_ct_want) begin
@@ -790,6 +840,7 @@ module tb_txs;
           land_wire[8*position+:8] = land_wire[8*position+:8] ^ value;
         end
         land_dec_at = land_t0 + 3 * land_step + ((land_kind == LAND_FIXED) ? 11 : 2);
+        land_meet = 0;
       end
     end
 
@@ -801,6 +852,11 @@ module tb_txs;
           land_stream = 1;
           stream_t0 = cyc;
           ct_streams++;
+          if (meet_due < 0 && meet_entry < 0 && chance(ct_meet_pct)) begin
+            land_meet = 1;
+            meet_due = cyc + below(3);
+            step_meet();
+          end
         end
         if (land_stream && txs_ct_want && !read_beat_next &&
             !(land_kind == LAND_LOST && k == land_lost)) begin
@@ -810,7 +866,7 @@ module tb_txs;
         end
       end
       // the far receiver holds from the cycle after beat 0 is seen until the decision
-      lrx_hold_valid <= (cyc + 1 >= land_t0 + 2) && (cyc + 1 <= land_dec_at);
+      lrx_hold_valid <= (cyc + 1 >= land_t0 + (land_meet ? 4 : 2)) && (cyc + 1 <= land_dec_at);
       lrx_hold_stack <= 2'(land_stack);
 
       if (cyc == land_dec_at) begin
@@ -962,6 +1018,11 @@ module tb_txs;
           if (hdr[1:0] == 2'd0) begin
             slots_nop++;
             check_header(hdr, 1'b1);
+            if (meet_entry >= 0 && shown_at[meet_entry] >= 0 && cyc > shown_at[meet_entry]) begin
+              fail($sformatf("NOP started %0d cycles after a flit met a cut-through stream in its queue",
+                             cyc - shown_at[meet_entry]));
+              meet_entry = -1;
+            end
           end else if (hdr[1:0] == 2'd1 && u_txs.txs_out_unit_q == 2'd3) begin
             // a cut-through copy counts once its last beat has settled it
             check_header(hdr, 1'b0);
@@ -987,6 +1048,10 @@ module tb_txs;
             note_payload_start(hdr[11:4]);
             note_copy_start(hdr[11:4]);
             last_payload = cyc;
+            if (meet_entry >= 0 && meet_popped && hdr[11:4] == meet_seq) begin
+              if (cyc - shown_at[meet_entry] > meet_worst) meet_worst = cyc - shown_at[meet_entry];
+              meet_entry = -1;
+            end
           end else begin
             fail("unknown type sent");
           end
@@ -1767,6 +1832,7 @@ module tb_txs;
     void'($value$plusargs("ct_min=%d", ct_min));
     void'($value$plusargs("ct_retrain_pct=%d", ct_retrain_pct));
     void'($value$plusargs("ct_lat_least=%d", ct_lat_least));
+    void'($value$plusargs("ct_meet_pct=%d", ct_meet_pct));
     cfg_ct_en = ct_mode;
     trn_nbr_null_ok = ct_mode;
     sfb_ct_first = 1'b1;
@@ -1940,6 +2006,17 @@ module tb_txs;
         fail($sformatf("%0d nullified copies on the wire, %0d CT_NULL events", ct_wire_null,
                        ct_ev_null));
       if (ct_wire_good < ct_min) fail("too few good cut-through copies");
+      if (ct_meet_pct > 0) begin
+        int meet_limit;
+        // as for latency=1: the read phase, a NOP that started before the
+        // flit showed and one interval skip set
+        meet_limit = (lanes == 16) ? 5 : 11;
+        $display("cut-through: %0d flits committed as a stream started, %0d of them while it was pending, %0d dropped, queue to first beat at most %0d cycles",
+                 meets, meets_pending, meets_dropped, meet_worst);
+        if (meets_pending < 20) fail("too few flits met a pending cut-through stream");
+        if (meet_worst > meet_limit)
+          fail($sformatf("flit that met a cut-through stream waited over %0d cycles", meet_limit));
+      end
       if (ct_retrain_pct > 0) begin
         $display("cut-through: %0d retrains with a copy on the wire", ct_retrains);
         if (ct_retrains < 20) fail("too few retrains with a cut-through copy on the wire");
