@@ -946,14 +946,20 @@ module mrt_txs (
   // and the stream ends, which it would anyway since the start rules fail.
   // A held flit returns to the head of its queue in the cycle after the
   // stream ends, so the lock lasts that cycle too and no pop meets the push.
-  // The lock is a register to keep the stream state off the pick path.
+  // The sfb may also hold a flit it decides in the very cycle the stream
+  // ends, which needs the flit next in line with its last beat in, so we
+  // lock that cycle as well. The lock is a register to keep the stream state
+  // off the pick path.
   wire txs_ct_held;
+  wire txs_ct_may_hold;
   wire txs_ct_lock_next;
 
   assign txs_ct_held = sfb_ct_decided & sfb_ct_clean;
-  assign txs_ct_lock_next = (txs_ct_state_q != CT_IDLE) &
-      (txs_ct_lock_q | txs_ct_start_load | txs_ct_held) &
-      (~txs_ct_end | (txs_ct_held & ~txs_ct_push));
+  assign txs_ct_may_hold = ~sfb_ct_decided & sfb_ct_first &
+      (txs_ct_have[IDX_LAST] | (txs_ct_state_q == CT_SEND));
+  assign txs_ct_lock_next = (txs_ct_state_q != CT_IDLE) & (txs_ct_end ?
+      ((txs_ct_held & ~txs_ct_push) | txs_ct_may_hold) :
+      (txs_ct_lock_q | txs_ct_start_load | txs_ct_held));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

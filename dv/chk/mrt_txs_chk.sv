@@ -62,8 +62,12 @@ module mrt_txs_chk #(
     input logic                    txs_ev_ct_null,
     input logic [             7:0] fresh_seq,
     input logic                    drr_take,
+    input logic                    sfb_ct_first,
     input logic                    sfb_ct_decided,
     input logic                    sfb_ct_clean,
+    input logic                    ct_last_in,
+    input logic                    txs_ct_want,
+    input logic                    txs_ct_good,
     input logic [           511:0] txs_beat_data
 );
 
@@ -374,11 +378,13 @@ module mrt_txs_chk #(
 
   // cut-through
   // A stream owns the slot once its first beat is loaded or the sfb holds its
-  // flit after a clean decision, and a held flit goes back to its queue in
-  // the cycle after the stream ends. Nothing is chosen while the stream owns
-  // the slot. Before that, a flit the round robin could take is chosen at
-  // once and the stream ends. A nullified copy changes no count: no ring
-  // push, no credit, no deficit, no FLITS_TX.
+  // flit after a clean decision. A held flit goes back to its queue in the
+  // cycle after the stream ends, and so may a flit that is next in line with
+  // its last beat in when the stream ends, since the sfb can decide it in
+  // that cycle. Nothing is chosen while the stream owns the slot. Before
+  // that, a flit the round robin could take is chosen at once and the stream
+  // ends. A nullified copy changes no count: no ring push, no credit, no
+  // deficit, no FLITS_TX.
   localparam int CT_IDLE = 0;
   localparam int CT_PEND = 1;
   localparam int CT_SEND = 2;
@@ -386,12 +392,14 @@ module mrt_txs_chk #(
   localparam int CRC_BIT = 1952;
 
   logic ct_held;
+  logic ct_may_hold;
   logic ct_claim_q;
   logic ct_front_q;
   logic ct_owned;
   logic ct_queued;
 
   assign ct_held = sfb_ct_decided && sfb_ct_clean;
+  assign ct_may_hold = !sfb_ct_decided && sfb_ct_first && (ct_last_in || int'(ct_state) == CT_SEND);
   assign ct_owned = (int'(ct_state) != CT_IDLE && ct_claim_q) || int'(ct_state) == CT_SEND ||
       (int'(ct_state) == CT_IDLE && ct_front_q);
 
@@ -406,7 +414,7 @@ module mrt_txs_chk #(
       ct_front_q <= 1'b0;
     end else begin
       ct_claim_q <= int'(ct_state) != CT_IDLE && (ct_claim_q || ct_start_load || ct_held);
-      ct_front_q <= int'(ct_state) != CT_IDLE && ct_held && !ct_push;
+      ct_front_q <= int'(ct_state) != CT_IDLE && ((ct_held && !ct_push) || ct_may_hold);
     end
   end
 
@@ -419,6 +427,12 @@ module mrt_txs_chk #(
       txs_enable && txs_buf_valid_q != 2'b11 && !rply_replay_valid && !rply_replay_start && !rply_full &&
           ct_queued && !ct_owned |-> txs_pick_valid)
   else $error("mrt_txs: a queued flit with credit kept from the round robin by a cut-through stream");
+
+  // the cycle a held flit rejoins its queue
+  a_ct_rejoin_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfb_ct_decided && sfb_ct_clean && !txs_ct_want && !txs_ct_good |-> !txs_q_pop && !drr_take)
+  else $error("mrt_txs: flit chosen in the cycle a held cut-through flit rejoins its queue");
 
   a_ct_pick_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -671,7 +685,11 @@ bind mrt_txs mrt_txs_chk #(
     .txs_ev_ct_null   (txs_ev_ct_null),
     .fresh_seq        (txs_fresh_seq_q),
     .drr_take         (txs_take),
+    .sfb_ct_first     (sfb_ct_first),
     .sfb_ct_decided   (sfb_ct_decided),
     .sfb_ct_clean     (sfb_ct_clean),
+    .ct_last_in       (txs_ct_have[3]),
+    .txs_ct_want      (txs_ct_want),
+    .txs_ct_good      (txs_ct_good),
     .txs_beat_data    (txs_beat_data)
 );
