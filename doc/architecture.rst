@@ -1302,6 +1302,19 @@ the same stack and ``sfb_ct_first`` must say that no earlier flit is
 undecided. After it, ``sfb_ct_clean`` must be set. When a rule fails we drop
 ``txs_ct_want`` and the flit goes store-and-forward.
 
+A stream that has not started does not keep the round robin waiting. Until
+its beat 0 is loaded, or until the sfb holds its flit after a clean
+decision, a flit that shows in a queue with downstream credit is chosen in
+the cycle it shows, and the start rules end the stream in that same cycle.
+This matters behind a correction. A corrected flit is often decided just as
+the flit behind it starts a stream, so it shows in its queue while that
+stream is still pending. Had the stream held the choice back until it ended
+two cycles later, the beat register could have started a NOP at that flit
+boundary, and the corrected flit would have waited a whole NOP behind it (4
+cycles at 16 lanes, 8 at 8 lanes). Once the stream owns the slot it holds a
+lock (``txs_ct_lock_q``) and nothing is chosen. The lock is a register, so
+the pick path sees one flop in place of the stream state.
+
 Start and last beat
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1335,8 +1348,8 @@ and 7 from 8 lanes to 16 (ct_clean8to16). These runs require the least of
 them to be exactly 4, 5 and 7. Copies above the least wait for a NOP or skip
 set already under way.
 
-While a streamed flit waits or is on the wire no round robin choice is made,
-and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
+While a streamed flit is on the wire no round robin choice is made, because
+its lock is set from the load of beat 0, and the CRC sum over the beats loaded so far (or about to be, for beat 3) is
 registered every cycle. In the cycle beat 3 is loaded the flit passes when it
 was decided kept, not corrected and under its starting stack, every beat was
 in the buffer in time, and no NAK, replay timeout or replay start came since
@@ -1363,8 +1376,13 @@ already on the ring. Otherwise the entry is pushed at the head of its queue
 in that cycle, ahead of anything of its stack committed since. Nothing of
 its stack committed earlier can be waiting there, because ``mrt_txs`` gives
 the stream up while that queue holds a flit and the flit was the first
-undecided one. ``mrt_txs`` makes no choice in that cycle, so the push never
-meets a pop. A link down of the transmit hop (``sfb_flush``) pushes a held
+undecided one. The lock of ``mrt_txs`` lasts that cycle, so the push never
+meets a pop. A flit that the sfb decides clean in the very cycle the stream
+ends is held as well, because ``txs_ct_want`` is still high then, and it
+rejoins its queue one cycle later. Such a flit is next in line and its last
+beat has reached ``mrt_txs`` (or the flit is on the wire), and a stream that
+ends in that state keeps the lock for the next cycle too. A stream given up
+before its last beat has landed frees the choice at once. A link down of the transmit hop (``sfb_flush``) pushes a held
 entry at the head at once and counts it among the flits the drain drops.
 ``sfb_empty`` stays low while a stream is on, so a low-power entry sees the
 flit as held.

@@ -375,6 +375,21 @@ from the head of its queue with the same sequence number. mrt_txs_chk
 recomputes the CRC field of every copy on its way to mrt_ftx, and
 a_ct_event_spoils requires a nullified copy after any NAK, replay timeout or
 replay start from its first beat on, the cycle that loads beat 3 included.
+
+The ct_meet runs (``+ct_meet_pct=50``) model a corrected flit that is
+decided just as the flit behind it starts to stream. In half the streams
+the testbench commits a flit straight to the empty queue of another stack
+with credit, so that it shows in the cycle the stream's beat 0 reaches
+mrt_txs or up to two cycles later, and that stream is held by the far
+receiver only from four cycles after its beat 0 landed. A run fails when a
+NOP starts after such a flit showed and before it went out, when the flit
+takes more than 5 cycles at 16 lanes or 11 at 8 lanes from its queue to its
+first beat, or when fewer than 20 of these flits met a stream that was still
+pending. mrt_txs_chk a_ct_gives_way requires the round robin to choose a
+queued flit with credit whenever the stream does not own the slot, and
+a_ct_rejoin_no_pop forbids a choice in the cycle a held flit rejoins its
+queue. ct_meet16, ct_meet8 and ct_meet8to16 failed on the RTL before the
+slot lock of mrt_txs, each on a NOP started one cycle after the flit showed.
 The tb_sfb ct
 runs drive txs_ct_want from a transmit model that arms now and then, gives
 streams up and settles decided copies good or not. Like mrt_txs, it gives
@@ -418,6 +433,12 @@ same way on the seven tb_sfb ct runs, after the fix of the rejoin order.
      - mrt_txs_chk
      - tb_txs/ct_clean8to16, tb_txs/ct8to16 (the only ones of a full tb_txs
        run with coverage, measured apart from the rest of this table)
+   * - ``cp_ct_gives_way``
+     - a stream that does not own the slot yet ends for a flit the round
+       robin chooses
+     - mrt_txs_chk
+     - tb_txs/ct_meet16, tb_txs/ct_meet8to16, tb_txs/ct_meet8, tb_txs/ct_credit
+       (measured apart from the rest of this table, on the 17 tb_txs ct runs)
    * - ``cp_ct_front``
      - a held entry goes back to the head of its queue
      - mrt_sfb_chk
