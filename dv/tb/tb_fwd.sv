@@ -793,6 +793,7 @@ module tb_fwd #(
   `include "tb_fwd_null.svh"
   `include "tb_fwd_ct.svh"
   `include "tb_fwd_cfg.svh"
+  `include "tb_fwd_mixed.svh"
 
   // ------------------------------------------------------------------------------------------
   // test dispatch
@@ -802,7 +803,7 @@ module tb_fwd #(
   // Inlined, the tests made coroutines of up to 192,000 lines. scripts/run_tests.sh compiles
   // the methods of the *_tests classes without optimization. Each group runs from its own
   // initial block, started once setup is done.
-  localparam int TEST_GROUPS = 12;
+  localparam int TEST_GROUPS = 13;
   bit test_start = 1'b0;
   bit test_found = 1'b0;
   int test_groups_done = 0;
@@ -893,6 +894,13 @@ module tb_fwd #(
     bit found;
     wait (test_start);
     cfg_tests::run_cfg_group(test, found);
+    end_test_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (test_start);
+    skip_tests::run_skip_group(test, found);
     end_test_group(found);
   end
 
