@@ -1921,3 +1921,126 @@ lrx_hold_stack, so the row and the unit stay in step for every input. abc
 pdr proves both tasks in about 2 s. By hand, outside make formal, a cover
 run reached the s1 branch with no older hold at step 5, and the proof failed
 with the row changed to take the stack of lrx_hdr_s2 there.
+
+Latency targets by width and mode
+---------------------------------
+
+The specification holds every latency and replay target at 16 lanes, at 8
+lanes and with the hops at different widths, and in both modes. The table
+below names the tb_fwd runs that measure each target in each case. A run
+with one hop at 8 lanes (``_a8`` or ``_b8``) carries flits from 8 lanes to
+16 on one port and from 16 to 8 on the other, so it covers both directions.
+With cut-through on, the same-width runs check the goal of 18 or 20 cycles,
+which is below the limit of 24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 26 24 26
+
+   * - Target
+     - Mode
+     - 16 lanes
+     - 8 lanes
+     - Different widths
+   * - Clean flit, 24
+     - SF
+     - latency_skew0, latency_skew_max, latency_eb4, latency_eb16,
+       land_phase_skew0, land_phase_skew_max
+     - land_phase_width8_skew0, land_phase_width8_skew_max,
+       latency_eb4_width8, latency_eb16_width8
+     - land_phase_mixed and land_offsets_mixed, four runs each
+   * - Clean flit, 24
+     - CT
+     - ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16
+     - ct_flow_width8, ct_flow_width8_skew_max, ct_flow_eb4_width8,
+       ct_flow_eb16_width8
+     - ct_phase_mixed, four runs
+   * - Skip set met, 28
+     - SF
+     - measured in the clean runs, no count required
+     - measured in the clean runs, no count required
+     - skip_met_mixed_a8_skew_max, skip_met_mixed_b8_skew0, and measured in
+       land_phase_mixed and land_offsets_mixed
+   * - Skip set met, 28
+     - CT
+     - measured in the ct_flow runs, no count required
+     - measured in the ct_flow runs, no count required
+     - ct_skip_met_mixed_a8_skew0, ct_skip_met_mixed_b8_skew_max, and
+       ct_phase_mixed with one flit per port
+   * - Corrected flit and flits behind it, 36
+     - SF
+     - fix_latency
+     - fix_latency_width8
+     - fix_latency_mixed, four runs
+   * - Corrected flit and flits behind it, 36
+     - CT
+     - ct_fix_latency
+     - ct_fix_latency_width8
+     - ct_fix_single_mixed and ct_fix_latency_mixed, four runs each
+   * - Replay after a NAK, 26 and 32
+     - SF
+     - replay_phase, errors (errors_long in make test-long)
+     - replay_phase_width8
+     - replay_mixed_a8, replay_mixed_b8, and a few NAKs at the 8-lane port
+       in errors_width8 and degrade8
+   * - Replay after a NAK, 26 and 32
+     - CT
+     - ct_nak, ct_ber (ct_ber_long in make test-long)
+     - ct_nak_width8
+     - ct_nak_mixed_a8, ct_nak_mixed_b8
+
+The NAK flit arrives on the port that replays, so a replay involves only
+the hop of that port. With the hops at different widths we therefore hold
+a replay on the 16-lane port to 26 cycles and one on the 8-lane port to 32,
+the bounds the specification gives for those widths. replay_phase can't run
+with the hops at different widths. The port fed by the 8-lane hop sends
+hold skip sets between most flits, so the testbench finds no skip set of
+the interval there to aim a drop at, and replay_mixed takes only the random
+rounds of replay_phase.
+
+The skip_met runs have their own port decoders, which tell a skip set on
+receive from one on transmit. A flit meets a skip set on receive when the
+port decoder saw a skip set of the neighbor within about one flit slot
+before its first beat, as in the other latency runs, and on transmit when the retimer sends a skip set of the interval (by the
+testbench's count of flit beats, as in replay_phase) after the flit's
+arrival and before its first beat. SKIP_INTERVAL is 256 in these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Run
+     - Checks
+     - Limit
+   * - skip_met_mixed_a8_skew_max, skip_met_mixed_b8_skew0
+     - Hop A (a8) or hop B (b8) at 8 lanes and the other at 16, at the
+       largest skew (a8) or with none (b8), both receive clocks at +300
+       ppm. In 96 rounds each neighbor sends one payload flit and waits until
+       both flits are delivered. The rounds take turns: the flit comes right
+       behind one or two skip sets of its neighbor, it is timed to land
+       shortly before the next skip set of the interval on the far port
+       (1 to 9 flit slots ahead at 16 lanes, 1 to 4 at 8), or both. Each
+       port needs at least 24 flits meeting a skip set on receive, 16 on
+       transmit and 8 on both. Every flit meeting a skip set must leave
+       within 28 cycles and every other one within 24. CORRECTED,
+       UNCORRECTABLE, CRC_FAIL and NAK_SENT stay 0.
+     - 24 and 28 cycles
+   * - ct_skip_met_mixed_a8_skew0, ct_skip_met_mixed_b8_skew_max
+     - As the skip_met_mixed runs with CT_CTRL = 3 from link-up, at zero
+       skew (a8) and at the largest (b8). Nothing may be nullified, both
+       x_CT_GOOD must count some flits, and the neighbors see no failed
+       flit, gap or NAK.
+     - 24 and 28 cycles
+   * - replay_mixed_a8, replay_mixed_b8
+     - Both neighbors saturate. In 64 rounds each drops a flit of the
+       retimer and NAKs it, as in the random rounds of replay_phase. Hop A
+       (a8) or hop B (b8) is at 8 lanes, with no skew and the receive clocks
+       at +300 and -300 ppm (a8) or at the largest skew and -300 and +300
+       ppm (b8). SKIP_INTERVAL is 256. Every replay is timed, each port needs
+       64 and at least 2 NAKs in mid-payload at each cycle of its slot,
+       NAK_RCVD must equal the NAKs sent and no replay timer may expire.
+     - 26 cycles at the 16-lane port, 32 at the 8-lane one
+   * - ct_nak_mixed_a8, ct_nak_mixed_b8, ct_nak_width8
+     - ct_nak with hop A, hop B or both at 8 lanes. Each port has 64 NAKs
+       and must send at least one nullified copy that a NAK met.
+     - 26 cycles at 16 lanes, 32 at 8
