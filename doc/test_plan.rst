@@ -1267,19 +1267,21 @@ once and in order per stack, as in store-and-forward mode.
 
 The ports do not show whether a good flit was cut through, so we tell by its
 latency. A good first transmission counts as a cut-through flit when it
-leaves within the cut-through goal of the specification (18 cycles at 16
-lanes, 20 at 8 lanes), counted from the first arrival of the flit. That
-holds while the store-and-forward path stays slower than the goal, and every
-cut-through run checks this on its own flits: a flit within the goal while
+leaves under the cut-through goal of the specification (18 cycles at 16
+lanes, 20 at 8 lanes), that is within 17 or 19 cycles of the first arrival
+of the flit. The specification bounds a store-and-forward flit from above
+only, so one may leave at the goal itself, as some clean flits of
+fix_latency_width8 do after 20 cycles with the mode off. A flit at exactly
+the goal is therefore counted apart. Telling by latency holds only while the
+store-and-forward path stays slower than 17 and 19 cycles, and every
+cut-through run checks this on its own flits: a flit under the goal while
 its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
-run. At 8 lanes a store-and-forward flit can itself leave after 20 cycles,
-as some clean flits of fix_latency_width8 do with the mode off, so there
-only a flit within 19 cycles counts this way and a flit at exactly 20 is
-counted apart. A corrected flit within the goal fails as well, because a
-corrected flit is never sent good as a cut-through flit. x_CT_GOOD must lie
+run. A corrected flit under the goal fails as well, because a corrected
+flit is never sent good as a cut-through flit. The same rule decides which
+flits the model-case runs below take as cut through. x_CT_GOOD must lie
 between the flits counted this way and, in ct_flow at low load, that count
-plus the flits at 20 cycles at 8 lanes and those over the goal that met a
-skip set, or else the number of first transmissions. x_CT_NULL must equal
+plus the flits at the goal and those over it that met a skip set, or else
+the number of first transmissions. x_CT_NULL must equal
 the nullified flits seen on port x. A retrain can cut a flit on the wire,
 so in ct_retrain each retrain of the hop adds one to the upper bound.
 FLITS_TX counts a good cut-through flit, and a nullified one only when it
@@ -1309,8 +1311,8 @@ transmissions by one per link down of the hop.
    * - ct_flow, ct_flow_width8
      - Latency goal, counting
      - Light traffic (25 flits per 1,000 slots per stack, 9 NOP slots after
-       each) first runs in store-and-forward mode, where no flit may meet
-       the goal and both counters stay 0. CT_CTRL reads 0 after reset and 3
+       each) first runs in store-and-forward mode, where no flit may leave
+       under the goal and both counters stay 0. CT_CTRL reads 0 after reset and 3
        after it is written. Then CT_CTRL = 3 with the same
        traffic: every clean flit within 18 cycles (20 at 8 lanes) at each of
        the 4 slot phases, with at least 20 flits per phase and port, and a
@@ -1405,7 +1407,7 @@ transmissions by one per link down of the hop.
      - NULL_OK = 0
      - Neighbor B sends NULL_OK = 0, with CT_CTRL = 3 and bursts of CRC
        errors or symbol errors from both neighbors. Port B must send no
-       nullified flit and no flit within the goal, B_CT_GOOD and B_CT_NULL
+       nullified flit and no flit under the goal, B_CT_GOOD and B_CT_NULL
        read 0 and neighbor B sends no NAK, while flits to A are cut
        through. B then offers NULL_OK = 1 at a retrain it starts
        itself, B_STATUS.NULL_OK reads 1, and flits to B must be cut through.
@@ -1504,7 +1506,7 @@ transmissions by one per link down of the hop.
        neighbor B grants no more credit on stack 1. While flits of stack 1
        wait in the retimer toward B, stack 1 must deliver no more than B's
        credits allow, every other stack must keep delivering, and at least
-       one flit of stacks 0, 2 and 3 from A must leave port B within the
+       one flit of stacks 0, 2 and 3 from A must leave port B under the
        cut-through goal. B then frees stack 1 and everything is delivered,
        with the checks of ct_errors.
    * - ct_ber, ct_ber_long
@@ -1596,7 +1598,7 @@ CT_CTRL and its counters, where each run reached its case in 2 to 6 rounds.
        good with the seq of n plus 1. A good n + 1 that starts 16 cycles or
        more after the NAK flit began to arrive and before the replay of n
        fails the run. At least one round must nullify n + 1 with n sent from
-       its queue (over the cut-through goal). TIMEOUTS of port B stays 0 and
+       its queue (at the cut-through goal or over it). TIMEOUTS of port B stays 0 and
        B_CT_NULL equals the nullified flits seen. The receive clocks run at
        +300 and -300 ppm, so that the phase of the NAK against the copy
        drifts over the rounds.
@@ -1630,8 +1632,8 @@ CT_CTRL and its counters, where each run reached its case in 2 to 6 rounds.
      - tb_fwd ct_ring_full (RPLY_DEPTH 32)
      - AB_EN set, 3 rounds. Neighbor B holds its ACK, and port B sends 32
        flits and stops. A then sends one clean flit, which must not leave
-       port B for 1,000 cycles, and once B's ACK moves again it must go out
-       over the cut-through goal. B_CT_GOOD and B_CT_NULL read 0 from the
+       port B for 1,000 cycles, and once B's ACK moves again it must not
+       leave under the cut-through goal. B_CT_GOOD and B_CT_NULL read 0 from the
        full ring to the end of the round, and neighbor B commits no flit
        past the ring.
 

@@ -10,13 +10,13 @@ localparam bit [31:0] CT_RETRAIN[2] = '{32'h0000_0103, 32'h0000_0203};
 localparam int CT_CNT_TIMEOUTS = 6;
 localparam int CT_CNT_FLITS_TX = 11;
 
-// cut-through latency goal by width
+// cut-through latency goal of the specification, checked in ct_flow
 localparam int CT_LIMIT_16 = 18;
 localparam int CT_LIMIT_8 = 20;
 
-// A store-and-forward flit takes 19 cycles or more at 16 lanes, but at 8 lanes it can take 20
-// (fix_latency_width8), so there only a flit within 19 is surely cut through.
-localparam int CT_CUT_8 = 19;
+// a store-and-forward flit may itself meet the goal, so only one under it counts as cut through
+localparam int CT_CUT_16 = CT_LIMIT_16 - 1;
+localparam int CT_CUT_8 = CT_LIMIT_8 - 1;
 
 // A cleared enable still covers a flit whose first beat leaves up to this many cycles after
 // the write, because the flit may have started before it.
@@ -101,7 +101,7 @@ longint ct_nulls_fixed_total[2];
 longint ct_nulls_null_total[2];
 
 // by tag: when a nullified copy and the first good transmission left the retimer, the latter's
-// seq, and whether it met the cut-through goal
+// seq, and whether it was counted as cut through
 real ct_null_time[longint];
 real ct_first_time[longint];
 real ct_again_time[longint];
@@ -170,9 +170,10 @@ function automatic int ct_limit(input int port);
   return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
 endfunction
 
-// latency that only a cut-through flit meets
+// latency that only a cut-through flit meets, 0 where none is told
 function automatic int ct_cut_limit(input int port);
-  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_LIMIT_16;
+  if (ct_limit(port) == 0) return 0;
+  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_CUT_16;
 endfunction
 
 function automatic bit ct_enabled_at(input int port, input real at);
@@ -183,7 +184,7 @@ function automatic bit ct_enabled_at(input int port, input real at);
   return 1'b0;
 endfunction
 
-// A nullified flit, and a flit within the cut-through goal, may leave a port only toward a
+// A nullified flit, and a flit under the cut-through goal, may leave a port only toward a
 // neighbor that sent NULL_OK 1 and with the direction enabled.
 function automatic bit ct_allowed(input int port, input real at);
   return links[port].null_ok && ct_enabled_at(port, at);
@@ -303,11 +304,10 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
 endfunction
 
-// First good transmission of a payload flit. A flit faster than the store-and-forward path
-// was cut through, and that must be allowed. A corrected flit within the goal fails, because
-// it is never sent good as a cut-through flit. At 8 lanes the store-and-forward path can take
-// 20 cycles, the goal itself, so a flit at exactly 20 may have been either, and a cut-through
-// flit that met a skip set may take longer, so those are counted apart.
+// First good transmission of a payload flit. A flit under the goal was cut through, and that
+// must be allowed. A corrected flit under the goal fails, because it is never sent good as a
+// cut-through flit. A flit at the goal itself may have been either, and a cut-through flit
+// that met a skip set may take longer, so those are counted apart.
 function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   int latency;
@@ -320,26 +320,26 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
   if (!ct_arrive.exists(key)) return;
   latency = cycles_between(ct_arrive[key], rec.time_first);
   ct_lat_hist[port][(latency > 63) ? 63 : ((latency < 0) ? 0 : latency)]++;
-  ct_first_fast[key] = latency <= ct_limit(port) && !ct_arrive_fixed[key];
+  ct_first_fast[key] = latency <= ct_cut_limit(port) && !ct_arrive_fixed[key];
   skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
-  if (latency <= ct_limit(port)) begin
+  if (latency <= ct_cut_limit(port)) begin
     if (ct_arrive_fixed[key]) begin
       ct_fixed_fast[port]++;
       if (ct_fixed_fast[port] <= 4)
         check(1'b0, $sformatf(
               "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
               port_name(port), latency, rec.flit[31:0]));
-    end else if (latency > ct_cut_limit(port)) begin
-      if (ct_allowed(port, rec.time_first)) ct_near[port]++;
     end else if (ct_allowed(port, rec.time_first)) begin
       ct_fast[port]++;
     end else begin
       ct_saf_fast[port]++;
       if (ct_saf_fast[port] <= 4)
         check(1'b0, $sformatf(
-              "port %s sent a flit %0d cycles after its arrival with %s, within the cut-through goal of %0d (header %h)",
+              "port %s sent a flit %0d cycles after its arrival with %s, under the cut-through goal of %0d (header %h)",
               port_name(port), latency, ct_state(port), ct_limit(port), rec.flit[31:0]));
     end
+  end else if (latency <= ct_limit(port)) begin
+    if (!ct_arrive_fixed[key] && ct_allowed(port, rec.time_first)) ct_near[port]++;
   end else if (skip && ct_allowed(port, rec.time_first)) begin
     ct_slow_skip[port]++;
   end
@@ -412,7 +412,7 @@ class ct_tests;
 
   // Reads CT_GOOD, CT_NULL and FLITS_TX of both ports (cleared on read) and compares them with
   // the ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
-  // retrain cut on the wire. CT_GOOD lies between the flits seen within the cut-through goal and
+  // retrain cut on the wire. CT_GOOD lies between the flits seen under the cut-through goal and
   // either those plus the ones over it that met a skip set (tight) or every first transmission.
   // FLITS_TX counts a good cut-through flit, and a nullified one only when it goes out again
   // from its queue, so it equals the first transmissions seen.
@@ -445,7 +445,7 @@ class ct_tests;
           "%s: FLITS_TX of port %s %0d, %0d first transmissions seen", when, port_name(p), sent,
           ct_first[p]));
     check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
-          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits under the cut-through goal and at most %0d could be cut-through flits",
           when, port_name(p), good, port_name(p), ct_fast[p], upper));
     ct_nulls[p] = 0;
     ct_nulls_crc[p] = 0;
@@ -524,7 +524,7 @@ class ct_tests;
   // ------------------------------------------------------------------------------------------
   // steady traffic with both directions cut through
   // ------------------------------------------------------------------------------------------
-  // Light traffic first in store-and-forward mode, which must show no flit within the
+  // Light traffic first in store-and-forward mode, which must show no flit under the
   // cut-through goal and meet the limits of 24 and 28, then the same with CT_CTRL = 3, where
   // every clean flit must meet the goal at each slot phase, then saturating traffic. No flit
   // may be nullified, because nothing goes wrong on either hop.
@@ -617,7 +617,7 @@ class ct_tests;
   // started as a cut-through copy, nullified at its last beat and sent again from its queue,
   // and it and the flits behind it must still leave within 36 cycles, the others within 24
   // and 28. Each port must show a nullified copy of a corrected flit, so that the slow path
-  // was taken, and a flit within the goal. With the hops at different widths no flit is told
+  // was taken, and a flit under the goal. With the hops at different widths no flit is told
   // as cut through by its latency, so there x_CT_GOOD must count some instead.
   static task automatic run_ct_fix_latency();
     int slack[2];
@@ -1517,7 +1517,7 @@ class ct_fault_tests;
     if (ct_first_time.exists(key))
       return $sformatf("sent good %0d cycles after beat 0 reached the pins%s",
                        cycles_between(at, ct_first_time[key]),
-                       ct_first_fast[key] ? ", within the cut-through goal" : "");
+                       ct_first_fast[key] ? ", under the cut-through goal" : "");
     return "not sent yet";
   endfunction
 
@@ -1635,7 +1635,7 @@ class ct_fault_tests;
     apb_read(CT_NULL[p], nulled);
     read_counter(p, CT_CNT_FLITS_TX, sent);
     $display(
-        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d FLITS_TX %0d, seen %0d first transmissions, %0d within the cut-through goal, %0d nullified",
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d FLITS_TX %0d, seen %0d first transmissions, %0d under the cut-through goal, %0d nullified",
         $realtime, when, port_name(p), good, nulled, sent, ct_first[p], ct_fast[p], ct_nulls[p]);
     check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
           $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits and had %0d faults",
@@ -1644,7 +1644,7 @@ class ct_fault_tests;
           $sformatf("%s: FLITS_TX of port %s %0d, %0d first transmissions seen and %0d link downs",
                     when, port_name(p), sent, ct_first[p], sent_slack));
     check(longint'(good) >= ct_fast[p] && longint'(good) <= ct_first[p], $sformatf(
-          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and %0d first transmissions",
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits under the cut-through goal and %0d first transmissions",
           when, port_name(p), good, port_name(p), ct_fast[p], ct_first[p]));
     ct_nulls[p] = 0;
     ct_nulls_crc[p] = 0;
@@ -1955,7 +1955,7 @@ class ct_fault_tests;
     ct_tests::ct_write(2'b11);
     forwarding_tests::run_flow();
     for (int p = 0; p < 2; p++) begin
-      $display("ct_throughput: %0d of %0d first transmissions to %s within the cut-through goal",
+      $display("ct_throughput: %0d of %0d first transmissions to %s under the cut-through goal",
                ct_fast[p], ct_first[p], port_name(p));
       check(ct_nulls_total[p] == 0, $sformatf(
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
@@ -1996,7 +1996,7 @@ class ct_fault_tests;
     $display("ct_ber: %0d and %0d bit errors on hop A in and out, %0d phases", u_ch_a_rx.bit_errors,
              u_ch_a_tx.bit_errors, phase);
     for (int p = 0; p < 2; p++) begin
-      $display("ct_ber: %0d of %0d first transmissions to %s within the cut-through goal",
+      $display("ct_ber: %0d of %0d first transmissions to %s under the cut-through goal",
                ct_fast[p], ct_first[p], port_name(p));
       check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
     end
