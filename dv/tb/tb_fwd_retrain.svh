@@ -61,7 +61,9 @@ function automatic bit retrain_clears_hop(input string name);
 endfunction
 
 // What the retimer holds toward B, from the credits neighbor A accepted and the ACKs the retimer
-// received in good flits from B. A second decoder on the receive side of port B reads them.
+// received from B. A second decoder on the receive side of port B reads them. The retimer takes
+// the ACK of a corrected flit and of a nullified one as well, so must we: a flit corrected as a
+// lane turns to garbage carries the last ACK B gets through before the retrain.
 tb_port_mon fill_mon;
 tb_deskew fill_deskew;
 longint b_acked;
@@ -141,10 +143,18 @@ always @(posedge clk) begin
   if (fill_mon != null) begin
     while (fill_mon.flits.size() > 0) begin
       tb_port_mon::flit_rec_t rec;
-      rec = fill_mon.flits.pop_front();
-      if (rs_clean(rec.flit) && flit_crc_ok(rec.flit)) begin
-        b_acked += longint'(8'(rec.flit[19:12] - b_ack_last));
-        b_ack_last = rec.flit[19:12];
+      bit [2047:0] flit;
+      bit [2047:0] change;
+      int symbols;
+      rec  = fill_mon.flits.pop_front();
+      flit = rec.flit;
+      if (!rs_clean(flit)) begin
+        if (flit_decode(flit, change, symbols) != RS_FIXED) continue;
+        flit ^= change;
+      end
+      if (flit_crc_ok(flit) || (flit_nullified(flit) && flit[1:0] <= TYPE_PAYLOAD)) begin
+        b_acked += longint'(8'(flit[19:12] - b_ack_last));
+        b_ack_last = flit[19:12];
       end
     end
   end
