@@ -1422,6 +1422,11 @@ localparam int CT_RX_RESET_CYCLES = 20;
 localparam int CT_DOWN_WAIT = 20000;
 localparam bit [31:0] CT_RETRAIN_LIMIT_ZERO = 32'h1000_0008;
 
+// buffer restarts aimed at copies: the sweep of the lead of a flit's beat 0 at the pins over the
+// next restart as irq shows it, in cycles
+localparam int CT_AIM_FROM = 8;
+localparam int CT_AIM_SPAN = 16;
+
 // traffic per 1,000 slots per stack, and the lanes that die in the degrade
 localparam int CT_FAULT_RATE = 40;
 localparam int CT_EB_RATE = 80;
@@ -1454,6 +1459,19 @@ always @(posedge clk) begin
   end
 end
 /* verilator lint_on BLKSEQ */
+
+// rising edges of irq while restarts are aimed at, and the flits aimed with the time their
+// beat 0 was complete at the pins
+bit ct_aim_on = 1'b0;
+bit ct_aim_irq_before = 1'b0;
+real ct_aim_irqs[$];
+longint ct_aim_keys[$];
+real ct_aim_at[$];
+
+always @(posedge clk) begin
+  if (ct_aim_on && irq && !ct_aim_irq_before) ct_aim_irqs.push_back($realtime);
+  ct_aim_irq_before = irq;
+end
 
 class ct_fault_tests;
   static task automatic ct_start(input int rate);
@@ -1539,12 +1557,17 @@ class ct_fault_tests;
   // The neighbor's clock runs far off for a while, as in frame_eb, so the elastic buffer of
   // its port overflows or underflows again and again. A restart drops or delays beats of the
   // flit in flight. The port decoder sees that flit intact at the pins, so a nullified copy of
-  // it on the far port shows the break, and at least one must be seen. The counters are read
-  // once before the clock moves, with the bounds of ct_errors, and after it with the loose
-  // ones, because the buffer fill left by the restarts changes the store-and-forward latency.
+  // it on the far port shows the break, and at least one must be seen. Under traffic a restart
+  // seldom meets a copy, so for a second stretch with the clock still off the neighbor sends
+  // only flits aimed at the restarts (ct_aim_restarts). The counters are read once before the
+  // clock moves, with the bounds of ct_errors, and after it with the loose ones, because the
+  // buffer fill left by the restarts changes the store-and-forward latency.
   static task automatic run_ct_eb();
     int port;
     int swing;
+    int aim;
+    int aim_from;
+    int aim_span;
     int ppm;
     int grace;
     int slack[2];
@@ -1559,6 +1582,9 @@ class ct_fault_tests;
     if (!$value$plusargs("ct_port=%d", port)) port = 0;
     if (!$value$plusargs("swing=%d", swing)) swing = 12000;
     if (!$value$plusargs("swing_ppm=%d", ppm)) ppm = 10000;
+    if (!$value$plusargs("aim=%d", aim)) aim = swing / 2;
+    if (!$value$plusargs("aim_from=%d", aim_from)) aim_from = CT_AIM_FROM;
+    if (!$value$plusargs("aim_span=%d", aim_span)) aim_span = CT_AIM_SPAN;
     grace = 2 * (frame_tests::frame_skip_interval(port) + 4) * (frame_width8(port) ? 2 : 1);
     ct_start(CT_EB_RATE);
     wait_delivered(flits / 8);
@@ -1581,15 +1607,19 @@ class ct_fault_tests;
     back = ppm_offset[port];
     swing_port = port;
     swing_back = back;
-    swing_end = cycles + longint'(swing);
+    swing_end = cycles + longint'(swing + aim);
     ppm_offset[port] = real'(ppm);
     swing_on = 1'b1;
-    $display("%0t neighbor %s clock at %0d ppm for %0d cycles", $realtime, port_name(port), ppm,
-             swing);
-    repeat (swing + grace) @(posedge clk);
+    $display("%0t neighbor %s clock at %0d ppm for %0d cycles, the last %0d with flits aimed at restarts",
+             $realtime, port_name(port), ppm, swing + aim, aim);
+    repeat (swing) @(posedge clk);
+    ct_report_nulls("ct_eb under traffic");
+    ct_aim_restarts(port, aim, aim_from, aim_span);
+    repeat (grace) @(posedge clk);
 
     wait_delivered(flits);
     drain();
+    ct_aim_report(port);
     for (int p = 0; p < 2; p++) read_counter(p, FRAME_CNT_EB_ERR, eb_err[p]);
     read_counter(port, CNT_PROTO_ERR, proto_err);
     read_counter(port, CNT_NAK_SENT, nak_sent);
@@ -1617,6 +1647,109 @@ class ct_fault_tests;
     end
     ct_tests::ct_check_neighbors("ct_eb");
     ct_tests::ct_check_nullified_in();
+  endtask
+
+  // Restarts of the buffer of port aimed at copies, for length cycles with the neighbor clock
+  // far off. The buffer then restarts at a steady interval, which irq shows with only the buffer
+  // error bit of port enabled. After each restart the neighbor queues one payload flit so that
+  // its beat 0 reaches the pins a lead of cycles before the next restart is due, and the far
+  // port, with nothing else from that neighbor to send, cuts it through. A restart breaks the
+  // copy only in a cycle or two, so the lead is swept over the restarts. The restarts keep in
+  // step with the neighbor's words while its flits start only every 4 words, so the neighbor
+  // also sends 0 to 3 skip sets after a restart, in turn for each sweep of the lead. The buffer
+  // deletes them, which moves the next restart by part of a slot, so the interval is taken from
+  // the last one with as many skip sets.
+  static task automatic ct_aim_restarts(input int port, input int length, input int from,
+                                        input int span);
+    longint stop;
+    longint key;
+    longint skips_at;
+    longint skips;
+    int seen;
+    int interval[4];
+    int extra;
+    int send;
+    int lead;
+    real due;
+    real queued;
+    real at;
+    bit found;
+    for (int s = 0; s < NUM_STACKS; s++) links[port].rate[s] = 0;
+    apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+    apb_write(RT_IRQ_ENABLE, 32'h1 << (FRAME_IRQ_EB + port));
+    ct_aim_irqs.delete();
+    ct_aim_on = 1'b1;
+    stop = cycles + longint'(length);
+    interval = '{0, 0, 0, 0};
+    seen = 0;
+    send = 0;
+    extra = 0;
+    skips_at = 0;
+    while (cycles < stop) begin
+      @(posedge clk);
+      if (ct_aim_irqs.size() == seen) continue;
+      seen = ct_aim_irqs.size();
+      skips = (port == 0) ? u_nbr_a.tx_skips : u_nbr_b.tx_skips;
+
+      // the interval just ended counts for its own skip sets unless the neighbor sent one more
+      if (seen >= 2 && skips - skips_at == longint'(extra))
+        interval[extra] = cycles_between(ct_aim_irqs[seen-2], ct_aim_irqs[seen-1]);
+      extra = (ct_aim_keys.size() / span) % 4;
+      if (port == 0) u_nbr_a.add_lead_skips(extra);
+      else u_nbr_b.add_lead_skips(extra);
+      skips_at = skips;
+      apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+      if (interval[extra] == 0) continue;
+
+      lead = from + ct_aim_keys.size() % span;
+      due = ct_aim_irqs[seen-1] + real'(interval[extra] - lead - send) * PERIOD;
+      while ($realtime < due) @(posedge clk);
+      queued = $realtime;
+      links[port].add_payloads(prng_below(rng, NUM_STACKS), 1);
+      ct_arrival_wait(port, key, at, found);
+      if (!found) continue;
+      send = cycles_between(queued, at);
+      ct_aim_keys.push_back(key);
+      ct_aim_at.push_back(at);
+    end
+    ct_aim_on = 1'b0;
+    apb_write(RT_IRQ_ENABLE, 32'h0);
+    apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+    for (int s = 0; s < NUM_STACKS; s++) links[port].rate[s] = CT_EB_RATE;
+  endtask
+
+  // Once the aimed flits have left, how many had their copy nullified, by the lead they met:
+  // the cycles from beat 0 at the pins to the irq of the next restart.
+  static task automatic ct_aim_report(input int port);
+    int hits;
+    int met;
+    int aims[64];
+    int nulls[64];
+    string line;
+    hits = 0;
+    for (int k = 0; k < 64; k++) begin
+      aims[k]  = 0;
+      nulls[k] = 0;
+    end
+    foreach (ct_aim_keys[i]) begin
+      met = 63;
+      foreach (ct_aim_irqs[k])
+      if (ct_aim_irqs[k] > ct_aim_at[i]) begin
+        met = cycles_between(ct_aim_at[i], ct_aim_irqs[k]);
+        break;
+      end
+      if (met > 63) met = 63;
+      aims[met]++;
+      if (ct_null_time.exists(ct_aim_keys[i])) begin
+        nulls[met]++;
+        hits++;
+      end
+    end
+    line = "";
+    for (int k = 0; k < 64; k++)
+    if (aims[k] > 0) line = {line, $sformatf(" %0d:%0d/%0d", k, nulls[k], aims[k])};
+    $display("ct_eb: %0d flits aimed at restarts of port %s, %0d copies nullified, by lead met (nullified/aimed):%s",
+             ct_aim_keys.size(), port_name(port), hits, line);
   endtask
 
   // ------------------------------------------------------------------------------------------
