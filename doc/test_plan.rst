@@ -1270,9 +1270,12 @@ latency. A good first transmission counts as a cut-through flit when it
 leaves under the cut-through goal of the specification (18 cycles at 16
 lanes, 20 at 8 lanes), that is within 17 or 19 cycles of the first arrival
 of the flit. The specification bounds a store-and-forward flit from above
-only, so one may leave at the goal itself, as some clean flits of
-fix_latency_width8 do after 20 cycles with the mode off. A flit at exactly
-the goal is therefore counted apart. Telling by latency holds only while the
+only, so one may leave at the goal itself. Some clean flits of
+fix_latency_width8 leave after 20 cycles with the mode off, and at 16 lanes
+the store-and-forward part of ct_flow has clean flits at 18 cycles, as do
+328 and 198 flits of ct_fix_latency at ports A and B, whose x_CT_GOOD (678
+each) equals the flits within 17. A flit at exactly the goal is therefore
+counted apart. Telling by latency holds only while the
 store-and-forward path stays slower than 17 and 19 cycles, and every
 cut-through run checks this on its own flits: a flit under the goal while
 its direction is off, or toward a neighbor that sent NULL_OK = 0, fails the
@@ -1458,7 +1461,25 @@ transmissions by one per link down of the hop.
        exceed EB_ERR, and the neighbor must receive every NAK counted and
        never replay on its timer. Only a buffer error can break a flit that
        reached the pins intact, and the far port must send at least one
-       nullified copy of such a flit. Delivery, the neighbors and
+       nullified copy of such a flit. Under traffic a restart seldom meets
+       a copy, because it breaks one only in a cycle or two after the copy
+       has started, so the clock then stays off for another 20,000 cycles
+       in which that neighbor sends only flits aimed at the restarts. irq,
+       with only the buffer error bit of the port enabled, shows each
+       restart, and the restarts come at a steady interval (194 cycles at
+       +30,000 ppm, 32 more for each skip set the buffer deletes). After
+       each restart the neighbor queues one payload flit so that its beat 0
+       reaches the pins 8 to 23 cycles, swept over the restarts, before the
+       next one is due, and the far port, idle otherwise, cuts it through.
+       The neighbor's flits start only every 4 words while the restarts
+       keep in step with its words, so it also sends 0 to 3 skip sets after
+       each restart, in turn for each sweep of the lead. The log gives the
+       nullified copies by the lead each flit met. In ct_eb_over_a 6 of 97
+       aimed copies were nullified, all with beat 0 at the pins 17 or 18
+       cycles before the irq of the restart, and none of the restarts under
+       traffic met a copy. In ct_eb_under_b the restarts come about 950
+       cycles apart, few flits are aimed, and the 4 copies nullified came
+       under traffic. Delivery, the neighbors and
        x_NULLIFIED are checked as in ct_errors, and the counters with the
        loose bounds, with both x_CT_GOOD above 0.
    * - ct_rx_reset
