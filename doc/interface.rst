@@ -1175,7 +1175,7 @@ NAK and a transmit slot already chosen      The slot is taken back and the repla
                                             Such a flit or NOP goes out whole ahead of
                                             the replay. With the NAK accepted in cycle
                                             t, these are the slots whose first beat is
-                                            on x_tx_data by cycle t + 2 at 16 lanes,
+                                            on x_tx_data by cycle t + 1 at 16 lanes,
                                             or whose first word is there by cycle t at
                                             8 lanes. The NAK is applied before the
                                             slot decision of cycle t.
