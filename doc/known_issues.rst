@@ -47,66 +47,6 @@ failing.
        mrt_top_chk a_ftx_take_even_a and a_ftx_take_even_b check that 8-lane
        beats are taken in the even cycles of the RAM phase, and they passed
        tb_fwd degrade8. No run times the latency of flits after a degrade.
-   * - Forwarding latency with the hops at different widths
-     - A clean flit that comes in on a hop at 8 lanes and leaves on a hop at
-       16 can take 25 cycles, one over the limit of 24, in both modes and at
-       zero skew as well as at the largest. The RTL is at fault, because the
-       specification holds every width, mixed widths included, to the same
-       limits. These tb_fwd runs fail (make test): land_phase_mixed_a8_skew_max,
-       land_phase_mixed_b8_skew_max, fix_latency_mixed_a8_skew_max and the
-       four land_offsets_mixed runs with the mode off, and the four
-       ct_fix_latency_mixed runs with CT_CTRL = 3, where the clean flits of
-       the bursts go store-and-forward. In the ct_fix_latency_mixed runs the
-       flits over the limit all leave at slot phase 3, 6 to 11 per run, and
-       the zero-skew runs take the receive clocks 90 and 77 ppm fast, at
-       which about one seed in two fails. The land_offsets_mixed runs step
-       the receive clock offsets inside 200 ppm, and a few flits in some
-       steps take 25 (one flit at +90/+190 ppm in
-       land_offsets_mixed_b8_skew_max, for example). In trial runs at zero
-       skew, 25 came only with the 8-lane receive clock 40 to 90 ppm fast,
-       whatever the other offset, and at the largest skew it depended on
-       the offset at which the 8-lane hop had trained. Flits going the other way, from 16
-       lanes to 8, take at most 21 cycles. Corrected flits take at most 36
-       cycles in ct_fix_single_mixed_a8_skew0 (limit 36) and at most 35 in
-       the other mixed runs, flits behind them at most 31, and flits meeting
-       a skip set at most 25 (limit 28). The table gives the worst latency
-       of clean flits in cycles at slot phases 0, 1, 2 and 3 on the port
-       that sends at 16 lanes.
-
-       ================================= ==== ===========
-       tb_fwd run                        Port Worst
-       ================================= ==== ===========
-       land_phase_mixed_a8_skew0         B    24 23 24 23
-       land_phase_mixed_a8_skew_max      B    24 25 24 25
-       land_phase_mixed_b8_skew0         A    24 23 24 23
-       land_phase_mixed_b8_skew_max      A    24 25 24 25
-       fix_latency_mixed_a8_skew0        B    24 23 24 24
-       fix_latency_mixed_a8_skew_max     B    24 23 24 25
-       fix_latency_mixed_b8_skew0        A    22 23 22 23
-       fix_latency_mixed_b8_skew_max     A    24 23 24 24
-       ct_fix_latency_mixed_a8_skew0     B    24 24 18 25
-       ct_fix_latency_mixed_a8_skew_max  B    24 23 18 25
-       ct_fix_latency_mixed_b8_skew0     A    24 24 18 25
-       ct_fix_latency_mixed_b8_skew_max  A    24 23 18 25
-       ================================= ==== ===========
-
-       The width combinations show where the cycles go. A hop at 8 lanes
-       brings a flit in 8 receive words instead of 4, so its last beat
-       lands 6 cycles after the word that starts the count instead of 3, and
-       store-and-forward waits for it. Counted from that last beat, a clean
-       flit leaves a 16-lane port 16 to 18 cycles later at zero skew,
-       whatever width it came in at, and an 8-lane port a cycle sooner. At
-       the largest skew, and at zero skew for some phases of the receive
-       words against clk, a flit received at 8 lanes takes one cycle more.
-       With both hops at 8 lanes the shorter 8-lane transmit start makes up
-       for that cycle, which is why those runs meet 24 and the mixed case
-       misses it. Meeting it needs a cycle out of the 8-lane receive path or
-       out of the 16-lane transmit start.
-
-       In the fix_latency_mixed runs the neighbor on the 16-lane hop sends
-       at most one flit per 8-lane slot. At its full rate a burst would
-       queue for the 8-lane hop, 4 cycles more with each flit, which no
-       retimer can avoid and the limits, stated for empty queues, leave out.
    * - Replay bound at the ports
      - tb_fwd replay_phase and replay_phase_width8 walk NAKs from both
        neighbors over every cycle of the transmit slot while the retimer sends
@@ -742,31 +682,43 @@ failing.
        every sfb entry and neighbor A could send nothing more.
    * - Cut-through flits told by their latency
      - The ports do not show whether a good flit was cut through, so tb_fwd
-       counts a good first transmission as one when it leaves within the
-       cut-through goal (18 cycles at 16 lanes, 20 at 8 lanes) and checks
-       x_CT_GOOD against that count with bounds (test plan). This holds only
-       while the store-and-forward path is slower than the goal. It takes 19
-       cycles or more at 16 lanes, but at 8 lanes it can take 20, the goal
-       itself. ct_fix_latency_width8 first failed on this, with A_CT_GOOD
-       at 207 against 226 flits within 20 cycles. The 19 extra flits all
-       took exactly 20 cycles, each sent right behind another flit of its
-       burst, and a temporary probe of txs_ev_ct_good (not kept) showed no
-       good copy for any of them. fix_latency_width8 has
-       clean flits at 20 cycles with the mode off as well, some behind
-       another flit and some alone. The specification bounds the latency of
-       a store-and-forward flit from above only, so the testbench was at
-       fault and not the RTL. At 8 lanes only a flit within 19 cycles now
-       counts as a cut-through flit, and a flit at exactly 20 only widens
-       the upper bound. That leaves the flits cut through in 20 cycles out
-       of the lower bound on x_CT_GOOD and out of the check that no flit
-       meets the goal with its direction off. A cut-through flit over the
-       goal is counted as store-and-forward, so outside ct_flow at low load
-       the upper bound on x_CT_GOOD is only the number of first
-       transmissions.
+       counts a good first transmission as one when it leaves under the
+       cut-through goal, that is within 17 cycles at 16 lanes and 19 at 8
+       lanes, and checks x_CT_GOOD against that count with bounds (test
+       plan). The specification bounds a store-and-forward flit from above
+       only, and such a flit can leave at the goal itself (18 cycles at 16
+       lanes in ct_fix_latency, 20 at 8 lanes in fix_latency_width8 with the
+       mode off), so a flit at exactly the goal only widens the upper bound.
+       This holds only while the store-and-forward path stays slower than
+       17 and 19 cycles, which every cut-through run checks on its own
+       flits. The flits cut through at the goal itself stay out of the lower
+       bound on x_CT_GOOD and out of the check that no flit leaves under the
+       goal with its direction off. A cut-through flit over the goal is
+       counted as store-and-forward, so outside ct_flow at low load the
+       upper bound on x_CT_GOOD is only the number of first transmissions.
        With the hops at different widths, and once a neighbor clock has
        run outside the specified offset (ct_eb), the store-and-forward
        path can come within the goal, so there no flit is counted as cut
        through and x_CT_GOOD is only bounded above.
+   * - NAK against a cut-through copy from an 8-lane hop to a 16-lane hop
+     - tb_fwd ct_nak_mixed_a8 fails its reach check, in seven seeds tried:
+       no NAK from neighbor B meets a cut-through copy on the wire
+       (B_CT_NULL 0). The run times one flit from neighbor A against each
+       NAK with offsets of 0 to 15 cycles. With the shorter 16-lane
+       transmit path the timed flit leaves 8 to 9 cycles after the NAK flit
+       arrives or after the replay, so the swept window misses the cycles
+       in which a copy is on the wire. Every replay is within its bound and
+       no bad flit goes out, so the test is at fault and not the RTL. The
+       run stays in as known failing until its stimulus reaches the case.
+       ct_nak_mixed_b8 and ct_nak_width8 pass.
+   * - Slot lock after a clean decision behind a late stream
+     - mrt_txs locks the round robin while the sfb holds a flit that was
+       decided clean for a cut-through stream. If that stream was still
+       waiting to start, because it came behind a NOP, when it ends, the
+       pick stays blocked for two cycles and a NOP can start at that flit
+       boundary. This was read in the RTL and not reached in any run. No
+       latency run came near its limit from it (corrected flits at most 34
+       cycles against 36 with cut-through on).
    * - Cut-through from an 8-lane hop to a 16-lane hop (fixed)
      - tb_fwd ct_mixed_b8 failed. With hop B at 8 lanes and hop A at 16, on
        clean hops and at low load, port A sent a nullified copy of every
