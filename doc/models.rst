@@ -286,8 +286,8 @@ The port works as in the RTL.
   queued and no replay is pending, else a skip set.
 - ``mrt_ftx`` takes a beat in every cycle at 16 lanes and in every second
   cycle at 8 lanes. A flit is 4 beats and a skip set is one. A beat taken in
-  cycle t is complete on x_tx_data in t + 3 at 16 lanes and in t + 2 at 8
-  lanes, the cycle of its second word.
+  cycle t is complete on x_tx_data in t + 2 at both widths (``WIRE_CYCLES``),
+  at 8 lanes with its second word.
 - At 8 lanes a NOP whose first beat is on offer is held back, and a skip set
   goes instead, once a flit is chosen or a replay is pending.
 - While the far receiver holds a landing flit for the port
@@ -325,7 +325,7 @@ The model checks these properties.
    * - The first beat of the replayed flit is complete on x_tx_data within 12
        cycles of the cycle in which the NAK is accepted.
      - assertion, invariant
-   * - The worst replay is exactly ``WORST_16`` (10) cycles at 16 lanes and
+   * - The worst replay is exactly ``WORST_16`` (9) cycles at 16 lanes and
        ``WORST_8`` (11) at 8 lanes, in both 8-lane phases.
      - assertion, cover
    * - Within one pass (from one NAK to the next) no unacknowledged flit goes
@@ -339,12 +339,16 @@ The model checks these properties.
 
 The worst case is checked from both sides, so ``make model`` fails when a
 change to the RTL and the model moves it, and the figures here then need
-updating. Run ``txpipe`` gives 10 cycles at 16 lanes and 11 at 8 lanes and
-visits 92,102 states. Before the far receiver's hold was in the model it
-visited 91,937, and we also ran it then with the interval falling due 1, 4
-and 16 beats after a skip set, and with 4-bit sequence numbers and 7 flits
-unacknowledged (986,368 states in 208 s). The worst cases stayed the same.
-Those variants were not run again with the hold.
+updating. Run ``txpipe`` gives 9 cycles at 16 lanes and 11 at 8 lanes and
+visits 92,102 states. Against the 12-cycle bound of the specification that
+leaves 3 cycles of margin at 16 lanes and 1 at 8 lanes. The 16-lane figure
+was 10 while ``mrt_ftx`` took a 16-lane beat through three registers. The
+shorter pipeline moves no take, so the states and the 8-lane figure did not
+change. Before the far receiver's hold was in the model it visited 91,937,
+and we also ran it then with the interval falling due 1, 4 and 16 beats after
+a skip set, and with 4-bit sequence numbers and 7 flits unacknowledged
+(986,368 states in 208 s). The worst cases stayed the same. Those variants
+were not run again with the hold or the shorter pipeline.
 
 At 8 lanes the worst case comes in both phases from a flit whose first beat
 ``mrt_ftx`` took in the cycle before the NAK. Counted from the NAK's cycle
@@ -359,7 +363,7 @@ cycle 4.
 At 16 lanes the worst case comes when the read of a new flit issues in the
 NAK's cycle. The read port takes no read before cycle 4, beat 0 of the
 replayed flit arrives in cycle 6 and goes straight into the beat register,
-and ``mrt_ftx`` takes it in 7, so it is complete in 10. The new flit was
+and ``mrt_ftx`` takes it in 7, so it is complete in 9. The new flit was
 already pushed to the ring, so it goes out within the replay.
 
 Tentative flit
@@ -436,7 +440,7 @@ tentative flit on the wire too.
      - cover
 
 Run ``txpipe_ct`` visits 284,527 states and keeps the worst replays of
-10 and 11 cycles, so the tentative flit does not move the replay bound. It
+9 and 11 cycles, so the tentative flit does not move the replay bound. It
 leaves out the data path. The CRC over the beats sent, the zero fill of a
 late beat and the patch record of an undecided landing slot are left to the
 testbench and the sfb checker. The sfb side is reduced to what reaches
@@ -784,8 +788,11 @@ while the flit is read. Every slot and offset gets at least three NAKs. A run
 fails if a replayed flit reaches the wire more than 12 cycles after the NAK's
 acceptance or if a slot and offset is never reached, and it prints the trace
 of the worst NAK of each. Delays are counted to the cycle in which the
-replayed first beat is complete on the wire, 3 cycles after mrt_ftx takes it
-at 16 lanes and 2 at 8 lanes (its second word). replay_worst8_odd is
+replayed first beat is complete on the wire, 2 cycles after mrt_ftx takes it
+(at 8 lanes its second word). tb_txs has a stub in place of ``mrt_ftx`` and
+still adds 3 cycles at 16 lanes, as the unit took before its 16-lane change,
+so it prints one cycle more there than the table, which adds 2 to the delay
+it gives to the first beat offered. replay_worst8_odd is
 replay_worst8 with the sfb read phase one cycle later (rd_phase=1), so that
 ``mrt_ftx`` takes its beats between the read cycles, the model's second
 8-lane phase. In replay_worst8 it takes them in the read cycles.
@@ -816,20 +823,20 @@ replay_worst8 with the sfb read phase one cycle later (rd_phase=1), so that
    * - ``replay_worst16``
      - 16
      - skip sets during a read
-     - 8
-     - 10
+     - 7
+     - 9
    * - ``replay_worst16_busy``
      - 16
      - a flit on the wire
-     - 10
-     - 10
+     - 9
+     - 9
 
 Every case holds the 12-cycle bound. replay_worst8 and replay_worst8_odd
 reach the model's worst case at 8 lanes in both phases with the model's
 trace (slot 1, offset 7). The flit is on the wire from 1 to 9, the interval
 skip set is complete at 9 and the replay at 11. replay_worst16_busy reaches
 the worst case at 16 lanes at offset 2 of every slot. There the replay
-completes at 10, which puts its read at 4, and the read port can be held up
+completes at 9, which puts its read at 4, and the read port can be held up
 that long only by a read that issued in the NAK's cycle, as in the model's
 trace. At the ports of mrt_top the replay bound of 26 and 32 cycles is still
 held only by the NAK checks of the tb_fwd runs.

@@ -9,8 +9,12 @@ const
   SKIP_GAP: 8;
   REPLAY_BOUND: 12;
 
+  -- A beat taken by mrt_ftx in cycle t is complete on x_tx_data in t + 2 at
+  -- both widths, at 8 lanes with its second word.
+  WIRE_CYCLES: 2;
+
   -- worst replays, checked from both sides
-  WORST_16: 10;
+  WORST_16: 9;
   WORST_8: 11;
 
   -- feedback input encoding
@@ -118,12 +122,6 @@ var
   waiting: boolean;
   waited: 0..REPLAY_BOUND;
 
--- cycles from the take of a beat to the cycle it is complete on x_tx_data
-function wire_cycles(): 0..3;
-begin
-  if wide then return 3; else return 2; endif;
-end;
-
 function worst_case(): 0..REPLAY_BOUND;
 begin
   if wide then return WORST_16; else return WORST_8; endif;
@@ -173,13 +171,13 @@ begin
     wire_expected := inc(s);
   endif;
   if waiting then
-    assert waited + wire_cycles() <= REPLAY_BOUND "replay later than the bound";
-    assert waited + wire_cycles() <= worst_case() "replay later than the model's worst case";
-    cover "worst case at 16 lanes" wide & waited + wire_cycles() = WORST_16;
+    assert waited + WIRE_CYCLES <= REPLAY_BOUND "replay later than the bound";
+    assert waited + WIRE_CYCLES <= worst_case() "replay later than the model's worst case";
+    cover "worst case at 16 lanes" wide & waited + WIRE_CYCLES = WORST_16;
     cover "worst case at 8 lanes, beats taken in read cycles"
-      !wide & ready_odd & waited + wire_cycles() = WORST_8;
+      !wide & ready_odd & waited + WIRE_CYCLES = WORST_8;
     cover "worst case at 8 lanes, beats taken between read cycles"
-      !wide & !ready_odd & waited + wire_cycles() = WORST_8;
+      !wide & !ready_odd & waited + WIRE_CYCLES = WORST_8;
     waiting := false;
     waited := 0;
   endif;
@@ -676,7 +674,7 @@ endruleset;
 
 -- waited counts the cycles since the NAK in which the replay did not start
 invariant "replay within the bound"
-  waiting -> waited + wire_cycles() < REPLAY_BOUND;
+  waiting -> waited + WIRE_CYCLES < REPLAY_BOUND;
 
 invariant "receiver never ahead of the sender"
   diff(rx_expected, oldest) <= unacked();
