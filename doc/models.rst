@@ -254,8 +254,8 @@ The model leaves out the following.
   channel holds one flit, so the port chooses nothing else before the
   copy's last beat. The hold-back of a kept flit out of its stack queue is
   therefore not checked here. Taking it out of the model fails no run. The
-  transmit pipeline model checks that no flit is chosen before the last
-  beat, and the rest is left to the testbench.
+  transmit pipeline model checks that no flit is chosen while a flit kept
+  clean is held out of its queue, and the rest is left to the testbench.
 - A header error that changes the stack ID is not modelled. A corrected
   flit and a late beat are both the free choice to nullify a kept flit.
 
@@ -397,10 +397,21 @@ that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 - Loading beat 3 settles the flit. A clean flit that is not spoiled is good
   and is pushed on the ring as if it had been read from the queue. Any
   other flit, also one still undecided, changes nothing. A kept one (clean
-  or corrected) joins its queue at the head when the stream ends, and the
-  next read takes it.
-- No new flit is chosen from the cycle the stream enters until the cycle
-  after it ends, but a NAK still starts a replay.
+  or corrected) joins its queue at the head when the stream ends. It shows
+  there two cycles after the end, and the next read takes it.
+- The stream locks the choice of a new flit once it owns the slot, from the
+  cycle after its first beat is loaded or its flit shows decided clean. The
+  lock lasts until the stream ends, and one cycle longer when a flit held
+  clean goes back to its queue, so no read meets that push. Before the lock
+  a flit that shows in its queue is chosen at once and the stream gives
+  way. A NAK still starts a replay under the lock.
+
+The sfb decides the streamed flit before any later flit commits. Flits
+commit one per cycle and show in their queue a cycle later, like the
+decision of the streamed flit, so no other flit shows in the first cycle of
+that decision. An earlier flit that commits as the stream starts may show
+in its queue at any time until the stream takes the lock. This is the case
+in which the stream gives way.
 
 We count a NAK accepted in the cycle that loads beat 3 before the verdict,
 as the specification has a NAK applied before the slot decision of its
@@ -408,9 +419,9 @@ cycle, and ``mrt_txs`` does the same. A decision may come at
 any time while the stream is on. One that comes after the last beat finds
 the stream given up, and the flit then simply joins its queue.
 
-The model follows where the sfb entry of the kept flit is (held, queued or
-sent) and checks these properties on top of those above, which hold with a
-tentative flit on the wire too.
+The model follows where the sfb entry of the kept flit is (held, on its way
+back to its queue, queued or sent) and checks these properties on top of
+those above, which hold with a tentative flit on the wire too.
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +435,9 @@ tentative flit on the wire too.
    * - A good tentative flit still has the next sequence number and a free
        ring slot at its last beat.
      - assertion
+   * - No flit is chosen while a flit kept clean is held out of its queue or
+       on its way back to the head, so none passes it in its stack.
+     - assertion
    * - A good tentative flit goes out in sequence order within its pass,
        like any other flit.
      - assertion
@@ -435,17 +449,19 @@ tentative flit on the wire too.
      - assertion
    * - Each outcome is reached: sent good, a kept flit nullified, a dropped
        flit nullified, an undecided flit nullified, a start lined up behind a
-       skip set, a stream given up before its start, a replay read during
-       the flit, and a nullified flit sent later from its queue.
+       skip set, a stream given up before its start, a stream giving way to
+       a queued flit, a replay read during the flit, and a nullified flit
+       sent later from its queue.
      - cover
 
-Run ``txpipe_ct`` visits 284,527 states and keeps the worst replays of
-9 and 11 cycles, so the tentative flit does not move the replay bound. It
-leaves out the data path. The CRC over the beats sent, the zero fill of a
-late beat and the patch record of an undecided landing slot are left to the
-testbench and the sfb checker. The sfb side is reduced to what reaches
-``mrt_txs``, so a stream never breaks, ``sfb_ct_first`` is always set, and
-there is one stack with credit to spare.
+Run ``txpipe_ct`` visits 364,384 states and keeps the worst replays of 9 and
+11 cycles, so the tentative flit does not move the replay bound. Before the
+stream lock came in it visited 284,527. The model leaves out the data path.
+The CRC over the beats sent, the zero fill of a late beat and the patch
+record of an undecided landing slot are left to the testbench and the sfb
+checker. The sfb side is reduced to what reaches ``mrt_txs``, so a stream
+never breaks, ``sfb_ct_first`` is always set, and there is one stack with
+credit to spare.
 
 Trace check against the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,18 +539,23 @@ start lined up behind a skip set    135
 stream given up before its start    9
 nullified flit sent from its queue  92
 replay read during the flit         0
+stream gives way to a queued flit   0
 =================================== =====
 
 No trace has a replay read while a cut-through flit is on the wire, and in
 none does a flit commit while a stream waits for its start, so those are
-checked by run ``txpipe_ct`` alone. In trace 13 a flit decided clean meets
-a NAK in cycle 1,716, the cycle that loads its beat 3, and both the model
-and ``mrt_txs`` nullify it.
+checked by run ``txpipe_ct`` alone. The same goes for the stream lock. The
+thirteen traces came out the same cycle for cycle before and after the lock
+came into ``mrt_txs``, and the model from before the lock follows them as
+well. In trace 13 a flit decided clean meets a NAK in cycle 1,716, the cycle
+that loads its beat 3, and both the model and ``mrt_txs`` nullify it.
 
 We took one rule at a time out of copies of the model and checked each copy
 against traces 7 to 12, at a time when those traces held back every NAK in
 the cycle that loads beat 3. The two NAK rows were checked again against
-traces 7 to 13 as they are now, and the others were not.
+traces 7 to 13 as they are now. The row of the choice after the end is from
+the model before the stream lock, and the last four rows were checked
+against traces 7 to 13 with the lock in.
 
 ==================================================== ========================
 rule taken out                                       traces that failed
@@ -549,15 +570,22 @@ no choice in the cycle after the flit ends            4 of 6
 stream enters only while the slot is free             1 of 6
 candidate stream keeps NOPs back                      0 of 6
 stream given up for a queued flit                     0 of 6
+kept flit shows in its queue 2 cycles after the end  2 of 7
+lock from the first beat loaded                       0 of 7
+lock from a clean decision                            0 of 7
+lock one cycle past the end of a held flit            0 of 7
 ==================================================== ========================
 
-The last two are not seen in the traces. A candidate stream is undecided
-and held by the far receiver nearly always while it waits, so the hold
-keeps the NOPs back anyway, and no flit commits while a stream waits. With
-cut-through off we took the landing bypass, the 8-lane NOP hold-back and
-the read phase out of copies of the model in turn, and the check failed
-each time. Those three were tried before the cut-through traces were added
-and not again since.
+The three lock rows each fail run ``txpipe_ct``. Without the lock from the
+first beat a flit is chosen into the head buffer that the tentative flit
+needs, and without either of the others a flit is chosen ahead of the flit
+held clean. The traces see none of the lock rows and neither of the two rows
+above them. A candidate stream is undecided and held by the far receiver
+nearly always while it waits, so the hold keeps the NOPs back anyway, and no
+flit shows in its queue while a stream is on. With cut-through off we took
+the landing bypass, the 8-lane NOP hold-back and the read phase out of
+copies of the model in turn, and the check failed each time. Those three
+were tried before the cut-through traces were added and not again since.
 
 Running the models
 ------------------
@@ -571,15 +599,15 @@ compiles each copy of the model at ``-O1``, because the trace tables make
 the C large. ``MODELS`` names the runs to do (all by default), and
 ``MODEL_THREADS`` caps the threads of each checker (every core by default).
 
-The times below are those of ``MODEL_THREADS=2 make model`` on the 8-core
-machine while place-and-route jobs ran beside it. The three transmit
-pipeline runs were timed after the cut-through traces were added, at a load
-average of about 25, and the hop runs before that. The times count the check
-alone, without rumur and the C compile, which take up to a minute more per
-run. Every run stays inside the 300 s limit that the script puts on it, and
-``txpipe_ct`` has the least margin. Its rule has twice the inputs since the
-far receiver's hold came in, and rumur copies the state for every input
-combination before it evaluates the guard.
+The times below are those of the last ``MODEL_THREADS=2 make model`` on the
+8-core machine, with a place-and-route job and some single-path model checks
+beside it, starting at a load average of about 10. The whole target took 15
+min 51 s. The times count the check alone, without rumur and the C compile,
+which take up to a minute more per run. Every run stays inside the 300 s
+limit that the script puts on it, and ``txpipe_ct`` has the least margin.
+Run alone at the same load it took 167 s. Its rule has twice the inputs
+since the far receiver's hold came in, and rumur copies the state for every
+input combination before it evaluates the guard.
 
 .. list-table::
    :header-rows: 1
@@ -587,29 +615,29 @@ combination before it evaluates the guard.
    * - run
      - time
    * - ``txpipe``
-     - 60 s
+     - 67 s
    * - ``txpipe_ct``
-     - 173 s
+     - 217 s
    * - ``hop_faults``
-     - 64 s
+     - 61 s
    * - ``hop_reset``
-     - 16 s
+     - 20 s
    * - ``hop_power``
-     - 17 s
+     - 19 s
    * - ``hop_stacks``
-     - 9 s
+     - 12 s
    * - ``hop_null``
-     - 18 s
+     - 26 s
    * - ``hop_cut``
-     - 112 s
+     - 164 s
    * - ``hop_cut_ba``
-     - 130 s
+     - 137 s
    * - ``hop_cut_reset``
-     - 56 s
+     - 55 s
    * - ``hop_cut_power``
      - 24 s
    * - ``txpipe_trace``
-     - 97 s for 13 traces, the Verilator build included
+     - 72 s for 13 traces, the Verilator build included
 
 Decisions
 ---------

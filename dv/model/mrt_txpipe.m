@@ -59,8 +59,9 @@ type
   CutState: enum { CUT_IDLE, CUT_PENDING, CUT_SENDING };
   Lead: 0..TAKE_LEAD_8;
 
-  -- where the sfb entry of the last kept cut-through flit stands
-  Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_QUEUED, ENTRY_SENT };
+  -- where the sfb entry of the last kept cut-through flit stands, returning
+  -- in the cycle a flit held clean goes back to the head of its queue
+  Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_RETURNING, ENTRY_QUEUED, ENTRY_SENT };
 
   Buffer: record
     valid: boolean;
@@ -109,8 +110,10 @@ var
   -- settled at its beat 3
   cut_state: CutState;
   cut_ended: boolean;
+  cut_lock: boolean;
   cut_lead: Lead;
   cut_decision: Decision;
+  cut_fresh: boolean;
   cut_spoiled: boolean;
   cut_lost: boolean;
   cut_rejoin: boolean;
@@ -244,8 +247,10 @@ begin
   stream_first := false;
   cut_state := CUT_IDLE;
   cut_ended := false;
+  cut_lock := false;
   cut_lead := 0;
   cut_decision := DECIDE_NONE;
+  cut_fresh := false;
   cut_spoiled := false;
   cut_lost := false;
   cut_rejoin := false;
@@ -307,11 +312,18 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
     -- The sfb starts a stream at a landing beat 0 while we want one. It
     -- decides the streamed flit before any later flit commits, and the
-    -- decision reaches us only while the stream is on.
+    -- decision reaches us only while the stream is on. An earlier flit that
+    -- commits as the stream starts may show in its queue until the stream
+    -- owns the slot.
     & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & cut_want & !stream_on)
     & ((cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP)
        -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE)
-    & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE))
+    & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+                   & (cut_state = CUT_SENDING | cut_lock)))
+    -- Flits commit one per cycle and show in their queue a cycle after the
+    -- commit, when a streamed flit also shows decided, so no other flit
+    -- shows in the first cycle of that decision.
+    & (arrive -> !cut_fresh)
     & (hold -> hold_matters(arrive))
     -- a beat of the stream does not reach us
     & (cut_input = CUT_LATE -> stream_on)
@@ -323,7 +335,8 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     replay_valid: boolean;
     full: boolean;
     out_first: boolean;
-    busy: boolean;
+    held: boolean;
+    rejoin_seen: boolean;
     buffer_free: boolean;
     pick_valid: boolean;
     slot_free: boolean;
@@ -387,13 +400,17 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     full := unacked() = WINDOW;
 
     -- offer and hold-back
-    -- No new flit is chosen from the entry of a stream until the cycle after
-    -- the tentative flit ends, because its sequence number and ring slot
-    -- depend on how that flit ends.
+    -- A stream locks the choice of a new flit once it owns the slot, from the
+    -- cycle after its first beat is loaded or its flit shows decided clean, so
+    -- the sequence number and ring slot of the next flit wait for how the
+    -- tentative flit ends. Before that a queued flit is chosen at once and the
+    -- stream gives up. A kept flit that did not go good shows in its queue
+    -- again two cycles after the end.
     out_first := out_kind = KIND_FLIT & out_index = 0;
-    busy := cut_state != CUT_IDLE | cut_ended;
+    held := cut_state != CUT_IDLE & cut_decision = DECIDE_CLEAN;
+    rejoin_seen := cut_rejoin & !cut_ended;
     buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
-    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | cut_rejoin) & !busy;
+    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | rejoin_seen) & !cut_lock;
     slot_free := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid
                  & !replay_start;
 
@@ -450,6 +467,10 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     can_read := read_wait = 0 & odd;
     replay_go := buffer_free & replay_valid & can_read;
     take := pick_valid & can_read;
+    if take then
+      assert !held & cut_entry != ENTRY_RETURNING "flit chosen ahead of a kept flit held out of its queue";
+    endif;
+    if cut_entry = ENTRY_RETURNING then cut_entry := ENTRY_QUEUED; endif;
 
     -- tentative flit
     -- A NAK or replay start from the take of the first beat on spoils the
@@ -489,9 +510,9 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     if cut_end & !cut_good
        & (cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED) then
       cut_rejoin := true;
-      cut_entry := ENTRY_QUEUED;
+      if held then cut_entry := ENTRY_RETURNING; else cut_entry := ENTRY_QUEUED; endif;
     endif;
-    rejoin_taken := take & cut_rejoin;
+    rejoin_taken := take & rejoin_seen;
     if rejoin_taken then
       assert cut_entry = ENTRY_QUEUED "cut-through flit sent twice";
       cut_entry := ENTRY_SENT;
@@ -629,6 +650,8 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     -- stream and tentative flit registers
     stream_on := cut_offer | (stream_on & cut_want);
     stream_first := cut_offer;
+    cut_fresh := decide != DECIDE_NONE;
+    cut_lock := cut_state != CUT_IDLE & (cut_lock | cut_start | held) & (!cut_end | (held & !cut_good));
     if cut_state = CUT_IDLE then cut_want := arm; else cut_want := !cut_end; endif;
     cut_ended := cut_end;
     if enter then
@@ -666,6 +689,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     cover "stream given up before its start" CUT_THROUGH = 0 | gave_up;
     cover "replay read during a cut-through flit" CUT_THROUGH = 0 | (sending & replay_go);
     cover "nullified flit sent from its queue" CUT_THROUGH = 0 | rejoin_taken;
+    cover "stream gives way to a queued flit" CUT_THROUGH = 0 | (take & gave_up);
 
     odd := !odd;
     rebase(head_next = 1);
