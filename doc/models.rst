@@ -373,8 +373,8 @@ With ``CUT_THROUGH`` at 1 (run ``txpipe_ct``) the model has the tentative
 flit of cut-through mode as ``mrt_txs`` builds it. One more input per cycle
 says that the sfb starts a stream with a landing beat 0, that it decides the
 streamed flit (clean, corrected or dropped), or that a later beat of the
-stream does not reach us. It may be lost to a read beat on the read port or
-come too late. Together with the far receiver's hold, these are the inputs
+stream does not reach us, beat 3 apart from beats 1 and 2. It may be lost to
+a read beat on the read port or come too late. Together with the far receiver's hold, these are the inputs
 that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 
 - We raise ``txs_ct_want`` a cycle after the slot is free (no flit chosen or
@@ -401,23 +401,31 @@ that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
   there two cycles after the end, and the next read takes it.
 - The stream locks the choice of a new flit once it owns the slot, from the
   cycle after its first beat is loaded or its flit shows decided clean. The
-  lock lasts until the stream ends, and one cycle longer when a flit held
-  clean goes back to its queue, so no read meets that push. Before the lock
-  a flit that shows in its queue is chosen at once and the stream gives
-  way. A NAK still starts a replay under the lock.
+  lock lasts until the stream ends. It lasts one cycle longer when a flit
+  held clean goes back to its queue, and also after an end without a
+  decision once beat 3 is with us or the flit is on the wire, because the
+  sfb may decide the flit clean and hold it in that very cycle. So no read
+  meets the push at the head. Before the lock a flit that shows in its queue
+  is chosen at once and the stream gives way. A NAK still starts a replay
+  under the lock.
 
-The sfb decides the streamed flit before any later flit commits. Flits
-commit one per cycle and show in their queue a cycle later, like the
-decision of the streamed flit, so no other flit shows in the first cycle of
-that decision. An earlier flit that commits as the stream starts may show
-in its queue at any time until the stream takes the lock. This is the case
-in which the stream gives way.
+The sfb decides the streamed flit once its beat 3 is with us, 4 cycles after
+beat 0 at 16 lanes and 7 at 8 lanes, or later, and before any later flit
+commits. A decision may come at any time from then on while the stream is
+on. One that comes after the last beat finds the stream given up, and the
+flit then simply joins its queue. Flits commit one per cycle and show in
+their queue a cycle later, like the decision of the streamed flit, so no
+other flit shows in the first cycle of that decision. An earlier flit that
+commits as the stream starts shows in its queue in the first cycle the
+stream waits and never later, because ``sfb_ct_first`` gives the stream up
+until that flit is decided. This is the case in which the stream gives way.
+For example, at 16 lanes a corrected flit commits in the cycle the next
+flit enters as a stream. The corrected flit shows in its queue in the next
+cycle, the round robin picks it there, and the stream ends.
 
 We count a NAK accepted in the cycle that loads beat 3 before the verdict,
 as the specification has a NAK applied before the slot decision of its
-cycle, and ``mrt_txs`` does the same. A decision may come at
-any time while the stream is on. One that comes after the last beat finds
-the stream given up, and the flit then simply joins its queue.
+cycle, and ``mrt_txs`` does the same.
 
 The model follows where the sfb entry of the kept flit is (held, on its way
 back to its queue, queued or sent) and checks these properties on top of
@@ -454,14 +462,24 @@ those above, which hold with a tentative flit on the wire too.
        sent later from its queue.
      - cover
 
-Run ``txpipe_ct`` visits 364,384 states and keeps the worst replays of 9 and
+Run ``txpipe_ct`` visits 353,416 states and keeps the worst replays of 9 and
 11 cycles, so the tentative flit does not move the replay bound. Before the
 stream lock came in it visited 284,527. The model leaves out the data path.
 The CRC over the beats sent, the zero fill of a late beat and the patch
 record of an undecided landing slot are left to the testbench and the sfb
 checker. The sfb side is reduced to what reaches ``mrt_txs``, so a stream
-never breaks, ``sfb_ct_first`` is always set, and there is one stack with
-credit to spare.
+never breaks, ``sfb_ct_first`` is set whenever the stream needs it, and
+there is one stack with credit to spare.
+
+With one stack the properties need only part of the lock. Taken out one at
+a time, the lock from the first beat, the lock from a clean decision and
+the cycle after an undecided end each leave ``txpipe_ct`` passing, and only
+the cycle after the end of a held flit fails it. A flit of that one stack
+that commits while the stream owns the slot comes after the decision of the
+streamed flit, and by then the decision or the end holds the lock anyway.
+The other parts guard against a flit of another stack whose credit comes
+while the stream is on, which the model leaves out. That is left to the
+checks of ``mrt_txs_chk``.
 
 Trace check against the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,15 +564,17 @@ No trace has a replay read while a cut-through flit is on the wire, and in
 none does a flit commit while a stream waits for its start, so those are
 checked by run ``txpipe_ct`` alone. The same goes for the stream lock. The
 thirteen traces came out the same cycle for cycle before and after the lock
-came into ``mrt_txs``, and the model from before the lock follows them as
-well. In trace 13 a flit decided clean meets a NAK in cycle 1,716, the cycle
-that loads its beat 3, and both the model and ``mrt_txs`` nullify it.
+came into ``mrt_txs`` and after its cycle past an undecided end was added,
+apart from the code of a lost beat 3, which the trace now gives on its own.
+The model from before the lock followed the traces of the first lock. In
+trace 13 a flit decided clean meets a NAK in cycle 1,716, the cycle that
+loads its beat 3, and both the model and ``mrt_txs`` nullify it.
 
 We took one rule at a time out of copies of the model and checked each copy
 against traces 7 to 12, at a time when those traces held back every NAK in
 the cycle that loads beat 3. The two NAK rows were checked again against
 traces 7 to 13 as they are now. The row of the choice after the end is from
-the model before the stream lock, and the last four rows were checked
+the model before the stream lock, and the last five rows were checked
 against traces 7 to 13 with the lock in.
 
 ==================================================== ========================
@@ -570,22 +590,23 @@ no choice in the cycle after the flit ends            4 of 6
 stream enters only while the slot is free             1 of 6
 candidate stream keeps NOPs back                      0 of 6
 stream given up for a queued flit                     0 of 6
-kept flit shows in its queue 2 cycles after the end  2 of 7
+kept flit shows in its queue 2 cycles after the end  0 of 7
 lock from the first beat loaded                       0 of 7
 lock from a clean decision                            0 of 7
-lock one cycle past the end of a held flit            0 of 7
+lock in the cycle after the end                       0 of 7
+lock in the cycle after an undecided end              0 of 7
 ==================================================== ========================
 
-The three lock rows each fail run ``txpipe_ct``. Without the lock from the
-first beat a flit is chosen into the head buffer that the tentative flit
-needs, and without either of the others a flit is chosen ahead of the flit
-held clean. The traces see none of the lock rows and neither of the two rows
-above them. A candidate stream is undecided and held by the far receiver
-nearly always while it waits, so the hold keeps the NOPs back anyway, and no
-flit shows in its queue while a stream is on. With cut-through off we took
-the landing bypass, the 8-lane NOP hold-back and the read phase out of
-copies of the model in turn, and the check failed each time. Those three
-were tried before the cut-through traces were added and not again since.
+Of the last five rows only the lock in the cycle after the end fails run
+``txpipe_ct``, as given under Tentative flit, and the traces see none of
+them. The first of the five failed traces 7 and 8 before the lock covered
+the cycle after an undecided end. The traces also miss the two rows above
+them. A candidate stream is undecided and held by the far receiver nearly
+always while it waits, so the hold keeps the NOPs back anyway, and no flit
+shows in its queue while a stream is on. With cut-through off we took the
+landing bypass, the 8-lane NOP hold-back and the read phase out of copies of
+the model in turn, and the check failed each time. Those three were tried
+before the cut-through traces were added and not again since.
 
 Running the models
 ------------------
@@ -600,14 +621,13 @@ the C large. ``MODELS`` names the runs to do (all by default), and
 ``MODEL_THREADS`` caps the threads of each checker (every core by default).
 
 The times below are those of the last ``MODEL_THREADS=2 make model`` on the
-8-core machine, with a place-and-route job and some single-path model checks
-beside it, starting at a load average of about 10. The whole target took 15
-min 51 s. The times count the check alone, without rumur and the C compile,
-which take up to a minute more per run. Every run stays inside the 300 s
-limit that the script puts on it, and ``txpipe_ct`` has the least margin.
-Run alone at the same load it took 167 s. Its rule has twice the inputs
-since the far receiver's hold came in, and rumur copies the state for every
-input combination before it evaluates the guard.
+8-core machine, with a place-and-route job beside it at a load average of 9
+to 14. The whole target took 15 min 23 s. The times count the check alone,
+without rumur and the C compile, which take up to a minute more per run.
+Every run stays inside the 300 s limit that the script puts on it, and
+``txpipe_ct`` has the least margin. Its rule has twice the inputs since the
+far receiver's hold came in, and rumur copies the state for every input
+combination before it evaluates the guard.
 
 .. list-table::
    :header-rows: 1
@@ -615,29 +635,29 @@ input combination before it evaluates the guard.
    * - run
      - time
    * - ``txpipe``
-     - 67 s
+     - 50 s
    * - ``txpipe_ct``
-     - 217 s
+     - 197 s
    * - ``hop_faults``
-     - 61 s
+     - 72 s
    * - ``hop_reset``
-     - 20 s
+     - 18 s
    * - ``hop_power``
      - 19 s
    * - ``hop_stacks``
-     - 12 s
+     - 8 s
    * - ``hop_null``
-     - 26 s
+     - 22 s
    * - ``hop_cut``
-     - 164 s
+     - 124 s
    * - ``hop_cut_ba``
-     - 137 s
+     - 143 s
    * - ``hop_cut_reset``
-     - 55 s
+     - 63 s
    * - ``hop_cut_power``
-     - 24 s
+     - 25 s
    * - ``txpipe_trace``
-     - 72 s for 13 traces, the Verilator build included
+     - 90 s for 13 traces, the Verilator build included
 
 Decisions
 ---------

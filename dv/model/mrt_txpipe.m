@@ -36,6 +36,12 @@ const
   TAKE_LEAD_16: 3;
   TAKE_LEAD_8: 4;
 
+  -- Beat 3 of the stream shows in our buffer this many cycles after beat 0
+  -- reached us, one beat time for each beat and a cycle for the write. The
+  -- sfb cannot decide the flit before that cycle.
+  LAST_IN_16: 4;
+  LAST_IN_8: 7;
+
   -- decision on the flit being cut through
   DECIDE_NONE: 0;
   DECIDE_CLEAN: 1;
@@ -43,9 +49,10 @@ const
   DECIDE_DROP: 3;
 
   -- cut-through input encoding: none, the streamed flit decided, a stream
-  -- starting with its beat 0, a later beat of the stream lost
+  -- starting with its beat 0, beat 1 or 2 of the stream lost, beat 3 lost
   CUT_OFFER: DECIDE_DROP + 1;
   CUT_LATE: DECIDE_DROP + 2;
+  CUT_LATE_LAST: DECIDE_DROP + 3;
 
 type
   Seq: 0..SEQ_MOD-1;
@@ -55,9 +62,9 @@ type
   Kind: enum { KIND_IDLE, KIND_SKIP, KIND_FLIT };
   Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY, SOURCE_CUT };
   Decision: DECIDE_NONE..DECIDE_DROP;
-  CutInput: 0..CUT_LATE;
+  CutInput: 0..CUT_LATE_LAST;
   CutState: enum { CUT_IDLE, CUT_PENDING, CUT_SENDING };
-  Lead: 0..TAKE_LEAD_8;
+  Lead: 0..LAST_IN_8;
 
   -- where the sfb entry of the last kept cut-through flit stands, returning
   -- in the cycle a flit held clean goes back to the head of its queue
@@ -112,6 +119,7 @@ var
   cut_ended: boolean;
   cut_lock: boolean;
   cut_lead: Lead;
+  cut_last_lost: boolean;
   cut_decision: Decision;
   cut_fresh: boolean;
   cut_spoiled: boolean;
@@ -249,6 +257,7 @@ begin
   cut_ended := false;
   cut_lock := false;
   cut_lead := 0;
+  cut_last_lost := false;
   cut_decision := DECIDE_NONE;
   cut_fresh := false;
   cut_spoiled := false;
@@ -261,6 +270,7 @@ procedure cut_clear();
 begin
   cut_state := CUT_IDLE;
   cut_lead := 0;
+  cut_last_lost := false;
   cut_decision := DECIDE_NONE;
   cut_spoiled := false;
   cut_lost := false;
@@ -280,6 +290,11 @@ end;
 function take_lead(): Lead;
 begin
   if wide then return TAKE_LEAD_16; else return TAKE_LEAD_8; endif;
+end;
+
+function last_in(): Lead;
+begin
+  if wide then return LAST_IN_16; else return LAST_IN_8; endif;
 end;
 
 startstate "16 lanes"
@@ -311,22 +326,25 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     -- the receiver loses a flit whose first beat goes out
     & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
     -- The sfb starts a stream at a landing beat 0 while we want one. It
-    -- decides the streamed flit before any later flit commits, and the
-    -- decision reaches us only while the stream is on. An earlier flit that
-    -- commits as the stream starts may show in its queue until the stream
-    -- owns the slot.
+    -- decides the streamed flit once its beat 3 is with us and before any
+    -- later flit commits, and the decision reaches us only while the stream
+    -- is on. An earlier flit that commits as the stream starts shows in its
+    -- queue in the first cycle the stream waits, and never later, because
+    -- until its commit sfb_ct_first gives the stream up.
     & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & cut_want & !stream_on)
     & ((cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP)
-       -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE)
+       -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+          & cut_lead >= last_in())
     & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
-                   & (cut_state = CUT_SENDING | cut_lock)))
+                   & !(cut_state = CUT_PENDING & cut_lead = 1)))
     -- Flits commit one per cycle and show in their queue a cycle after the
     -- commit, when a streamed flit also shows decided, so no other flit
     -- shows in the first cycle of that decision.
     & (arrive -> !cut_fresh)
     & (hold -> hold_matters(arrive))
-    -- a beat of the stream does not reach us
+    -- a beat of the stream does not reach us, beat 3 in the cycle it is due
     & (cut_input = CUT_LATE -> stream_on)
+    & (cut_input = CUT_LATE_LAST -> stream_on & (cut_state = CUT_IDLE | cut_lead + 1 = last_in()))
   ==>
   var
     ready: boolean;
@@ -336,6 +354,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     full: boolean;
     out_first: boolean;
     held: boolean;
+    may_hold: boolean;
     rejoin_seen: boolean;
     buffer_free: boolean;
     pick_valid: boolean;
@@ -389,7 +408,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
   begin
     cut_offer := cut_input = CUT_OFFER;
     if cut_input <= DECIDE_DROP then decide := cut_input; else decide := DECIDE_NONE; endif;
-    late := cut_input = CUT_LATE;
+    late := cut_input = CUT_LATE | cut_input = CUT_LATE_LAST;
 
     if waiting then waited := waited + 1; endif;
 
@@ -408,6 +427,8 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     -- again two cycles after the end.
     out_first := out_kind = KIND_FLIT & out_index = 0;
     held := cut_state != CUT_IDLE & cut_decision = DECIDE_CLEAN;
+    may_hold := cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+                & ((cut_lead >= last_in() & !cut_last_lost) | cut_state = CUT_SENDING);
     rejoin_seen := cut_rejoin & !cut_ended;
     buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
     pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | rejoin_seen) & !cut_lock;
@@ -510,7 +531,11 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     if cut_end & !cut_good
        & (cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED) then
       cut_rejoin := true;
-      if held then cut_entry := ENTRY_RETURNING; else cut_entry := ENTRY_QUEUED; endif;
+      if cut_decision = DECIDE_CLEAN then
+        cut_entry := ENTRY_RETURNING;
+      else
+        cut_entry := ENTRY_QUEUED;
+      endif;
     endif;
     rejoin_taken := take & rejoin_seen;
     if rejoin_taken then
@@ -651,7 +676,14 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     stream_on := cut_offer | (stream_on & cut_want);
     stream_first := cut_offer;
     cut_fresh := decide != DECIDE_NONE;
-    cut_lock := cut_state != CUT_IDLE & (cut_lock | cut_start | held) & (!cut_end | (held & !cut_good));
+    -- The sfb may hold a flit it decides clean as the stream ends, so the
+    -- lock covers the cycle after an undecided end as well once beat 3 is in
+    -- or on the wire.
+    if cut_end then
+      cut_lock := (held & !cut_good) | may_hold;
+    else
+      cut_lock := cut_state != CUT_IDLE & (cut_lock | cut_start | held);
+    endif;
     if cut_state = CUT_IDLE then cut_want := arm; else cut_want := !cut_end; endif;
     cut_ended := cut_end;
     if enter then
@@ -661,11 +693,10 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
       cut_entry := ENTRY_NONE;
     elsif cut_end then
       cut_clear();
-    elsif cut_taken then
-      cut_state := CUT_SENDING;
-      cut_lead := 0;
-    elsif cut_state = CUT_PENDING & cut_lead < take_lead() then
-      cut_lead := cut_lead + 1;
+    else
+      if cut_taken then cut_state := CUT_SENDING; endif;
+      if cut_state != CUT_IDLE & cut_lead < last_in() then cut_lead := cut_lead + 1; endif;
+      if cut_state != CUT_IDLE & cut_input = CUT_LATE_LAST then cut_last_lost := true; endif;
     endif;
 
     -- checkers

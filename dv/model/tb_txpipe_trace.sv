@@ -204,6 +204,7 @@ module tb_txpipe_trace;
   localparam int CUT_DROP = 3;
   localparam int CUT_OFFER = 4;
   localparam int CUT_LATE = 5;
+  localparam int CUT_LATE_LAST = 6;
 
   // how a landing flit is decided
   localparam int LAND_CLEAN = 0;
@@ -235,7 +236,7 @@ module tb_txpipe_trace;
   int land_lost = 0;
   int land_entry = 0;
   bit stream_on = 0;
-  bit lost_next = 0;
+  int lost_next = 0;
   bit held = 0;
   int held_entry = 0;
   int cut_good = 0;
@@ -246,9 +247,9 @@ module tb_txpipe_trace;
   // (0 nothing, 1 skip set, 2 NOP, 3 new flit, 4 replay, 5 later beat, 6 first
   // beat of a cut-through flit), which read was issued (0 none, 1 new flit,
   // 2 replay), the far receiver's hold, the cut-through input (0 none, 1 to 3
-  // decided clean, fixed or dropped, 4 stream started, 5 stream beat lost) and
-  // how a cut-through flit settled at its beat 3 load (0 none, 1 good,
-  // 2 nullified).
+  // decided clean, fixed or dropped, 4 stream started, 5 beat 1 or 2 of the
+  // stream lost, 6 beat 3 lost) and how a cut-through flit settled at its
+  // beat 3 load (0 none, 1 good, 2 nullified).
   always @(posedge clk) begin
     if (rst_n && !txs_enable) begin
       // cycle 0 is the first enabled one, an even cycle of the RAM phase
@@ -318,7 +319,7 @@ module tb_txpipe_trace;
       if (txs_rd_valid) read_at = cyc;
       stream = stream_on && txs_ct_want;
       cut = 0;
-      if (lost_next) cut = CUT_LATE;
+      cut = lost_next;
       lost_next = 0;
       sfb_ct_valid <= 1'b0;
       if (ct != 0 && land_on && cyc >= land_t0 && (cyc - land_t0) % land_step == 0 &&
@@ -333,7 +334,7 @@ module tb_txpipe_trace;
           sfb_rd_data  <= BEAT_W'(32'h1);
         end else if (beat != 0 && stream && land_streamed) begin
           if (port_busy || beat == land_lost) begin
-            lost_next = 1;
+            lost_next = (beat == 3) ? CUT_LATE_LAST : CUT_LATE;
           end else begin
             sfb_ct_valid <= 1'b1;
             sfb_rd_idx   <= 2'(beat);
