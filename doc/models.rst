@@ -254,8 +254,8 @@ The model leaves out the following.
   channel holds one flit, so the port chooses nothing else before the
   copy's last beat. The hold-back of a kept flit out of its stack queue is
   therefore not checked here. Taking it out of the model fails no run. The
-  transmit pipeline model checks that no flit is chosen before the last
-  beat, and the rest is left to the testbench.
+  transmit pipeline model checks that no flit is chosen while a flit kept
+  clean is held out of its queue, and the rest is left to the testbench.
 - A header error that changes the stack ID is not modelled. A corrected
   flit and a late beat are both the free choice to nullify a kept flit.
 
@@ -286,8 +286,8 @@ The port works as in the RTL.
   queued and no replay is pending, else a skip set.
 - ``mrt_ftx`` takes a beat in every cycle at 16 lanes and in every second
   cycle at 8 lanes. A flit is 4 beats and a skip set is one. A beat taken in
-  cycle t is complete on x_tx_data in t + 3 at 16 lanes and in t + 2 at 8
-  lanes, the cycle of its second word.
+  cycle t is complete on x_tx_data in t + 2 at both widths (``WIRE_CYCLES``),
+  at 8 lanes with its second word.
 - At 8 lanes a NOP whose first beat is on offer is held back, and a skip set
   goes instead, once a flit is chosen or a replay is pending.
 - While the far receiver holds a landing flit for the port
@@ -325,7 +325,7 @@ The model checks these properties.
    * - The first beat of the replayed flit is complete on x_tx_data within 12
        cycles of the cycle in which the NAK is accepted.
      - assertion, invariant
-   * - The worst replay is exactly ``WORST_16`` (10) cycles at 16 lanes and
+   * - The worst replay is exactly ``WORST_16`` (9) cycles at 16 lanes and
        ``WORST_8`` (11) at 8 lanes, in both 8-lane phases.
      - assertion, cover
    * - Within one pass (from one NAK to the next) no unacknowledged flit goes
@@ -339,12 +339,16 @@ The model checks these properties.
 
 The worst case is checked from both sides, so ``make model`` fails when a
 change to the RTL and the model moves it, and the figures here then need
-updating. Run ``txpipe`` gives 10 cycles at 16 lanes and 11 at 8 lanes and
-visits 92,102 states. Before the far receiver's hold was in the model it
-visited 91,937, and we also ran it then with the interval falling due 1, 4
-and 16 beats after a skip set, and with 4-bit sequence numbers and 7 flits
-unacknowledged (986,368 states in 208 s). The worst cases stayed the same.
-Those variants were not run again with the hold.
+updating. Run ``txpipe`` gives 9 cycles at 16 lanes and 11 at 8 lanes and
+visits 92,102 states. Against the 12-cycle bound of the specification that
+leaves 3 cycles of margin at 16 lanes and 1 at 8 lanes. The 16-lane figure
+was 10 while ``mrt_ftx`` took a 16-lane beat through three registers. The
+shorter pipeline moves no take, so the states and the 8-lane figure did not
+change. Before the far receiver's hold was in the model it visited 91,937,
+and we also ran it then with the interval falling due 1, 4 and 16 beats after
+a skip set, and with 4-bit sequence numbers and 7 flits unacknowledged
+(986,368 states in 208 s). The worst cases stayed the same. Those variants
+were not run again with the hold or the shorter pipeline.
 
 At 8 lanes the worst case comes in both phases from a flit whose first beat
 ``mrt_ftx`` took in the cycle before the NAK. Counted from the NAK's cycle
@@ -359,7 +363,7 @@ cycle 4.
 At 16 lanes the worst case comes when the read of a new flit issues in the
 NAK's cycle. The read port takes no read before cycle 4, beat 0 of the
 replayed flit arrives in cycle 6 and goes straight into the beat register,
-and ``mrt_ftx`` takes it in 7, so it is complete in 10. The new flit was
+and ``mrt_ftx`` takes it in 7, so it is complete in 9. The new flit was
 already pushed to the ring, so it goes out within the replay.
 
 Tentative flit
@@ -369,8 +373,8 @@ With ``CUT_THROUGH`` at 1 (run ``txpipe_ct``) the model has the tentative
 flit of cut-through mode as ``mrt_txs`` builds it. One more input per cycle
 says that the sfb starts a stream with a landing beat 0, that it decides the
 streamed flit (clean, corrected or dropped), or that a later beat of the
-stream does not reach us. It may be lost to a read beat on the read port or
-come too late. Together with the far receiver's hold, these are the inputs
+stream does not reach us, beat 3 apart from beats 1 and 2. It may be lost to
+a read beat on the read port or come too late. Together with the far receiver's hold, these are the inputs
 that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 
 - We raise ``txs_ct_want`` a cycle after the slot is free (no flit chosen or
@@ -393,20 +397,39 @@ that ``mrt_sfb`` and ``mrt_lrx`` give ``mrt_txs``.
 - Loading beat 3 settles the flit. A clean flit that is not spoiled is good
   and is pushed on the ring as if it had been read from the queue. Any
   other flit, also one still undecided, changes nothing. A kept one (clean
-  or corrected) joins its queue at the head when the stream ends, and the
-  next read takes it.
-- No new flit is chosen from the cycle the stream enters until the cycle
-  after it ends, but a NAK still starts a replay.
+  or corrected) joins its queue at the head when the stream ends. It shows
+  there two cycles after the end, and the next read takes it.
+- The stream locks the choice of a new flit once it owns the slot, from the
+  cycle after its first beat is loaded or its flit shows decided clean. The
+  lock lasts until the stream ends. It lasts one cycle longer when a flit
+  held clean goes back to its queue, and also after an end without a
+  decision once beat 3 is with us or the flit is on the wire, because the
+  sfb may decide the flit clean and hold it in that very cycle. So no read
+  meets the push at the head. Before the lock a flit that shows in its queue
+  is chosen at once and the stream gives way. A NAK still starts a replay
+  under the lock.
+
+The sfb decides the streamed flit once its beat 3 is with us, 4 cycles after
+beat 0 at 16 lanes and 7 at 8 lanes, or later, and before any later flit
+commits. A decision may come at any time from then on while the stream is
+on. One that comes after the last beat finds the stream given up, and the
+flit then simply joins its queue. Flits commit one per cycle and show in
+their queue a cycle later, like the decision of the streamed flit, so no
+other flit shows in the first cycle of that decision. An earlier flit that
+commits as the stream starts shows in its queue in the first cycle the
+stream waits and never later, because ``sfb_ct_first`` gives the stream up
+until that flit is decided. This is the case in which the stream gives way.
+For example, at 16 lanes a corrected flit commits in the cycle the next
+flit enters as a stream. The corrected flit shows in its queue in the next
+cycle, the round robin picks it there, and the stream ends.
 
 We count a NAK accepted in the cycle that loads beat 3 before the verdict,
 as the specification has a NAK applied before the slot decision of its
-cycle, and ``mrt_txs`` does the same. A decision may come at
-any time while the stream is on. One that comes after the last beat finds
-the stream given up, and the flit then simply joins its queue.
+cycle, and ``mrt_txs`` does the same.
 
-The model follows where the sfb entry of the kept flit is (held, queued or
-sent) and checks these properties on top of those above, which hold with a
-tentative flit on the wire too.
+The model follows where the sfb entry of the kept flit is (held, on its way
+back to its queue, queued or sent) and checks these properties on top of
+those above, which hold with a tentative flit on the wire too.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +443,9 @@ tentative flit on the wire too.
    * - A good tentative flit still has the next sequence number and a free
        ring slot at its last beat.
      - assertion
+   * - No flit is chosen while a flit kept clean is held out of its queue or
+       on its way back to the head, so none passes it in its stack.
+     - assertion
    * - A good tentative flit goes out in sequence order within its pass,
        like any other flit.
      - assertion
@@ -431,17 +457,29 @@ tentative flit on the wire too.
      - assertion
    * - Each outcome is reached: sent good, a kept flit nullified, a dropped
        flit nullified, an undecided flit nullified, a start lined up behind a
-       skip set, a stream given up before its start, a replay read during
-       the flit, and a nullified flit sent later from its queue.
+       skip set, a stream given up before its start, a stream giving way to
+       a queued flit, a replay read during the flit, and a nullified flit
+       sent later from its queue.
      - cover
 
-Run ``txpipe_ct`` visits 284,527 states and keeps the worst replays of
-10 and 11 cycles, so the tentative flit does not move the replay bound. It
-leaves out the data path. The CRC over the beats sent, the zero fill of a
-late beat and the patch record of an undecided landing slot are left to the
-testbench and the sfb checker. The sfb side is reduced to what reaches
-``mrt_txs``, so a stream never breaks, ``sfb_ct_first`` is always set, and
+Run ``txpipe_ct`` visits 353,416 states and keeps the worst replays of 9 and
+11 cycles, so the tentative flit does not move the replay bound. Before the
+stream lock came in it visited 284,527. The model leaves out the data path.
+The CRC over the beats sent, the zero fill of a late beat and the patch
+record of an undecided landing slot are left to the testbench and the sfb
+checker. The sfb side is reduced to what reaches ``mrt_txs``, so a stream
+never breaks, ``sfb_ct_first`` is set whenever the stream needs it, and
 there is one stack with credit to spare.
+
+With one stack the properties need only part of the lock. Taken out one at
+a time, the lock from the first beat, the lock from a clean decision and
+the cycle after an undecided end each leave ``txpipe_ct`` passing, and only
+the cycle after the end of a held flit fails it. A flit of that one stack
+that commits while the stream owns the slot comes after the decision of the
+streamed flit, and by then the decision or the end holds the lock anyway.
+The other parts guard against a flit of another stack whose credit comes
+while the stream is on, which the model leaves out. That is left to the
+checks of ``mrt_txs_chk``.
 
 Trace check against the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -519,18 +557,25 @@ start lined up behind a skip set    135
 stream given up before its start    9
 nullified flit sent from its queue  92
 replay read during the flit         0
+stream gives way to a queued flit   0
 =================================== =====
 
 No trace has a replay read while a cut-through flit is on the wire, and in
 none does a flit commit while a stream waits for its start, so those are
-checked by run ``txpipe_ct`` alone. In trace 13 a flit decided clean meets
-a NAK in cycle 1,716, the cycle that loads its beat 3, and both the model
-and ``mrt_txs`` nullify it.
+checked by run ``txpipe_ct`` alone. The same goes for the stream lock. The
+thirteen traces came out the same cycle for cycle before and after the lock
+came into ``mrt_txs`` and after its cycle past an undecided end was added,
+apart from the code of a lost beat 3, which the trace now gives on its own.
+The model from before the lock followed the traces of the first lock. In
+trace 13 a flit decided clean meets a NAK in cycle 1,716, the cycle that
+loads its beat 3, and both the model and ``mrt_txs`` nullify it.
 
 We took one rule at a time out of copies of the model and checked each copy
 against traces 7 to 12, at a time when those traces held back every NAK in
 the cycle that loads beat 3. The two NAK rows were checked again against
-traces 7 to 13 as they are now, and the others were not.
+traces 7 to 13 as they are now. The row of the choice after the end is from
+the model before the stream lock, and the last five rows were checked
+against traces 7 to 13 with the lock in.
 
 ==================================================== ========================
 rule taken out                                       traces that failed
@@ -545,15 +590,23 @@ no choice in the cycle after the flit ends            4 of 6
 stream enters only while the slot is free             1 of 6
 candidate stream keeps NOPs back                      0 of 6
 stream given up for a queued flit                     0 of 6
+kept flit shows in its queue 2 cycles after the end  0 of 7
+lock from the first beat loaded                       0 of 7
+lock from a clean decision                            0 of 7
+lock in the cycle after the end                       0 of 7
+lock in the cycle after an undecided end              0 of 7
 ==================================================== ========================
 
-The last two are not seen in the traces. A candidate stream is undecided
-and held by the far receiver nearly always while it waits, so the hold
-keeps the NOPs back anyway, and no flit commits while a stream waits. With
-cut-through off we took the landing bypass, the 8-lane NOP hold-back and
-the read phase out of copies of the model in turn, and the check failed
-each time. Those three were tried before the cut-through traces were added
-and not again since.
+Of the last five rows only the lock in the cycle after the end fails run
+``txpipe_ct``, as given under Tentative flit, and the traces see none of
+them. The first of the five failed traces 7 and 8 before the lock covered
+the cycle after an undecided end. The traces also miss the two rows above
+them. A candidate stream is undecided and held by the far receiver nearly
+always while it waits, so the hold keeps the NOPs back anyway, and no flit
+shows in its queue while a stream is on. With cut-through off we took the
+landing bypass, the 8-lane NOP hold-back and the read phase out of copies of
+the model in turn, and the check failed each time. Those three were tried
+before the cut-through traces were added and not again since.
 
 Running the models
 ------------------
@@ -567,12 +620,11 @@ compiles each copy of the model at ``-O1``, because the trace tables make
 the C large. ``MODELS`` names the runs to do (all by default), and
 ``MODEL_THREADS`` caps the threads of each checker (every core by default).
 
-The times below are those of ``MODEL_THREADS=2 make model`` on the 8-core
-machine while place-and-route jobs ran beside it. The three transmit
-pipeline runs were timed after the cut-through traces were added, at a load
-average of about 25, and the hop runs before that. The times count the check
-alone, without rumur and the C compile, which take up to a minute more per
-run. Every run stays inside the 300 s limit that the script puts on it, and
+The times below are those of the last ``MODEL_THREADS=2 make model`` on the
+8-core machine, with a place-and-route job beside it at a load average of 9
+to 14. The whole target took 15 min 23 s. The times count the check alone,
+without rumur and the C compile, which take up to a minute more per run.
+Every run stays inside the 300 s limit that the script puts on it, and
 ``txpipe_ct`` has the least margin. Its rule has twice the inputs since the
 far receiver's hold came in, and rumur copies the state for every input
 combination before it evaluates the guard.
@@ -583,29 +635,29 @@ combination before it evaluates the guard.
    * - run
      - time
    * - ``txpipe``
-     - 60 s
+     - 50 s
    * - ``txpipe_ct``
-     - 173 s
+     - 197 s
    * - ``hop_faults``
-     - 64 s
+     - 72 s
    * - ``hop_reset``
-     - 16 s
-   * - ``hop_power``
-     - 17 s
-   * - ``hop_stacks``
-     - 9 s
-   * - ``hop_null``
      - 18 s
+   * - ``hop_power``
+     - 19 s
+   * - ``hop_stacks``
+     - 8 s
+   * - ``hop_null``
+     - 22 s
    * - ``hop_cut``
-     - 112 s
+     - 124 s
    * - ``hop_cut_ba``
-     - 130 s
+     - 143 s
    * - ``hop_cut_reset``
-     - 56 s
+     - 63 s
    * - ``hop_cut_power``
-     - 24 s
+     - 25 s
    * - ``txpipe_trace``
-     - 97 s for 13 traces, the Verilator build included
+     - 90 s for 13 traces, the Verilator build included
 
 Decisions
 ---------
@@ -784,8 +836,11 @@ while the flit is read. Every slot and offset gets at least three NAKs. A run
 fails if a replayed flit reaches the wire more than 12 cycles after the NAK's
 acceptance or if a slot and offset is never reached, and it prints the trace
 of the worst NAK of each. Delays are counted to the cycle in which the
-replayed first beat is complete on the wire, 3 cycles after mrt_ftx takes it
-at 16 lanes and 2 at 8 lanes (its second word). replay_worst8_odd is
+replayed first beat is complete on the wire, 2 cycles after mrt_ftx takes it
+(at 8 lanes its second word). tb_txs has a stub in place of ``mrt_ftx`` and
+still adds 3 cycles at 16 lanes, as the unit took before its 16-lane change,
+so it prints one cycle more there than the table, which adds 2 to the delay
+it gives to the first beat offered. replay_worst8_odd is
 replay_worst8 with the sfb read phase one cycle later (rd_phase=1), so that
 ``mrt_ftx`` takes its beats between the read cycles, the model's second
 8-lane phase. In replay_worst8 it takes them in the read cycles.
@@ -816,20 +871,20 @@ replay_worst8 with the sfb read phase one cycle later (rd_phase=1), so that
    * - ``replay_worst16``
      - 16
      - skip sets during a read
-     - 8
-     - 10
+     - 7
+     - 9
    * - ``replay_worst16_busy``
      - 16
      - a flit on the wire
-     - 10
-     - 10
+     - 9
+     - 9
 
 Every case holds the 12-cycle bound. replay_worst8 and replay_worst8_odd
 reach the model's worst case at 8 lanes in both phases with the model's
 trace (slot 1, offset 7). The flit is on the wire from 1 to 9, the interval
 skip set is complete at 9 and the replay at 11. replay_worst16_busy reaches
 the worst case at 16 lanes at offset 2 of every slot. There the replay
-completes at 10, which puts its read at 4, and the read port can be held up
+completes at 9, which puts its read at 4, and the read port can be held up
 that long only by a read that issued in the NAK's cycle, as in the model's
 trace. At the ports of mrt_top the replay bound of 26 and 32 cycles is still
 held only by the NAK checks of the tb_fwd runs.

@@ -9,8 +9,12 @@ const
   SKIP_GAP: 8;
   REPLAY_BOUND: 12;
 
+  -- A beat taken by mrt_ftx in cycle t is complete on x_tx_data in t + 2 at
+  -- both widths, at 8 lanes with its second word.
+  WIRE_CYCLES: 2;
+
   -- worst replays, checked from both sides
-  WORST_16: 10;
+  WORST_16: 9;
   WORST_8: 11;
 
   -- feedback input encoding
@@ -32,6 +36,12 @@ const
   TAKE_LEAD_16: 3;
   TAKE_LEAD_8: 4;
 
+  -- Beat 3 of the stream shows in our buffer this many cycles after beat 0
+  -- reached us, one beat time for each beat and a cycle for the write. The
+  -- sfb cannot decide the flit before that cycle.
+  LAST_IN_16: 4;
+  LAST_IN_8: 7;
+
   -- decision on the flit being cut through
   DECIDE_NONE: 0;
   DECIDE_CLEAN: 1;
@@ -39,9 +49,10 @@ const
   DECIDE_DROP: 3;
 
   -- cut-through input encoding: none, the streamed flit decided, a stream
-  -- starting with its beat 0, a later beat of the stream lost
+  -- starting with its beat 0, beat 1 or 2 of the stream lost, beat 3 lost
   CUT_OFFER: DECIDE_DROP + 1;
   CUT_LATE: DECIDE_DROP + 2;
+  CUT_LATE_LAST: DECIDE_DROP + 3;
 
 type
   Seq: 0..SEQ_MOD-1;
@@ -51,12 +62,13 @@ type
   Kind: enum { KIND_IDLE, KIND_SKIP, KIND_FLIT };
   Source: enum { SOURCE_NOP, SOURCE_NEW, SOURCE_REPLAY, SOURCE_CUT };
   Decision: DECIDE_NONE..DECIDE_DROP;
-  CutInput: 0..CUT_LATE;
+  CutInput: 0..CUT_LATE_LAST;
   CutState: enum { CUT_IDLE, CUT_PENDING, CUT_SENDING };
-  Lead: 0..TAKE_LEAD_8;
+  Lead: 0..LAST_IN_8;
 
-  -- where the sfb entry of the last kept cut-through flit stands
-  Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_QUEUED, ENTRY_SENT };
+  -- where the sfb entry of the last kept cut-through flit stands, returning
+  -- in the cycle a flit held clean goes back to the head of its queue
+  Entry: enum { ENTRY_NONE, ENTRY_HELD, ENTRY_RETURNING, ENTRY_QUEUED, ENTRY_SENT };
 
   Buffer: record
     valid: boolean;
@@ -105,8 +117,11 @@ var
   -- settled at its beat 3
   cut_state: CutState;
   cut_ended: boolean;
+  cut_lock: boolean;
   cut_lead: Lead;
+  cut_last_lost: boolean;
   cut_decision: Decision;
+  cut_fresh: boolean;
   cut_spoiled: boolean;
   cut_lost: boolean;
   cut_rejoin: boolean;
@@ -117,12 +132,6 @@ var
   wire_expected: Seq;
   waiting: boolean;
   waited: 0..REPLAY_BOUND;
-
--- cycles from the take of a beat to the cycle it is complete on x_tx_data
-function wire_cycles(): 0..3;
-begin
-  if wide then return 3; else return 2; endif;
-end;
 
 function worst_case(): 0..REPLAY_BOUND;
 begin
@@ -173,13 +182,13 @@ begin
     wire_expected := inc(s);
   endif;
   if waiting then
-    assert waited + wire_cycles() <= REPLAY_BOUND "replay later than the bound";
-    assert waited + wire_cycles() <= worst_case() "replay later than the model's worst case";
-    cover "worst case at 16 lanes" wide & waited + wire_cycles() = WORST_16;
+    assert waited + WIRE_CYCLES <= REPLAY_BOUND "replay later than the bound";
+    assert waited + WIRE_CYCLES <= worst_case() "replay later than the model's worst case";
+    cover "worst case at 16 lanes" wide & waited + WIRE_CYCLES = WORST_16;
     cover "worst case at 8 lanes, beats taken in read cycles"
-      !wide & ready_odd & waited + wire_cycles() = WORST_8;
+      !wide & ready_odd & waited + WIRE_CYCLES = WORST_8;
     cover "worst case at 8 lanes, beats taken between read cycles"
-      !wide & !ready_odd & waited + wire_cycles() = WORST_8;
+      !wide & !ready_odd & waited + WIRE_CYCLES = WORST_8;
     waiting := false;
     waited := 0;
   endif;
@@ -246,8 +255,11 @@ begin
   stream_first := false;
   cut_state := CUT_IDLE;
   cut_ended := false;
+  cut_lock := false;
   cut_lead := 0;
+  cut_last_lost := false;
   cut_decision := DECIDE_NONE;
+  cut_fresh := false;
   cut_spoiled := false;
   cut_lost := false;
   cut_rejoin := false;
@@ -258,6 +270,7 @@ procedure cut_clear();
 begin
   cut_state := CUT_IDLE;
   cut_lead := 0;
+  cut_last_lost := false;
   cut_decision := DECIDE_NONE;
   cut_spoiled := false;
   cut_lost := false;
@@ -277,6 +290,11 @@ end;
 function take_lead(): Lead;
 begin
   if wide then return TAKE_LEAD_16; else return TAKE_LEAD_8; endif;
+end;
+
+function last_in(): Lead;
+begin
+  if wide then return LAST_IN_16; else return LAST_IN_8; endif;
 end;
 
 startstate "16 lanes"
@@ -308,15 +326,25 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     -- the receiver loses a flit whose first beat goes out
     & (lose -> out_kind = KIND_FLIT & out_index = 0 & out_source != SOURCE_NOP)
     -- The sfb starts a stream at a landing beat 0 while we want one. It
-    -- decides the streamed flit before any later flit commits, and the
-    -- decision reaches us only while the stream is on.
+    -- decides the streamed flit once its beat 3 is with us and before any
+    -- later flit commits, and the decision reaches us only while the stream
+    -- is on. An earlier flit that commits as the stream starts shows in its
+    -- queue in the first cycle the stream waits, and never later, because
+    -- until its commit sfb_ct_first gives the stream up.
     & (cut_input = CUT_OFFER -> CUT_THROUGH = 1 & cut_want & !stream_on)
     & ((cut_input > DECIDE_NONE & cut_input <= DECIDE_DROP)
-       -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE)
-    & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE))
+       -> stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+          & cut_lead >= last_in())
+    & (arrive -> !(stream_on & cut_want & cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+                   & !(cut_state = CUT_PENDING & cut_lead = 1)))
+    -- Flits commit one per cycle and show in their queue a cycle after the
+    -- commit, when a streamed flit also shows decided, so no other flit
+    -- shows in the first cycle of that decision.
+    & (arrive -> !cut_fresh)
     & (hold -> hold_matters(arrive))
-    -- a beat of the stream does not reach us
+    -- a beat of the stream does not reach us, beat 3 in the cycle it is due
     & (cut_input = CUT_LATE -> stream_on)
+    & (cut_input = CUT_LATE_LAST -> stream_on & (cut_state = CUT_IDLE | cut_lead + 1 = last_in()))
   ==>
   var
     ready: boolean;
@@ -325,7 +353,9 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     replay_valid: boolean;
     full: boolean;
     out_first: boolean;
-    busy: boolean;
+    held: boolean;
+    may_hold: boolean;
+    rejoin_seen: boolean;
     buffer_free: boolean;
     pick_valid: boolean;
     slot_free: boolean;
@@ -378,7 +408,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
   begin
     cut_offer := cut_input = CUT_OFFER;
     if cut_input <= DECIDE_DROP then decide := cut_input; else decide := DECIDE_NONE; endif;
-    late := cut_input = CUT_LATE;
+    late := cut_input = CUT_LATE | cut_input = CUT_LATE_LAST;
 
     if waiting then waited := waited + 1; endif;
 
@@ -389,13 +419,19 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     full := unacked() = WINDOW;
 
     -- offer and hold-back
-    -- No new flit is chosen from the entry of a stream until the cycle after
-    -- the tentative flit ends, because its sequence number and ring slot
-    -- depend on how that flit ends.
+    -- A stream locks the choice of a new flit once it owns the slot, from the
+    -- cycle after its first beat is loaded or its flit shows decided clean, so
+    -- the sequence number and ring slot of the next flit wait for how the
+    -- tentative flit ends. Before that a queued flit is chosen at once and the
+    -- stream gives up. A kept flit that did not go good shows in its queue
+    -- again two cycles after the end.
     out_first := out_kind = KIND_FLIT & out_index = 0;
-    busy := cut_state != CUT_IDLE | cut_ended;
+    held := cut_state != CUT_IDLE & cut_decision = DECIDE_CLEAN;
+    may_hold := cut_state != CUT_IDLE & cut_decision = DECIDE_NONE
+                & ((cut_lead >= last_in() & !cut_last_lost) | cut_state = CUT_SENDING);
+    rejoin_seen := cut_rejoin & !cut_ended;
     buffer_free := !(buffers[0].valid & buffers[1].valid) | replay_start;
-    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | cut_rejoin) & !busy;
+    pick_valid := buffer_free & !replay_valid & !full & (queued | arrive | rejoin_seen) & !cut_lock;
     slot_free := !buffers[0].valid & !buffers[1].valid & !pick_valid & !replay_valid
                  & !replay_start;
 
@@ -452,6 +488,10 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     can_read := read_wait = 0 & odd;
     replay_go := buffer_free & replay_valid & can_read;
     take := pick_valid & can_read;
+    if take then
+      assert !held & cut_entry != ENTRY_RETURNING "flit chosen ahead of a kept flit held out of its queue";
+    endif;
+    if cut_entry = ENTRY_RETURNING then cut_entry := ENTRY_QUEUED; endif;
 
     -- tentative flit
     -- A NAK or replay start from the take of the first beat on spoils the
@@ -491,9 +531,13 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     if cut_end & !cut_good
        & (cut_decision = DECIDE_CLEAN | cut_decision = DECIDE_FIXED) then
       cut_rejoin := true;
-      cut_entry := ENTRY_QUEUED;
+      if cut_decision = DECIDE_CLEAN then
+        cut_entry := ENTRY_RETURNING;
+      else
+        cut_entry := ENTRY_QUEUED;
+      endif;
     endif;
-    rejoin_taken := take & cut_rejoin;
+    rejoin_taken := take & rejoin_seen;
     if rejoin_taken then
       assert cut_entry = ENTRY_QUEUED "cut-through flit sent twice";
       cut_entry := ENTRY_SENT;
@@ -631,6 +675,15 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     -- stream and tentative flit registers
     stream_on := cut_offer | (stream_on & cut_want);
     stream_first := cut_offer;
+    cut_fresh := decide != DECIDE_NONE;
+    -- The sfb may hold a flit it decides clean as the stream ends, so the
+    -- lock covers the cycle after an undecided end as well once beat 3 is in
+    -- or on the wire.
+    if cut_end then
+      cut_lock := (held & !cut_good) | may_hold;
+    else
+      cut_lock := cut_state != CUT_IDLE & (cut_lock | cut_start | held);
+    endif;
     if cut_state = CUT_IDLE then cut_want := arm; else cut_want := !cut_end; endif;
     cut_ended := cut_end;
     if enter then
@@ -640,11 +693,10 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
       cut_entry := ENTRY_NONE;
     elsif cut_end then
       cut_clear();
-    elsif cut_taken then
-      cut_state := CUT_SENDING;
-      cut_lead := 0;
-    elsif cut_state = CUT_PENDING & cut_lead < take_lead() then
-      cut_lead := cut_lead + 1;
+    else
+      if cut_taken then cut_state := CUT_SENDING; endif;
+      if cut_state != CUT_IDLE & cut_lead < last_in() then cut_lead := cut_lead + 1; endif;
+      if cut_state != CUT_IDLE & cut_input = CUT_LATE_LAST then cut_last_lost := true; endif;
     endif;
 
     -- checkers
@@ -668,6 +720,7 @@ ruleset feedback: Feedback; arrive: boolean; interval: boolean; lose: boolean;
     cover "stream given up before its start" CUT_THROUGH = 0 | gave_up;
     cover "replay read during a cut-through flit" CUT_THROUGH = 0 | (sending & replay_go);
     cover "nullified flit sent from its queue" CUT_THROUGH = 0 | rejoin_taken;
+    cover "stream gives way to a queued flit" CUT_THROUGH = 0 | (take & gave_up);
 
     odd := !odd;
     rebase(head_next = 1);
@@ -676,7 +729,7 @@ endruleset;
 
 -- waited counts the cycles since the NAK in which the replay did not start
 invariant "replay within the bound"
-  waiting -> waited + wire_cycles() < REPLAY_BOUND;
+  waiting -> waited + WIRE_CYCLES < REPLAY_BOUND;
 
 invariant "receiver never ahead of the sender"
   diff(rx_expected, oldest) <= unacked();
