@@ -11,7 +11,7 @@ module tb_txs;
   localparam int FLIT_W = 2048;
   localparam int CRC_BIT = 1952;
   localparam int MAX_REPORTS = 20;
-  localparam int REPLAY_LIMIT = 9;  // beat offered + 3 on the wire, within 12 of the NAK
+  localparam int REPLAY_LIMIT = 9;  // beat offered, then 2 cycles to the wire, inside 12 of the NAK
   localparam int HIST = 4;
 
   // run options
@@ -1256,10 +1256,10 @@ module tb_txs;
     case_state  = ST_REPLAY;
   endtask
 
-  // An offer taken in cycle t is on x_tx_data in cycle t + 3 at 16 lanes. At 8 lanes its first
+  // An offer taken in cycle t is on x_tx_data in cycle t + 2 at 16 lanes. At 8 lanes its first
   // word is there in t + 1 and the whole beat in t + 2.
   function automatic int wire_delay();
-    return (lanes == 16) ? 3 : 2;
+    return 2;
   endfunction
 
   // The trace gives each start on the wire in cycles from the NAK's acceptance. An offer seen
@@ -1297,7 +1297,7 @@ module tb_txs;
     int worst;
     int model;
     worst = 0;
-    model = (lanes == 16) ? 10 : 11;
+    model = (lanes == 16) ? 9 : 11;
     $display(
         "interval skip set every %0d flit slots, %0d NAKs placed, %0d abandoned, %0d reads without a wait",
         skip_gap, case_round, case_abandoned, case_no_wait);
