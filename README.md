@@ -268,7 +268,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.9 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 539,414 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 533,649 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
 | Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx routed with 0 DRC and no negative slack, mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
@@ -467,29 +467,32 @@ first to watch.
 make synth took about 35 minutes on this machine beside three layout runs,
 synthesis about 24 of them.
 
-make synth of the present RTL, with the cut-through mode and the receive
-reset taken on a clk edge, gives 539,414 cells and 105,589 um2 in all, +146
-ps of setup and +31 ps of hold on clk, +1,031 and +1,054 ps of setup on the
-receive clocks, and no flop whose reset crosses a clock domain. The worst
+make synth of the present RTL, with the cut-through mode, the receive
+reset taken on a clk edge and the shorter 16-lane transmit pipeline, gives
+533,649 cells and 104,807 um2 in all, +146 ps of setup and +31 ps of hold on
+clk, +1,069 and +1,057 ps of setup on the receive clocks, and no flop whose
+reset crosses a clock domain. The worst
 setup slack is still the 300 ps bound on the elastic buffer's write pointer,
 which now covers every bit of the pointer. The same check on the release RTL
 finds the read side of mrt_rxeb and the clk side of mrt_rxln_cross cleared
 from the receive reset (two flops in a run of mrt_rxeb alone). It took about
-65 minutes beside two layout runs, a make gate and a CI run. The units that
-changed since the release grow as below, and every other unit stays within
+70 minutes beside three layout runs and test builds. The units that
+changed since the release differ as below, and every other unit stays within
 5 % of its release figure.
 
 | Module | Instance | Cells, release | Cells, present RTL | Area (um2), present RTL |
 |---|---|---|---|---|
-| mrt_txs | u_port_a.u_txs | 25,486 | 31,054 | 4,589 |
-| mrt_txs | u_port_b.u_txs | 25,399 | 31,037 | 4,597 |
+| mrt_txs | u_port_a.u_txs | 25,486 | 30,903 | 4,596 |
+| mrt_txs | u_port_b.u_txs | 25,399 | 31,100 | 4,603 |
+| mrt_ftx | u_port_a.u_ftx | 25,951 | 22,286 | 3,229 |
+| mrt_ftx | u_port_b.u_ftx | 25,641 | 22,394 | 3,226 |
 | mrt_lrx | u_port_a.u_lrx | 23,970 | 24,203 | 3,189 |
 | mrt_lrx | u_port_b.u_lrx | 23,979 | 24,116 | 3,181 |
-| mrt_sfb | u_sfb_ab | 59,083 | 60,853 | 23,807 |
-| mrt_sfb | u_sfb_ba | 59,458 | 61,820 | 23,872 |
-| mrt_trn | u_port_a.u_trn | 10,385 | 10,407 | 1,372 |
-| mrt_trn | u_port_b.u_trn | 10,391 | 10,423 | 1,373 |
-| mrt_csr | u_csr | 24,941 | 26,087 | 3,422 |
+| mrt_sfb | u_sfb_ab | 59,083 | 62,724 | 23,929 |
+| mrt_sfb | u_sfb_ba | 59,458 | 62,012 | 23,902 |
+| mrt_trn | u_port_a.u_trn | 10,385 | 10,434 | 1,373 |
+| mrt_trn | u_port_b.u_trn | 10,391 | 10,439 | 1,374 |
+| mrt_csr | u_csr | 24,941 | 26,510 | 3,487 |
 | mrt_rxeb | u_port_a.u_rxeb | 26,482 | 27,447 | 3,796 |
 | mrt_rxeb | u_port_b.u_rxeb | 26,482 | 27,447 | 3,797 |
 
