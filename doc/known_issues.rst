@@ -97,7 +97,7 @@ failing.
        and removal out. make pnr of every unit therefore does not pass.
    * - Detailed route of mrt_sfb
      - mrt_rxln, placed like mrt_ftx, is routed with 0 DRC at a peak of
-       20.1 GB in the detailed router (README, Place and route), so a unit
+       20.4 GB in the detailed router (README, Place and route), so a unit
        of about 60,000 cells needs the whole machine for about 1.5 hours.
        mrt_sfb (68,044 cells with its 8 macros) reached global route, and its
        detailed route was not tried, because at that size it needs most of

@@ -635,7 +635,7 @@ with the earlier constraints, and its routed database and extracted
 parasitics were then timed with the present constraints by
 syn/retime_routed.tcl (run by hand at commit 31db734, outside make pnr).
 
-The detailed router of mrt_rxln took up to 20.1 GB of this machine's 24 GB,
+The detailed router of mrt_rxln took up to 20.4 GB of this machine's 24 GB,
 so no other route could run beside it. The routes of mrt_fdec and mrt_lrx
 ran together after it, each restarted from its own global route, and
 mrt_csr and mrt_ftx were laid out again from synthesis later, side by
@@ -643,8 +643,11 @@ side. mrt_ftx, placed at 30 % utilization and a density of 0.45 with one
 site of padding, routed clean in 7 passes, after the two earlier routes at
 the earlier settings were stopped with thousands of violations. mrt_sfb
 has no row with these constraints (doc/known_issues.rst). The lane test change that followed altered
-mrt_rxln, mrt_rxln_cross and mrt_trn. mrt_trn was laid out again after it,
-and the row of mrt_rxln is of the RTL before it.
+mrt_rxln, mrt_rxln_cross and mrt_trn, and the shorter 16-lane transmit
+pipeline and the slot lock of a cut-through stream altered mrt_ftx and
+mrt_txs. mrt_trn, mrt_rxln and mrt_ftx were laid out again after them.
+mrt_rxln ran first, almost alone, and mrt_ftx was taken to global route
+beside it and routed once the route of mrt_rxln had ended.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -657,8 +660,8 @@ and the row of mrt_rxln is of the RTL before it.
 | mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB, 48 minutes beside two other routes |
 | mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB, 73 minutes beside two other routes |
 | mrt_csr | routed | 29,213 | 3,674 | 43 % | +368 | 0 | +38 | +968 | +64 | 0 | 5 passes, 9.0 GB, 89 minutes (2 hours for the whole flow) beside the route of mrt_ftx |
-| mrt_ftx | routed | 27,187 | 3,858 | 31 % | +478 | 0 | +31 | +848 | +75 | 0 | 7 passes (10,051 violations after the first), 11.6 GB, 2 hours 7 minutes (2 hours 48 minutes for the whole flow) |
-| mrt_rxln | routed | 58,075 | 7,869 | 34 % | +1,135 (clk), +337 (rx_clk) | 0 | +28 (clk), +12 (rx_clk) | +1,364 | +53 | 0 | 7 passes, 20.1 GB, 1 hour 32 minutes (2 hours 9 minutes for the whole flow) |
+| mrt_ftx | routed | 24,156 | 3,391 | 32 % | +341 | 0 | +27 | +912 | +87 | 0 | 8 passes (9,436 violations after the first), 10.5 GB, 83 minutes (97 minutes for the whole flow), continued from its own global route result |
+| mrt_rxln | routed | 58,128 | 7,867 | 34 % | +1,172 (clk), +191 (rx_clk) | 0 | +30 (clk), +1 (rx_clk) | +1,412 | +38 | 0 | 7 passes (13,742 violations after the first), 20.4 GB, 61 minutes (84 minutes for the whole flow) |
 
 The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
 the lane test capture to the output trn_lanes_capture, against the input
