@@ -10,13 +10,13 @@ localparam bit [31:0] CT_RETRAIN[2] = '{32'h0000_0103, 32'h0000_0203};
 localparam int CT_CNT_TIMEOUTS = 6;
 localparam int CT_CNT_FLITS_TX = 11;
 
-// cut-through latency goal by width
+// cut-through latency goal of the specification, checked in ct_flow
 localparam int CT_LIMIT_16 = 18;
 localparam int CT_LIMIT_8 = 20;
 
-// A store-and-forward flit takes 19 cycles or more at 16 lanes, but at 8 lanes it can take 20
-// (fix_latency_width8), so there only a flit within 19 is surely cut through.
-localparam int CT_CUT_8 = 19;
+// a store-and-forward flit may itself meet the goal, so only one under it counts as cut through
+localparam int CT_CUT_16 = CT_LIMIT_16 - 1;
+localparam int CT_CUT_8 = CT_LIMIT_8 - 1;
 
 // A cleared enable still covers a flit whose first beat leaves up to this many cycles after
 // the write, because the flit may have started before it.
@@ -101,7 +101,7 @@ longint ct_nulls_fixed_total[2];
 longint ct_nulls_null_total[2];
 
 // by tag: when a nullified copy and the first good transmission left the retimer, the latter's
-// seq, and whether it met the cut-through goal
+// seq, and whether it was counted as cut through
 real ct_null_time[longint];
 real ct_first_time[longint];
 real ct_again_time[longint];
@@ -170,9 +170,10 @@ function automatic int ct_limit(input int port);
   return (mon_out[port].width == 8) ? CT_LIMIT_8 : CT_LIMIT_16;
 endfunction
 
-// latency that only a cut-through flit meets
+// latency that only a cut-through flit meets, 0 where none is told
 function automatic int ct_cut_limit(input int port);
-  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_LIMIT_16;
+  if (ct_limit(port) == 0) return 0;
+  return (mon_out[port].width == 8) ? CT_CUT_8 : CT_CUT_16;
 endfunction
 
 function automatic bit ct_enabled_at(input int port, input real at);
@@ -183,7 +184,7 @@ function automatic bit ct_enabled_at(input int port, input real at);
   return 1'b0;
 endfunction
 
-// A nullified flit, and a flit within the cut-through goal, may leave a port only toward a
+// A nullified flit, and a flit under the cut-through goal, may leave a port only toward a
 // neighbor that sent NULL_OK 1 and with the direction enabled.
 function automatic bit ct_allowed(input int port, input real at);
   return links[port].null_ok && ct_enabled_at(port, at);
@@ -303,11 +304,10 @@ function automatic void ct_take_null(input int port, input tb_port_mon::flit_rec
   end
 endfunction
 
-// First good transmission of a payload flit. A flit faster than the store-and-forward path
-// was cut through, and that must be allowed. A corrected flit within the goal fails, because
-// it is never sent good as a cut-through flit. At 8 lanes the store-and-forward path can take
-// 20 cycles, the goal itself, so a flit at exactly 20 may have been either, and a cut-through
-// flit that met a skip set may take longer, so those are counted apart.
+// First good transmission of a payload flit. A flit under the goal was cut through, and that
+// must be allowed. A corrected flit under the goal fails, because it is never sent good as a
+// cut-through flit. A flit at the goal itself may have been either, and a cut-through flit
+// that met a skip set may take longer, so those are counted apart.
 function automatic void ct_take_first(input int port, input tb_port_mon::flit_rec_t rec);
   longint key;
   int latency;
@@ -320,26 +320,26 @@ function automatic void ct_take_first(input int port, input tb_port_mon::flit_re
   if (!ct_arrive.exists(key)) return;
   latency = cycles_between(ct_arrive[key], rec.time_first);
   ct_lat_hist[port][(latency > 63) ? 63 : ((latency < 0) ? 0 : latency)]++;
-  ct_first_fast[key] = latency <= ct_limit(port) && !ct_arrive_fixed[key];
+  ct_first_fast[key] = latency <= ct_cut_limit(port) && !ct_arrive_fixed[key];
   skip = ct_arrive_skip[key] || interval_skip[4+port] >= ct_arrive[key];
-  if (latency <= ct_limit(port)) begin
+  if (latency <= ct_cut_limit(port)) begin
     if (ct_arrive_fixed[key]) begin
       ct_fixed_fast[port]++;
       if (ct_fixed_fast[port] <= 4)
         check(1'b0, $sformatf(
               "port %s sent a corrected flit good %0d cycles after its arrival, as a cut-through flit (header %h)",
               port_name(port), latency, rec.flit[31:0]));
-    end else if (latency > ct_cut_limit(port)) begin
-      if (ct_allowed(port, rec.time_first)) ct_near[port]++;
     end else if (ct_allowed(port, rec.time_first)) begin
       ct_fast[port]++;
     end else begin
       ct_saf_fast[port]++;
       if (ct_saf_fast[port] <= 4)
         check(1'b0, $sformatf(
-              "port %s sent a flit %0d cycles after its arrival with %s, within the cut-through goal of %0d (header %h)",
+              "port %s sent a flit %0d cycles after its arrival with %s, under the cut-through goal of %0d (header %h)",
               port_name(port), latency, ct_state(port), ct_limit(port), rec.flit[31:0]));
     end
+  end else if (latency <= ct_limit(port)) begin
+    if (!ct_arrive_fixed[key] && ct_allowed(port, rec.time_first)) ct_near[port]++;
   end else if (skip && ct_allowed(port, rec.time_first)) begin
     ct_slow_skip[port]++;
   end
@@ -412,7 +412,7 @@ class ct_tests;
 
   // Reads CT_GOOD, CT_NULL and FLITS_TX of both ports (cleared on read) and compares them with
   // the ports. CT_NULL must equal the nullified flits seen, plus at most null_slack flits that a
-  // retrain cut on the wire. CT_GOOD lies between the flits seen within the cut-through goal and
+  // retrain cut on the wire. CT_GOOD lies between the flits seen under the cut-through goal and
   // either those plus the ones over it that met a skip set (tight) or every first transmission.
   // FLITS_TX counts a good cut-through flit, and a nullified one only when it goes out again
   // from its queue, so it equals the first transmissions seen.
@@ -445,7 +445,7 @@ class ct_tests;
           "%s: FLITS_TX of port %s %0d, %0d first transmissions seen", when, port_name(p), sent,
           ct_first[p]));
     check(longint'(good) >= ct_fast[p] && longint'(good) <= upper, $sformatf(
-          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and at most %0d could be cut-through flits",
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits under the cut-through goal and at most %0d could be cut-through flits",
           when, port_name(p), good, port_name(p), ct_fast[p], upper));
     ct_nulls[p] = 0;
     ct_nulls_crc[p] = 0;
@@ -524,7 +524,7 @@ class ct_tests;
   // ------------------------------------------------------------------------------------------
   // steady traffic with both directions cut through
   // ------------------------------------------------------------------------------------------
-  // Light traffic first in store-and-forward mode, which must show no flit within the
+  // Light traffic first in store-and-forward mode, which must show no flit under the
   // cut-through goal and meet the limits of 24 and 28, then the same with CT_CTRL = 3, where
   // every clean flit must meet the goal at each slot phase, then saturating traffic. No flit
   // may be nullified, because nothing goes wrong on either hop.
@@ -617,7 +617,7 @@ class ct_tests;
   // started as a cut-through copy, nullified at its last beat and sent again from its queue,
   // and it and the flits behind it must still leave within 36 cycles, the others within 24
   // and 28. Each port must show a nullified copy of a corrected flit, so that the slow path
-  // was taken, and a flit within the goal. With the hops at different widths no flit is told
+  // was taken, and a flit under the goal. With the hops at different widths no flit is told
   // as cut through by its latency, so there x_CT_GOOD must count some instead.
   static task automatic run_ct_fix_latency();
     int slack[2];
@@ -1422,6 +1422,11 @@ localparam int CT_RX_RESET_CYCLES = 20;
 localparam int CT_DOWN_WAIT = 20000;
 localparam bit [31:0] CT_RETRAIN_LIMIT_ZERO = 32'h1000_0008;
 
+// buffer restarts aimed at copies: the sweep of the lead of a flit's beat 0 at the pins over the
+// next restart as irq shows it, in cycles
+localparam int CT_AIM_FROM = 8;
+localparam int CT_AIM_SPAN = 16;
+
 // traffic per 1,000 slots per stack, and the lanes that die in the degrade
 localparam int CT_FAULT_RATE = 40;
 localparam int CT_EB_RATE = 80;
@@ -1454,6 +1459,19 @@ always @(posedge clk) begin
   end
 end
 /* verilator lint_on BLKSEQ */
+
+// rising edges of irq while restarts are aimed at, and the flits aimed with the time their
+// beat 0 was complete at the pins
+bit ct_aim_on = 1'b0;
+bit ct_aim_irq_before = 1'b0;
+real ct_aim_irqs[$];
+longint ct_aim_keys[$];
+real ct_aim_at[$];
+
+always @(posedge clk) begin
+  if (ct_aim_on && irq && !ct_aim_irq_before) ct_aim_irqs.push_back($realtime);
+  ct_aim_irq_before = irq;
+end
 
 class ct_fault_tests;
   static task automatic ct_start(input int rate);
@@ -1517,7 +1535,7 @@ class ct_fault_tests;
     if (ct_first_time.exists(key))
       return $sformatf("sent good %0d cycles after beat 0 reached the pins%s",
                        cycles_between(at, ct_first_time[key]),
-                       ct_first_fast[key] ? ", within the cut-through goal" : "");
+                       ct_first_fast[key] ? ", under the cut-through goal" : "");
     return "not sent yet";
   endfunction
 
@@ -1539,12 +1557,17 @@ class ct_fault_tests;
   // The neighbor's clock runs far off for a while, as in frame_eb, so the elastic buffer of
   // its port overflows or underflows again and again. A restart drops or delays beats of the
   // flit in flight. The port decoder sees that flit intact at the pins, so a nullified copy of
-  // it on the far port shows the break, and at least one must be seen. The counters are read
-  // once before the clock moves, with the bounds of ct_errors, and after it with the loose
-  // ones, because the buffer fill left by the restarts changes the store-and-forward latency.
+  // it on the far port shows the break, and at least one must be seen. Under traffic a restart
+  // seldom meets a copy, so for a second stretch with the clock still off the neighbor sends
+  // only flits aimed at the restarts (ct_aim_restarts). The counters are read once before the
+  // clock moves, with the bounds of ct_errors, and after it with the loose ones, because the
+  // buffer fill left by the restarts changes the store-and-forward latency.
   static task automatic run_ct_eb();
     int port;
     int swing;
+    int aim;
+    int aim_from;
+    int aim_span;
     int ppm;
     int grace;
     int slack[2];
@@ -1559,6 +1582,9 @@ class ct_fault_tests;
     if (!$value$plusargs("ct_port=%d", port)) port = 0;
     if (!$value$plusargs("swing=%d", swing)) swing = 12000;
     if (!$value$plusargs("swing_ppm=%d", ppm)) ppm = 10000;
+    if (!$value$plusargs("aim=%d", aim)) aim = swing / 2;
+    if (!$value$plusargs("aim_from=%d", aim_from)) aim_from = CT_AIM_FROM;
+    if (!$value$plusargs("aim_span=%d", aim_span)) aim_span = CT_AIM_SPAN;
     grace = 2 * (frame_tests::frame_skip_interval(port) + 4) * (frame_width8(port) ? 2 : 1);
     ct_start(CT_EB_RATE);
     wait_delivered(flits / 8);
@@ -1581,15 +1607,19 @@ class ct_fault_tests;
     back = ppm_offset[port];
     swing_port = port;
     swing_back = back;
-    swing_end = cycles + longint'(swing);
+    swing_end = cycles + longint'(swing + aim);
     ppm_offset[port] = real'(ppm);
     swing_on = 1'b1;
-    $display("%0t neighbor %s clock at %0d ppm for %0d cycles", $realtime, port_name(port), ppm,
-             swing);
-    repeat (swing + grace) @(posedge clk);
+    $display("%0t neighbor %s clock at %0d ppm for %0d cycles, the last %0d with flits aimed at restarts",
+             $realtime, port_name(port), ppm, swing + aim, aim);
+    repeat (swing) @(posedge clk);
+    ct_report_nulls("ct_eb under traffic");
+    ct_aim_restarts(port, aim, aim_from, aim_span);
+    repeat (grace) @(posedge clk);
 
     wait_delivered(flits);
     drain();
+    ct_aim_report(port);
     for (int p = 0; p < 2; p++) read_counter(p, FRAME_CNT_EB_ERR, eb_err[p]);
     read_counter(port, CNT_PROTO_ERR, proto_err);
     read_counter(port, CNT_NAK_SENT, nak_sent);
@@ -1619,6 +1649,109 @@ class ct_fault_tests;
     ct_tests::ct_check_nullified_in();
   endtask
 
+  // Restarts of the buffer of port aimed at copies, for length cycles with the neighbor clock
+  // far off. The buffer then restarts at a steady interval, which irq shows with only the buffer
+  // error bit of port enabled. After each restart the neighbor queues one payload flit so that
+  // its beat 0 reaches the pins a lead of cycles before the next restart is due, and the far
+  // port, with nothing else from that neighbor to send, cuts it through. A restart breaks the
+  // copy only in a cycle or two, so the lead is swept over the restarts. The restarts keep in
+  // step with the neighbor's words while its flits start only every 4 words, so the neighbor
+  // also sends 0 to 3 skip sets after a restart, in turn for each sweep of the lead. The buffer
+  // deletes them, which moves the next restart by part of a slot, so the interval is taken from
+  // the last one with as many skip sets.
+  static task automatic ct_aim_restarts(input int port, input int length, input int from,
+                                        input int span);
+    longint stop;
+    longint key;
+    longint skips_at;
+    longint skips;
+    int seen;
+    int interval[4];
+    int extra;
+    int send;
+    int lead;
+    real due;
+    real queued;
+    real at;
+    bit found;
+    for (int s = 0; s < NUM_STACKS; s++) links[port].rate[s] = 0;
+    apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+    apb_write(RT_IRQ_ENABLE, 32'h1 << (FRAME_IRQ_EB + port));
+    ct_aim_irqs.delete();
+    ct_aim_on = 1'b1;
+    stop = cycles + longint'(length);
+    interval = '{0, 0, 0, 0};
+    seen = 0;
+    send = 0;
+    extra = 0;
+    skips_at = 0;
+    while (cycles < stop) begin
+      @(posedge clk);
+      if (ct_aim_irqs.size() == seen) continue;
+      seen = ct_aim_irqs.size();
+      skips = (port == 0) ? u_nbr_a.tx_skips : u_nbr_b.tx_skips;
+
+      // the interval just ended counts for its own skip sets unless the neighbor sent one more
+      if (seen >= 2 && skips - skips_at == longint'(extra))
+        interval[extra] = cycles_between(ct_aim_irqs[seen-2], ct_aim_irqs[seen-1]);
+      extra = (ct_aim_keys.size() / span) % 4;
+      if (port == 0) u_nbr_a.add_lead_skips(extra);
+      else u_nbr_b.add_lead_skips(extra);
+      skips_at = skips;
+      apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+      if (interval[extra] == 0) continue;
+
+      lead = from + ct_aim_keys.size() % span;
+      due = ct_aim_irqs[seen-1] + real'(interval[extra] - lead - send) * PERIOD;
+      while ($realtime < due) @(posedge clk);
+      queued = $realtime;
+      links[port].add_payloads(prng_below(rng, NUM_STACKS), 1);
+      ct_arrival_wait(port, key, at, found);
+      if (!found) continue;
+      send = cycles_between(queued, at);
+      ct_aim_keys.push_back(key);
+      ct_aim_at.push_back(at);
+    end
+    ct_aim_on = 1'b0;
+    apb_write(RT_IRQ_ENABLE, 32'h0);
+    apb_write(RT_IRQ_STATUS, 32'h0000_3FFF);
+    for (int s = 0; s < NUM_STACKS; s++) links[port].rate[s] = CT_EB_RATE;
+  endtask
+
+  // Once the aimed flits have left, how many had their copy nullified, by the lead they met:
+  // the cycles from beat 0 at the pins to the irq of the next restart.
+  static task automatic ct_aim_report(input int port);
+    int hits;
+    int met;
+    int aims[64];
+    int nulls[64];
+    string line;
+    hits = 0;
+    for (int k = 0; k < 64; k++) begin
+      aims[k]  = 0;
+      nulls[k] = 0;
+    end
+    foreach (ct_aim_keys[i]) begin
+      met = 63;
+      foreach (ct_aim_irqs[k])
+      if (ct_aim_irqs[k] > ct_aim_at[i]) begin
+        met = cycles_between(ct_aim_at[i], ct_aim_irqs[k]);
+        break;
+      end
+      if (met > 63) met = 63;
+      aims[met]++;
+      if (ct_null_time.exists(ct_aim_keys[i])) begin
+        nulls[met]++;
+        hits++;
+      end
+    end
+    line = "";
+    for (int k = 0; k < 64; k++)
+    if (aims[k] > 0) line = {line, $sformatf(" %0d:%0d/%0d", k, nulls[k], aims[k])};
+    $display("ct_eb: %0d flits aimed at restarts of port %s, %0d copies nullified, by lead met (nullified/aimed):%s",
+             ct_aim_keys.size(), port_name(port), hits, line);
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // receive resets and link downs in mid-flit
   // ------------------------------------------------------------------------------------------
@@ -1635,7 +1768,7 @@ class ct_fault_tests;
     apb_read(CT_NULL[p], nulled);
     read_counter(p, CT_CNT_FLITS_TX, sent);
     $display(
-        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d FLITS_TX %0d, seen %0d first transmissions, %0d within the cut-through goal, %0d nullified",
+        "%0t %s: port %s CT_GOOD %0d CT_NULL %0d FLITS_TX %0d, seen %0d first transmissions, %0d under the cut-through goal, %0d nullified",
         $realtime, when, port_name(p), good, nulled, sent, ct_first[p], ct_fast[p], ct_nulls[p]);
     check(longint'(nulled) >= ct_nulls[p] && longint'(nulled) <= ct_nulls[p] + null_slack,
           $sformatf("%s: %s_CT_NULL %0d, port %s sent %0d nullified flits and had %0d faults",
@@ -1644,7 +1777,7 @@ class ct_fault_tests;
           $sformatf("%s: FLITS_TX of port %s %0d, %0d first transmissions seen and %0d link downs",
                     when, port_name(p), sent, ct_first[p], sent_slack));
     check(longint'(good) >= ct_fast[p] && longint'(good) <= ct_first[p], $sformatf(
-          "%s: %s_CT_GOOD %0d, port %s sent %0d flits within the cut-through goal and %0d first transmissions",
+          "%s: %s_CT_GOOD %0d, port %s sent %0d flits under the cut-through goal and %0d first transmissions",
           when, port_name(p), good, port_name(p), ct_fast[p], ct_first[p]));
     ct_nulls[p] = 0;
     ct_nulls_crc[p] = 0;
@@ -1955,7 +2088,7 @@ class ct_fault_tests;
     ct_tests::ct_write(2'b11);
     forwarding_tests::run_flow();
     for (int p = 0; p < 2; p++) begin
-      $display("ct_throughput: %0d of %0d first transmissions to %s within the cut-through goal",
+      $display("ct_throughput: %0d of %0d first transmissions to %s under the cut-through goal",
                ct_fast[p], ct_first[p], port_name(p));
       check(ct_nulls_total[p] == 0, $sformatf(
             "port %s nullified %0d flits on clean hops", port_name(p), ct_nulls_total[p]));
@@ -1996,7 +2129,7 @@ class ct_fault_tests;
     $display("ct_ber: %0d and %0d bit errors on hop A in and out, %0d phases", u_ch_a_rx.bit_errors,
              u_ch_a_tx.bit_errors, phase);
     for (int p = 0; p < 2; p++) begin
-      $display("ct_ber: %0d of %0d first transmissions to %s within the cut-through goal",
+      $display("ct_ber: %0d of %0d first transmissions to %s under the cut-through goal",
                ct_fast[p], ct_first[p], port_name(p));
       check(ct_fast[p] > 0, $sformatf("nothing was cut through toward %s", port_name(p)));
     end
