@@ -1423,14 +1423,30 @@ transmissions by one per link down of the hop.
      - In 128 rounds neighbors A and B in turn drop one flit of the retimer
        and NAK it, with CT_CTRL = 3 and 80 flits per 1,000 slots per stack
        both ways. Once the flit is dropped, the other neighbor stops its own
-       traffic and sends one flit, queued 2 slots before the NAK is due to
-       leave plus 0 to 15 cycles swept over the rounds, so that its copy can
-       be on the wire when the NAK comes. Each dropped flit must be
-       replayed within the bound of 26 cycles from the NAK flit and no
-       replay timer may expire. At each port at least one NAK must meet a
-       cut-through flit on the wire, which shows as a nullified flit. The
-       receive clocks run at +300 and -300 ppm, so that the slot phase of
-       one neighbor drifts against the other's.
+       traffic and sends one flit, so that its copy can be on the wire when
+       the NAK comes. The flit is queued a lead before the NAK is due to
+       leave, plus an offset swept over the rounds from 0 to one slot of
+       its own hop plus 5 cycles (9 cycles from a 16-lane hop, 13 from an
+       8-lane one). The lead depends on the widths of both hops, as in the
+       table below. Each dropped flit must be replayed within the bound of
+       26 cycles from the NAK flit and no replay timer may expire. At each
+       port at least one NAK must meet a cut-through flit on the wire,
+       which shows as a nullified flit. The receive clocks run at +300 and
+       -300 ppm, and both neighbors send 0 to 3 skip sets at random after
+       each payload flit, so that the slot phase of one neighbor moves
+       against the other's. Without the skip sets the retimer lines up its
+       transmit toward a 16-lane hop with the arrivals from an 8-lane one,
+       and the NAK then kept one phase against the timed flit that missed
+       the copy in every round.
+
+       ============ ============ ===================
+       NAKing hop   Timed flit   Lead (cycles)
+       ============ ============ ===================
+       16 lanes     16 lanes     4
+       16 lanes     8 lanes      10
+       8 lanes      16 lanes     -1 (after the NAK)
+       8 lanes      8 lanes      4
+       ============ ============ ===================
    * - ct_retrain
      - Retrain during cut-through
      - Each hop is retrained twice by CTRL.x_RETRAIN and twice by its
@@ -2043,6 +2059,7 @@ arrival and before its first beat. SKIP_INTERVAL is 256 in these runs.
        NAK_RCVD must equal the NAKs sent and no replay timer may expire.
      - 26 cycles at the 16-lane port, 32 at the 8-lane one
    * - ct_nak_mixed_a8, ct_nak_mixed_b8, ct_nak_width8
-     - ct_nak with hop A, hop B or both at 8 lanes. Each port has 64 NAKs
-       and must send at least one nullified copy that a NAK met.
+     - ct_nak with hop A, hop B or both at 8 lanes, with the lead and
+       offset range of the widths. Each port has 64 NAKs and must send at
+       least one nullified copy that a NAK met.
      - 26 cycles at 16 lanes, 32 at 8

@@ -39,11 +39,18 @@ localparam int CT_RING_ROUNDS = 3;
 localparam int CT_HOLD_NEAR = 12;
 localparam int CT_HOLD_HITS = 3;
 
-// NAK against a timed copy: rounds, offsets, lead in slots before the NAK leaves, traffic rate
+// NAK against a timed copy: rounds and traffic rate
 localparam int CT_NAK_ROUNDS = 128;
-localparam int CT_NAK_OFFSETS = 16;
-localparam int CT_NAK_LEAD = 2;
 localparam int CT_NAK_RATE = 80;
+
+// Lead of the timed flit in cycles before the NAK is due, indexed by the NAKing hop and then
+// the timed flit's hop (0 at 16 lanes, 1 at 8), and the offset range beyond one slot of the
+// timed flit's hop. A flit from 8 lanes is queued earlier, because it arrives at half pace and
+// its copy waits for its last beat. A NAK from 8 lanes is taken later, and the negative lead
+// queues the flit after the NAK is due. The values centre the arrivals on the window seen in
+// trial runs of the four width pairs.
+localparam int CT_NAK_LEAD[2][2] = '{'{4, 10}, '{-1, 4}};
+localparam int CT_NAK_SPAN = 6;
 
 // n + 1 behind n: rounds and NOP slots between the two
 localparam int CT_COPY_ROUNDS = 60;
@@ -844,14 +851,24 @@ class ct_tests;
   // In each round one neighbor drops a flit of the retimer and NAKs it. A NAK that comes while
   // a cut-through flit is on the wire must nullify that flit, and the replay follows within
   // the bound checked at the ports. Under random traffic a NAK meets a copy too seldom, so the
-  // other neighbor also sends one flit timed against the NAK. It is queued CT_NAK_LEAD slots
-  // before the NAK is due to leave the dropping neighbor, plus an offset of 0 to 15 cycles
-  // swept over the rounds. Over the run each port must send at least one nullified flit.
+  // other neighbor also sends one flit timed against the NAK, queued a lead before the NAK is
+  // due to leave the dropping neighbor plus an offset swept over the rounds, both taken from
+  // the widths of the two hops. Over the run each port must send at least one nullified flit.
+  //
+  // The neighbors send random skip sets after their payload flits, which moves the slot grid
+  // of one neighbor against the other's. Without them a NAK toward a 16-lane hop fed from 8
+  // lanes keeps one phase against the timed flit, because the retimer lines its transmit up
+  // with the 8-lane arrivals, and that phase missed the copy in every round.
   static task automatic run_ct_nak();
     int slack[2];
     int port;
     int stack;
     int offset;
+    int slot_link;
+    int slot_other;
+    int lead;
+    int span;
+    int lead_slots;
     longint seq;
     longint since;
     longint slot_at;
@@ -865,13 +882,21 @@ class ct_tests;
     la.min_gap = 2;
     lb.min_gap = 2;
     ct_rates(CT_NAK_RATE, CT_NAK_RATE);
+    gap_skips_on(1'b1);
     repeat (2000) @(posedge clk);
     for (int round = 0; round < CT_NAK_ROUNDS; round++) begin
       port = round % 2;
       link = links[port];
       other = links[1-port];
       stack = prng_below(rng, NUM_STACKS);
-      offset = (round / 2) % CT_NAK_OFFSETS;
+
+      // lead and offset in cycles
+      slot_link = ((port == 0) ? u_nbr_a.width8 : u_nbr_b.width8) ? 8 : 4;
+      slot_other = ((port == 0) ? u_nbr_b.width8 : u_nbr_a.width8) ? 8 : 4;
+      lead = CT_NAK_LEAD[slot_link / 8][slot_other / 8];
+      span = slot_other + CT_NAK_SPAN;
+      lead_slots = (lead > 0) ? (lead + slot_link - 1) / slot_link : 0;
+      offset = (round / 2) % span;
       seq = link.expect_seq + 2 + prng_below(rng, 6);
       link.drop_arrival_of(seq, 1);
       since = cycles;
@@ -884,9 +909,9 @@ class ct_tests;
         other.pending[s] = 0;
       end
       slot_at = link.slot;
-      while (link.slot < slot_at + link.ack_delay - CT_NAK_LEAD && cycles - since < CT_REPLAY_WAIT)
+      while (link.slot < slot_at + link.ack_delay - lead_slots && cycles - since < CT_REPLAY_WAIT)
         @(posedge clk);
-      repeat (offset) @(posedge clk);
+      repeat (lead_slots * slot_link - lead + offset) @(posedge clk);
       key = ct_tag(1 - port, stack, other.tag_index[stack]);
       other.add_payloads(stack, 1);
       for (int s = 0; s < NUM_STACKS; s++) other.rate[s] = CT_NAK_RATE;
@@ -906,6 +931,7 @@ class ct_tests;
         $display("%0t round %0d: offset %0d, the timed flit sent good on port %s %0d cycles after the NAK flit",
                  $realtime, round, offset, port_name(port), cycles_between(nak_at, ct_first_time[key]));
     end
+    gap_skips_on(1'b0);
     drain();
     $display("ct_nak: %0d rounds, %0d and %0d replays timed at ports A and B", CT_NAK_ROUNDS,
              replay_checked[0], replay_checked[1]);
