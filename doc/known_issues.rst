@@ -653,9 +653,16 @@ failing.
    * - Runs of the model cases that depend on a timing window
      - ct_nak_in_null, ct_nak_copy, ct_hold and ct_lp_copy reach their case
        by sweeping an offset, and ct_nak times one flit against each NAK.
-       The ranges of ct_nak, ct_nak_copy and ct_lp_copy were set on a trial
-       merge of the transmit start with CT_CTRL and its counters, where
-       they pass and reach their case in 2 to 6 rounds. The window is only
+       The ranges of ct_nak_copy and ct_lp_copy were set on a trial merge
+       of the transmit start with CT_CTRL and its counters, where they pass
+       and reach their case in 2 to 6 rounds. ct_nak takes the lead and
+       range of its timed flit from the widths of the two hops, set on trial
+       runs of the present RTL at all four width pairs, and adds 0 to 3
+       skip sets after each payload flit, because toward a 16-lane hop fed
+       from 8 lanes the NAK otherwise keeps a fixed phase against the timed
+       flit. With the 16-lane NAKing hop and the timed flit from 8 lanes
+       (port B of ct_nak_mixed_a8, port A of ct_nak_mixed_b8) a NAK meets
+       its copy in 4 to 10 rounds of 64, the thinnest margin. The window is only
        a few cycles wide, so a change of the receive or transmit pipeline
        depth can move it out of range, and a failing reach check (no
        nullified flit, no nullified n + 1, no cancel for a copy) may then
@@ -700,17 +707,6 @@ failing.
        run outside the specified offset (ct_eb), the store-and-forward
        path can come within the goal, so there no flit is counted as cut
        through and x_CT_GOOD is only bounded above.
-   * - NAK against a cut-through copy from an 8-lane hop to a 16-lane hop
-     - tb_fwd ct_nak_mixed_a8 fails its reach check, in seven seeds tried:
-       no NAK from neighbor B meets a cut-through copy on the wire
-       (B_CT_NULL 0). The run times one flit from neighbor A against each
-       NAK with offsets of 0 to 15 cycles. With the shorter 16-lane
-       transmit path the timed flit leaves 8 to 9 cycles after the NAK flit
-       arrives or after the replay, so the swept window misses the cycles
-       in which a copy is on the wire. Every replay is within its bound and
-       no bad flit goes out, so the test is at fault and not the RTL. The
-       run stays in as known failing until its stimulus reaches the case.
-       ct_nak_mixed_b8 and ct_nak_width8 pass.
    * - Slot lock after a clean decision behind a late stream
      - mrt_txs locks the round robin while the sfb holds a flit that was
        decided clean for a cut-through stream. If that stream was still
