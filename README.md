@@ -560,7 +560,7 @@ stops after placement, clock tree and global route, with parasitics
 estimated from the global route. Units above about 60,000 cells stop at grt.
 Any further fields of a line are flow settings of that unit alone (mrt_ftx and
 mrt_rxln are placed at 30 % utilization and a density of 0.45, with one site
-of padding). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
+of padding, and the timing repair of mrt_sfb aims at a setup margin of 30 ps). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
 runs only the named units, and `PNR_CORES` (4 by default) sets the threads
 of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports. After printing it fails on a negative slack,
