@@ -517,7 +517,7 @@ read 4 cycles later, so the replay read comes in t + 4 instead of t + 1.
 Stopping that read would need the NAK decode in the take, the queue pop and
 the ring push of the same cycle, and because the RAM writes in every other
 cycle, t + 1 would still hold only half the time. The worst replays of the
-transmit pipeline model (10 cycles at 16 lanes and 11 at 8) include this
+transmit pipeline model (9 cycles at 16 lanes and 11 at 8) include this
 case.
 
 mrt_ftx

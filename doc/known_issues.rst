@@ -59,10 +59,10 @@ failing.
        set of any kind ahead of the replay and two with a skip set of an
        expired interval. Both runs meet it in the minimum of 200 rounds, and
        replay_phase_width8 takes about 80 CPU-s. At 16 lanes the worst replay
-       is 23 cycles at both ports against the specification's 26. At 8 lanes
+       is 22 cycles at both ports against the specification's 26. At 8 lanes
        it is 27 cycles at port A and 26 at port B against 32. A skip set of an
        expired SKIP_INTERVAL falls between the NAK word and the replayed flit
-       in 14 to 25 NAKs per slot cycle and port at 16 lanes (worst 23 cycles)
+       in 12 to 25 NAKs per slot cycle and port at 16 lanes (worst 22 cycles)
        and in 4 to 11 at 8 lanes (worst 27 cycles). Such a skip set is told
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
@@ -519,7 +519,7 @@ failing.
        of mrt_txs, mrt_rply and mrt_ftx and follows them cycle for cycle on
        the random traces of make model (run txpipe_trace). Its worst case is
        11 cycles at 8 lanes, counted to the word that completes the replayed
-       flit's first beat, and 10 at 16 lanes (run txpipe). The tb_txs runs
+       flit's first beat, and 9 at 16 lanes (run txpipe). The tb_txs runs
        with a flit on the wire reach both, replay_worst16_busy at 16 lanes
        and replay_worst8 and replay_worst8_odd at 8 lanes in the two phases
        of the ready cycles. At the ports the bound is walked over every

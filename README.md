@@ -193,8 +193,7 @@ testbench tb_rxeb. Latency is counted in clk cycles from the receive word in
 which a flit's first beat is complete on every lane to its first beat on
 x_tx_data, as in the specification. The specification's latency limits hold
 at 16 lanes, at 8 lanes and with the two hops at different widths, and the
-forwarding latency rows below measure them with both hops at 16 lanes or both
-at 8.
+forwarding latency rows below measure them in each of these cases.
 
 The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
@@ -209,31 +208,34 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 
 | Target | Limit | Measured | Run | Make target | Present RTL |
 |---|---|---|---|---|---|
-| Forwarding latency, clean flit, zero skew, EB_DEPTH 8, each of the 4 transmit slot phases | 24 | 19 to 21 | tb_fwd/land_phase_skew0, latency_skew0 | make test | yes |
-| Forwarding latency, clean flit, largest skew and bit offsets, EB_DEPTH 8, each slot phase | 24 | 19 to 21 | tb_fwd/land_phase_skew_max, latency_skew_max | make test | yes |
-| Forwarding latency, clean flit, largest skew, EB_DEPTH 4, each slot phase | 24 | 19 to 21 | tb_fwd/latency_eb4 | make test | yes |
-| Forwarding latency, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 19 to 21 | tb_fwd/latency_eb16 | make test | yes |
-| Forwarding latency, skip set met on receive or transmit, EB_DEPTH 4, 8 and 16 | 28 | 19 to 21 | tb_fwd/land_phase_skew0, land_phase_skew_max, latency_eb4, latency_eb16 | make test | yes |
-| Forwarding latency, flit with a corrected codeword | 36 | 28 to 30 | tb_fwd/fix_latency | make test | yes |
-| Forwarding latency, flit waiting behind a corrected flit | 36 | 19 to 30 | tb_fwd/fix_latency | make test | yes |
-| Forwarding latency, first clean flit after a correction backlog | 24 | 19 to 21 | tb_fwd/fix_latency | make test | yes |
+| Forwarding latency, clean flit, zero skew, EB_DEPTH 8, each of the 4 transmit slot phases | 24 | 18 to 20 | tb_fwd/land_phase_skew0, latency_skew0 | make test | yes |
+| Forwarding latency, clean flit, largest skew and bit offsets, EB_DEPTH 8, each slot phase | 24 | 18 to 20 | tb_fwd/land_phase_skew_max, latency_skew_max | make test | yes |
+| Forwarding latency, clean flit, largest skew, EB_DEPTH 4, each slot phase | 24 | 18 to 20 | tb_fwd/latency_eb4 | make test | yes |
+| Forwarding latency, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 18 to 20 | tb_fwd/latency_eb16 | make test | yes |
+| Forwarding latency, skip set met on receive or transmit, EB_DEPTH 4, 8 and 16 | 28 | 18 to 20 | tb_fwd/land_phase_skew0, land_phase_skew_max, latency_eb4, latency_eb16 | make test | yes |
+| Forwarding latency, flit with a corrected codeword | 36 | 27 to 29 | tb_fwd/fix_latency | make test | yes |
+| Forwarding latency, flit waiting behind a corrected flit | 36 | 18 to 29 | tb_fwd/fix_latency | make test | yes |
+| Forwarding latency, first clean flit after a correction backlog | 24 | 18 to 20 | tb_fwd/fix_latency | make test | yes |
 | Forwarding latency at 8 lanes, clean flit, EB_DEPTH 8, each slot phase | 24 | 21 to 24 (21 to 23 at zero skew, 22 to 24 at the largest) | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max | make test | yes |
 | Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 4, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb4_width8 | make test | yes |
 | Forwarding latency at 8 lanes, clean flit, largest skew, EB_DEPTH 16, each slot phase | 24 | 21 to 24 | tb_fwd/latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 21 to 24 | tb_fwd/land_phase_width8_skew0, land_phase_width8_skew_max, latency_eb4_width8, latency_eb16_width8 | make test | yes |
 | Forwarding latency at 8 lanes, corrected flit and those behind it | 36 | 30 to 33 corrected, 20 to 33 behind | tb_fwd/fix_latency_width8 | make test | yes |
-| Forwarding latency, one hop at 8 lanes and the other at 16, clean flit, each slot phase | 24 | worst by slot phase 18 to 20 from 16 lanes to 8, 23 to 24 from 8 lanes to 16 at zero skew and 23 to 25 at the largest skew (missed, doc/known_issues.rst) | tb_fwd/land_phase_mixed_a8_skew0, _skew_max, land_phase_mixed_b8_skew0, _skew_max | make test | yes |
-| Forwarding latency, one hop at 8 lanes and the other at 16, corrected flit and those behind it | 36 | at most 33 corrected, at most 30 behind | tb_fwd/fix_latency_mixed_a8_skew0, _skew_max, fix_latency_mixed_b8_skew0, _skew_max | make test | yes |
+| Forwarding latency, one hop at 8 lanes and the other at 16, clean flit, each slot phase | 24 | 18 to 20 from 16 lanes to 8, 21 to 23 from 8 lanes to 16 at zero skew and 22 to 24 at the largest skew, 21 to 24 with the receive clock offsets stepped | tb_fwd/land_phase_mixed_a8_skew0, _skew_max, land_phase_mixed_b8_skew0, _skew_max, land_offsets_mixed_a8_skew0, _skew_max, land_offsets_mixed_b8_skew0, _skew_max | make test | yes |
+| Forwarding latency, one hop at 8 lanes and the other at 16, corrected flit and those behind it | 36 | 27 to 32 corrected, 18 to 30 behind | tb_fwd/fix_latency_mixed_a8_skew0, _skew_max, fix_latency_mixed_b8_skew0, _skew_max | make test | yes |
+| Forwarding latency, one hop at 8 lanes and the other at 16, skip set met on receive, on transmit or both, both modes | 28 | 14 to 24 | tb_fwd/skip_met_mixed_a8_skew_max, skip_met_mixed_b8_skew0, ct_skip_met_mixed_a8_skew0, ct_skip_met_mixed_b8_skew_max | make test | yes |
+| Cut-through on, one hop at 8 lanes and the other at 16, clean flit, each slot phase | 24 | 16 to 24 from 8 lanes to 16, 14 to 20 from 16 lanes to 8 | tb_fwd/ct_phase_mixed_a8_skew0, _skew_max, ct_phase_mixed_b8_skew0, _skew_max, ct_fix_latency_mixed_a8_skew0, _skew_max, ct_fix_latency_mixed_b8_skew0, _skew_max | make test | yes |
+| Cut-through on, one hop at 8 lanes and the other at 16, corrected flit and those behind it | 36 | 27 to 33 corrected, 15 to 29 behind | tb_fwd/ct_fix_latency_mixed_a8_skew0, _skew_max, ct_fix_latency_mixed_b8_skew0, _skew_max, ct_fix_single_mixed_a8_skew0, _skew_max, ct_fix_single_mixed_b8_skew0, _skew_max | make test | yes |
 | Receive reset in the lane-test window, at the neighbor's SDS and in every training step, hop back in ACTIVE | before the 65,536-cycle step timeout (testbench bound 20,000 cycles) | 2,139 to 2,167 cycles in the window, 4,007 to 4,298 at the SDS, 143 to 4,267 over all steps | tb_fwd/retrain_rx_reset_lane_a, _lane_b, _align_a, _align_b, retrain_rx_reset_steps | make test | yes |
 | Lane counters after lane tests cut short by a disable, a TRN_DOWN or a receive reset | errors of completed lane tests only | 0 on a clean channel | tb_fwd/lane_test_cut_en_a, _en_b, lane_test_cut_trn_down, lane_test_rx_reset_at_limit, lane_test_quick_reenable_a, _reenable_b, _trn_down, _rx_reset (new lane test at once after the cut) | make test | yes |
-| Clean flit by slot phase 0, 1, 2 and 3, store-and-forward, 16 lanes, EB_DEPTH 8, zero skew | 24 | 19 to 20, 19 to 21, 20 to 21, 19 to 21 | tb_fwd/latency_skew0, land_phase_skew0 | make test | yes |
-| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, zero skew | 18 (goal) | 16, 14 to 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow | make test | yes |
-| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 8, largest skew | 24 | 19 to 21, 19 to 21, 20, 19 to 21 | tb_fwd/latency_skew_max, land_phase_skew_max | make test | yes |
-| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, largest skew | 18 (goal) | 15 to 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_skew_max | make test | yes |
-| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 4, largest skew | 24 | 19 to 20, 19 to 21, 20, 19 to 21 | tb_fwd/latency_eb4 | make test | yes |
-| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 4, largest skew | 18 (goal) | 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_eb4 | make test | yes |
-| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 16, largest skew | 24 | 19 to 20, 19 to 21, 20, 19 to 21 | tb_fwd/latency_eb16 | make test | yes |
-| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 16, largest skew | 18 (goal) | 16, 15, 14 to 15, 14 to 17 | tb_fwd/ct_flow_eb16 | make test | yes |
+| Clean flit by slot phase 0, 1, 2 and 3, store-and-forward, 16 lanes, EB_DEPTH 8, zero skew | 24 | 18 to 20, 18 to 20, 18 to 20, 19 to 20 | tb_fwd/latency_skew0, land_phase_skew0 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, zero skew | 18 (goal) | 13 to 16, 15, 13 to 14, 13 to 14 | tb_fwd/ct_flow | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 8, largest skew | 24 | 18 to 20, 18 to 19, 18 to 20, 19 | tb_fwd/latency_skew_max, land_phase_skew_max | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 8, largest skew | 18 (goal) | 13 to 16, 14 to 15, 14, 13 to 14 | tb_fwd/ct_flow_skew_max | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 4, largest skew | 24 | 18 to 20, 18 to 19, 18 to 20, 19 | tb_fwd/latency_eb4 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 4, largest skew | 18 (goal) | 13 to 16, 15, 14, 13 to 14 | tb_fwd/ct_flow_eb4 | make test | yes |
+| Clean flit by slot phase, store-and-forward, 16 lanes, EB_DEPTH 16, largest skew | 24 | 18 to 20, 18 to 19, 18 to 20, 19 | tb_fwd/latency_eb16 | make test | yes |
+| Clean flit by slot phase, cut-through on, 16 lanes, EB_DEPTH 16, largest skew | 18 (goal) | 13 to 16, 15, 14, 13 to 14 | tb_fwd/ct_flow_eb16 | make test | yes |
 | Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 8, zero skew | 24 | 21 to 23 at each phase | tb_fwd/land_phase_width8_skew0 | make test | yes |
 | Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 8, zero skew | 20 (goal) | 16 to 17, 15 to 17, 15 to 17, 15 to 19 | tb_fwd/ct_flow_width8 | make test | yes |
 | Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 8, largest skew | 24 | 22 to 24 at each phase | tb_fwd/land_phase_width8_skew_max | make test | yes |
@@ -242,12 +244,12 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 4, largest skew | 20 (goal) | 16 to 17, 14 to 16, 13 to 20, 13 to 19 | tb_fwd/ct_flow_eb4_width8 | make test | yes |
 | Clean flit by slot phase, store-and-forward, 8 lanes, EB_DEPTH 16, largest skew | 24 | 21 to 24 at each phase | tb_fwd/latency_eb16_width8 | make test | yes |
 | Clean flit by slot phase, cut-through on, 8 lanes, EB_DEPTH 16, largest skew | 20 (goal) | 16 to 17, 14 to 16, 13 to 15, 13 to 19 | tb_fwd/ct_flow_eb16_width8 | make test | yes |
-| Clean flit by slot phase in the store-and-forward part of the cut-through runs, EB_DEPTH 4, 8 and 16 | 24 | 19 to 20, 19 to 21, 19 to 21, 19 to 21 at 16 lanes, 21 to 24, 21 to 24, 21 to 24, 21 to 23 at 8 | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
-| Cut-through on, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 14 to 16 at 16 lanes, 13 to 16 at 8, none met at phase 0 | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
-| Cut-through on, flit with a corrected codeword and flits behind it, 16 lanes | 36 | 28 to 31 corrected, 14 to 31 behind | tb_fwd/ct_fix_latency | make test | yes |
-| Cut-through on, flit with a corrected codeword and flits behind it, 8 lanes | 36 | 32 to 35 corrected, 16 to 35 behind | tb_fwd/ct_fix_latency_width8 | make test | yes |
-| Cut-through on, other clean flits of the correction bursts | 24 | 14 to 23 at 16 and at 8 lanes | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
-| Cut-through on, skip set met in the correction bursts | 28 | 14 to 23 at 16 lanes, 15 to 22 at 8 | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
+| Clean flit by slot phase in the store-and-forward part of the cut-through runs, EB_DEPTH 4, 8 and 16 | 24 | 18 to 20, 18 to 19, 18 to 20, 18 to 20 at 16 lanes, 21 to 24, 21 to 24, 21 to 24, 21 to 23 at 8 | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
+| Cut-through on, skip set met, EB_DEPTH 4, 8 and 16 | 28 | 13 to 15 at 16 lanes (none met at phase 1), 13 to 16 at 8 (none met at phase 0) | tb_fwd/ct_flow, ct_flow_skew_max, ct_flow_eb4, ct_flow_eb16 and their _width8 runs | make test | yes |
+| Cut-through on, flit with a corrected codeword and flits behind it, 16 lanes | 36 | 27 to 29 corrected, 13 to 29 behind | tb_fwd/ct_fix_latency | make test | yes |
+| Cut-through on, flit with a corrected codeword and flits behind it, 8 lanes | 36 | 30 to 34 corrected, 17 to 34 behind | tb_fwd/ct_fix_latency_width8 | make test | yes |
+| Cut-through on, other clean flits of the correction bursts | 24 | 13 to 23 at 16 and at 8 lanes | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
+| Cut-through on, skip set met in the correction bursts | 28 | 13 to 20 at 16 lanes, 15 to 22 at 8 | tb_fwd/ct_fix_latency, ct_fix_latency_width8 | make test | yes |
 | Corrected header symbols (bytes 0 to 3) forwarded from the landing, from the RAM and as replays | every copy right | 29 of 29 right | tb_fwd/land_header | make test | yes |
 | Too-early closing beats after elastic buffer restarts beside skip sets (25 restarts) | NAK, PROTO_ERR, log code 0x0F, nothing lost | 7 counted, 21 NAKs, nothing lost | tb_fwd/frame_eb_near_skip_a | make test | yes |
 | ACK, NAK or credit outside the window, credit stack out of range, NOP behind E, at both ports | field ignored, PROTO_ERR, logged | as specified | tb_fwd/proto_errors, proto_errors_stacks2 | make test | yes |
@@ -258,9 +260,10 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Bit error rate 1e-6 plus bursts, 100,000 flits, cut-through on: lost, duplicated, reordered | none | none of 100,003, 12,518 and 12,532 flits cut through good | tb_fwd/ct_ber_long | make test-long | yes |
 | Replay after a NAK at the ports, 16 lanes (12 core cycles after acceptance) | 26 | 22 (43 NAKs, and 102 NAKs with cut-through on in ct_ber_long) | tb_fwd/errors_long, ct_ber_long | make test-long | yes |
 | Replay after a NAK at the ports, 8 lanes | 32 | 25 (1 NAK) | tb_fwd/errors_width8 | make test | yes |
-| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 23 | tb_fwd/replay_phase | make test | yes |
+| Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 16 lanes | 26 | 22 | tb_fwd/replay_phase | make test | yes |
 | Replay after a NAK at the ports, NAK at every cycle of the transmit slot, with skip sets of the interval ahead of the replay at each, 8 lanes | 32 | 27 | tb_fwd/replay_phase_width8 | make test | yes |
-| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 24 (8 NAKs) | tb_fwd/degrade8 | make test | yes |
+| Replay after a NAK at the ports, 8 lanes after a degrade in mid-traffic | 32 | 25 (8 NAKs) | tb_fwd/degrade8 | make test | yes |
+| Replay after a NAK at the ports, one hop at 8 lanes and the other at 16, NAK at every cycle of the slot | 26 at the 16-lane port, 32 at the 8-lane port | 22 at the 16-lane port, 25 and 26 at the 8-lane port | tb_fwd/replay_mixed_a8, replay_mixed_b8 | make test | yes |
 | Payload share of transmit slots on hop B at 8 lanes after a degrade, 4,000 slots | none | 100 % | tb_fwd/degrade8 | make test | yes |
 | Elastic buffer, +300, -300 and 0 ppm, depths 4, 8 and 16, 16 and 8 lanes, skip intervals 256 and 1,024, eight start phases | no overflow or underflow | held, no flag in 36 runs | tb_rxeb/d*_ppm*_int256, d*_ppm*_int1024 | make test | yes |
 | Elastic buffer at the largest specified offset, 265 ppm at 3,333 and 215 ppm at 4,096 | no overflow or underflow | held, no flag in 10 runs | tb_rxeb/*265*, *215* | make test | yes |
@@ -282,7 +285,7 @@ with cut-through on. All twelve pass. The trace check follows every trace to
 the end, and its traces meet 37 NAKs in the cycle that loads beat 3 of a
 cut-through flit, where the flit must be nullified. Each check takes under
 three minutes with `MODEL_THREADS=2`. The transmit pipeline model gives
-a worst replay of 10 cycles at 16 lanes and 11 at 8 lanes from the NAK's
+a worst replay of 9 cycles at 16 lanes and 11 at 8 lanes from the NAK's
 acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
