@@ -140,15 +140,14 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores (3 test and proof jobs) beside two layout
-runs of 2 and 3 threads, took 3,873 s and about 10,760 CPU-s: make lint
-32 s (130 CPU-s), make test 2,876 s (7,561), make elab 44 s (170), make
-coverage 10 s (10), make formal 664 s (1,769) and make mutants 243 s
-(1,118). That is 760 CPU-s above the limit, about 450 of them from the
-runs added with it (the lane_test_quick, land_offsets_mixed and
-cut-through mixed-width runs of tb_fwd). No run was cut to make up for
-them. The CPU time of a run grows when the cores are shared, so this is an
-upper figure.
+with an empty HOME on 8 cores (3 test and proof jobs) beside three layout
+runs, a make gate and test builds, took 2,964 s and about 6,460 CPU-s: make
+lint 44 s (67 CPU-s), make test 2,368 s (4,684), make elab 25 s (82), make
+coverage 5 s (5), make formal 380 s (1,003) and make mutants 138 s (618).
+The run before it, on a slightly shorter list, took about 10,760 CPU-s
+beside two layout runs, and the cause of that difference was not traced.
+The CPU time of a run grows when the cores are shared, so these are upper
+figures.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
