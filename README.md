@@ -523,12 +523,12 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-make gate passed both runs on the netlist of the present RTL (539,414 cells)
-in about 28 minutes beside layout runs and a CI run, with the same link-up
-cycle (3,057), 3,010 good flits and no bad one at each neighbor, and every
-output known from X. It passed them on the release RTL in 34 minutes beside
+make gate passed both runs on the netlist of the present RTL (533,649 cells)
+in about 29 minutes beside layout runs and a CI run, with the same link-up
+cycle (3,057), 3,010 and 3,011 good flits and no bad one at the neighbors,
+and every output known from X. It passed them on the release RTL in 34 minutes beside
 layout runs and test builds. The Icarus run goes on
-while Verilator builds. Earlier netlists (518,136, 517,161 and 551,995 cells)
+while Verilator builds. Earlier netlists (539,414, 518,136, 517,161 and 551,995 cells)
 passed as well, with the same cycle of link-up, flit counts and ID.
 
 | Run | Simulator | clk cycles | Result | Time |
