@@ -273,7 +273,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 533,649 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
-| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx routed with 0 DRC and no negative slack, mrt_rxln likewise before the lane test change, the routed mrt_txs timed again without negative slack, mrt_sfb not laid out with these constraints (missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -632,10 +632,11 @@ and the handshake data of mrt_cdc_bus are timed and recovery and removal
 count in every figure from the clock tree on (their own columns give the
 worst of each). The receive reset change altered mrt_rxeb, mrt_rxln and
 mrt_trn, and the lane counter change mrt_port, which is flattened into
-mrt_top. mrt_txs, which these changes did not touch, was routed by make pnr
+mrt_top. mrt_txs, which these changes did not touch, was first routed by make pnr
 with the earlier constraints, and its routed database and extracted
 parasitics were then timed with the present constraints by
 syn/retime_routed.tcl (run by hand at commit 31db734, outside make pnr).
+Its row below is of a later make pnr of the present RTL.
 
 The detailed router of mrt_rxln took up to 20.4 GB of this machine's 24 GB,
 so no other route could run beside it. The routes of mrt_fdec and mrt_lrx
@@ -643,20 +644,24 @@ ran together after it, each restarted from its own global route, and
 mrt_csr and mrt_ftx were laid out again from synthesis later, side by
 side. mrt_ftx, placed at 30 % utilization and a density of 0.45 with one
 site of padding, routed clean in 7 passes, after the two earlier routes at
-the earlier settings were stopped with thousands of violations. mrt_sfb
-has no row with these constraints (doc/known_issues.rst). The lane test change that followed altered
+the earlier settings were stopped with thousands of violations. The lane test change that followed altered
 mrt_rxln, mrt_rxln_cross and mrt_trn, and the shorter 16-lane transmit
 pipeline and the slot lock of a cut-through stream altered mrt_ftx and
-mrt_txs. mrt_trn, mrt_rxln and mrt_ftx were laid out again after them.
+mrt_txs. mrt_trn, mrt_rxln, mrt_ftx and mrt_txs were laid out again after them.
 mrt_rxln ran first, almost alone, and mrt_ftx was taken to global route
-beside it and routed once the route of mrt_rxln had ended.
+beside it and routed once the route of mrt_rxln had ended. mrt_sfb, which
+stops at global route, missed setup by 6 ps there (TNS -6 ps) on its landing
+read path, from txs_rd_entry through the landing lookup and the patch into
+the write data of a RAM macro. Its timing repair now aims at a margin of 30
+ps (syn/pnr_blocks.txt), and the run from the clock tree step on, on the
+same placement, gives the row below.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mrt_trn | routed | 10,176 | 1,372 | 40 % | +249 | 0 | +29 | +986 | +64 | 0 | 6 passes, 4.3 GB, 88 minutes in all beside two other routes |
 | mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB, 81 minutes in all |
 | mrt_sb | routed | 3,235 | 462 | 42 % | +621 | 0 | +27 | +1,277 | +73 | 0 | 3 passes |
-| mrt_txs | routed, timed again | 30,975 | 4,731 | 41 % | +46 | 0 | +34 | +1,265 | +60 | 0 | routed by make pnr with the earlier constraints (+46 and +33 ps there) |
+| mrt_txs | routed | 30,989 | 4,727 | 41 % | +40 | 0 | +36 | +1,148 | +66 | 0 | 7 passes (7,156 violations after the first), 10.2 GB, 90 minutes (125 minutes for the whole flow) |
 | mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +63 | 0 | 3 passes |
 | mrt_rply | routed | 7,828 | 1,039 | 41 % | +340 | 0 | +48 | +1,268 | +71 | 0 | 3 passes, 3.4 GB, 22 minutes for the whole flow |
 | mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB, 48 minutes beside two other routes |
@@ -664,6 +669,7 @@ beside it and routed once the route of mrt_rxln had ended.
 | mrt_csr | routed | 29,213 | 3,674 | 43 % | +368 | 0 | +38 | +968 | +64 | 0 | 5 passes, 9.0 GB, 89 minutes (2 hours for the whole flow) beside the route of mrt_ftx |
 | mrt_ftx | routed | 24,156 | 3,391 | 32 % | +341 | 0 | +27 | +912 | +87 | 0 | 8 passes (9,436 violations after the first), 10.5 GB, 83 minutes (97 minutes for the whole flow), continued from its own global route result |
 | mrt_rxln | routed | 58,128 | 7,867 | 34 % | +1,172 (clk), +191 (rx_clk) | 0 | +30 (clk), +1 (rx_clk) | +1,412 | +38 | 0 | 7 passes (13,742 violations after the first), 20.4 GB, 61 minutes (84 minutes for the whole flow) |
+| mrt_sfb | global route | 68,004 (8 macros) | 25,656 | 43 % | +29 | 0 | +35 | +795 | +102 | not routed | not run; clock tree 7 minutes and global route 31 minutes, 2.7 GB |
 
 The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
 the lane test capture to the output trn_lanes_capture, against the input
