@@ -74,7 +74,7 @@ failing.
        and took mrt_ftx, mrt_rxln and mrt_sfb through global route with no
        negative slack (README,
        Place and route). mrt_ftx and mrt_rxln were routed later with the
-       present constraints (next item). The detailed router needs far more memory than the
+       present constraints, and mrt_sfb stays at global route (next items). The detailed router needs far more memory than the
        rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
        for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
        or three routes could run at a time. The route of mrt_csr was killed
@@ -83,23 +83,24 @@ failing.
        passes at 8.5 GB. A route takes 20 to 35
        minutes a pass for units of 10,000 to 30,000 cells with 3 threads
        beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
-   * - Units not laid out with the present constraints
+   * - mrt_sfb at global route with the present constraints
      - The constraints now time the reset inputs of a unit and the handshake
        data of mrt_cdc_bus, and recovery and removal count in every layout
-       figure. With them make pnr routed mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc,
-       mrt_rply, mrt_fdec, mrt_lrx, mrt_csr and mrt_ftx with 0 DRC and no
-       negative slack, and the routed mrt_txs was timed again with them
-       (README, Place and route). mrt_rxln was routed the same way before
-       the lane test change, which altered it, and has not been laid out
-       since. mrt_sfb was not laid out
-       with them, so its figures are those of the earlier constraints, which
-       false-path the reset inputs and the handshake data and leave recovery
-       and removal out. make pnr of every unit therefore does not pass.
+       figure. With them make pnr routed every unit but mrt_sfb with 0 DRC
+       and no negative slack (README, Place and route). mrt_sfb stops at
+       global route, as syn/pnr_blocks.txt says, so make pnr of every unit
+       does not pass. Its first run with these constraints missed setup by
+       6 ps (TNS -6 ps) on the landing read path, from txs_rd_entry through
+       the landing lookup and the patch into the write data of a RAM macro,
+       with parasitics estimated from the global route. With the timing
+       repair aimed at a margin of 30 ps the run from the clock tree step on,
+       on the same placement, gives +29 ps. Without a detailed route and
+       extraction that path has no measured wire delay (next item).
    * - Detailed route of mrt_sfb
      - mrt_rxln, placed like mrt_ftx, is routed with 0 DRC at a peak of
        20.4 GB in the detailed router (README, Place and route), so a unit
        of about 60,000 cells needs the whole machine for about 1.5 hours.
-       mrt_sfb (68,044 cells with its 8 macros) reached global route, and its
+       mrt_sfb (68,004 cells with its 8 macros) reached global route, and its
        detailed route was not tried, because at that size it needs most of
        the machine for hours. No parameter value makes it small enough for a
        layout at reduced size. About 45,000 of its cells are the landing
