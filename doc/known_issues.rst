@@ -121,7 +121,9 @@ failing.
        unit. At global route of the release layout, with wire parasitics
        estimated from the route, it has +1 ps to the RAM write data at the
        slow corner (+2 ps after the clock tree step of an earlier run, and
-       +35 ps to the landing read word there). The buffers that spread
+       +35 ps to the landing read word there). With the present
+       constraints it had -6 ps at global route and +29 ps with the timing
+       repair aimed at a margin of 30 ps (previous items). The buffers that spread
        the slot select over the 1,024 bits take about 280 ps of the 1,455 ps
        the path is given. Under the old input timing the path was credited
        with the clock latency of the RAM (about 280 ps at the slow corner),
