@@ -67,70 +67,39 @@ failing.
        from those the retimer sends while it reads the first replayed flit
        only by the testbench's count of flit beats, and that split rests on
        the count, not on anything the ports show.
-   * - Layout of mrt_ftx, mrt_rxln and mrt_sfb not routed
-     - The release asks for every unit up to about 60,000 cells routed with no
-       DRC violation. make pnr of the release RTL routed mrt_sb, mrt_lpc,
-       mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr,
-       and took mrt_ftx, mrt_rxln and mrt_sfb through global route with no
-       negative slack (README,
-       Place and route). mrt_ftx and mrt_rxln were routed later with the
-       present constraints, and mrt_sfb stays at global route (next items). The detailed router needs far more memory than the
-       rest of the flow on this machine of 24 GB: 4.6 GB for mrt_trn, 9.9 GB
-       for mrt_rxeb, 12.1 GB for mrt_ftx and 17.3 GB for mrt_rxln, so only two
-       or three routes could run at a time. The route of mrt_csr was killed
-       for memory once in its first pass, which does not count as an attempt,
-       and was restarted from its global route, which then routed it in 5
-       passes at 8.5 GB. A route takes 20 to 35
-       minutes a pass for units of 10,000 to 30,000 cells with 3 threads
-       beside other runs, and mrt_trn took 1 hour 50 minutes in 8 passes.
-   * - mrt_sfb at global route with the present constraints
-     - The constraints now time the reset inputs of a unit and the handshake
-       data of mrt_cdc_bus, and recovery and removal count in every layout
-       figure. With them make pnr routed every unit but mrt_sfb with 0 DRC
-       and no negative slack (README, Place and route). mrt_sfb stops at
-       global route, as syn/pnr_blocks.txt says, so make pnr of every unit
-       does not pass. Its first run with these constraints missed setup by
-       6 ps (TNS -6 ps) on the landing read path, from txs_rd_entry through
-       the landing lookup and the patch into the write data of a RAM macro,
-       with parasitics estimated from the global route. With the timing
-       repair aimed at a margin of 30 ps the run from the clock tree step on,
-       on the same placement, gives +29 ps. Without a detailed route and
-       extraction that path has no measured wire delay (next item).
    * - Detailed route of mrt_sfb
-     - mrt_sfb (68,004 cells with its 8 macros) has no detailed route, so
-       make pnr of every unit fails on it. Four routes were run and each was
-       killed for memory in the first pass, at 24 GB: at 40 % utilization
-       with 6 threads (22.2 GB at 20 % of the pass) and with 3 threads, at
-       25 % utilization and a density of 0.30 with 6 threads (15.2 GB at
-       10 %), and at 40 % with every routing cell split in four before the
+     - mrt_sfb (68,004 cells with its 8 macros) stops at global route, as
+       syn/pnr_blocks.txt sets it, so make pnr of every unit fails on it.
+       Its best figures are those of global route at 40 % utilization, with
+       parasitics estimated from the route and the timing repair aimed at a
+       setup margin of 30 ps: +29 ps of setup and +35 ps of hold slack
+       (README, Place and route). At a margin of 0 the landing read path
+       (next row) missed setup by 6 ps, with a total of -6 ps. The path has
+       no measured wire delay until the unit is routed and extracted.
+
+       Four detailed routes were tried, and each was killed for memory at
+       24 GB in its first pass. Two ran at 40 % utilization, one with 6
+       threads (22.2 GB at 20 % of the pass) and one with 3. One ran at 25 %
+       utilization and a density of 0.30 with 6 threads (15.2 GB at 10 %),
+       and one at 40 % with every routing cell split in four before the
        route (14.4 GB at 10 %). In each the memory grew with the progress of
        the pass, and neither the thread count, the die size nor the routing
        cells brought it under the machine's 24 GB. A run at 20 %
-       utilization failed global route with congestion. The best figures
-       are those of global route at 40 %: +29 ps setup and +35 ps hold
-       (README, Place and route). No reduced size is laid out, because no
-       parameter takes the landing storage (about 45,000 cells) out.
+       utilization failed global route with congestion. No reduced size is
+       laid out, because no parameter takes the landing storage (about
+       45,000 cells) out.
    * - Timing of the landing read path
-     - In make synth the worst path timed against the clk period runs from the
-       mrt_trn active flag through the mrt_txs round robin, the read entry,
-       the landing lookup, the beat-pair select and its patch to the write
-       data of a store-and-forward RAM, with +496 ps at floorplan and no wire
-       delay. The select output goes to the RAM write data only in even cycles
-       and to the landing read word only in odd ones. In the mrt_sfb layout
-       the unit part of this path, from the read entry input (txs_rd_entry,
-       667 ps after the edge) to the RAM write data, is the worst path of the
-       unit. At global route of the release layout, with wire parasitics
-       estimated from the route, it has +1 ps to the RAM write data at the
-       slow corner (+2 ps after the clock tree step of an earlier run, and
-       +35 ps to the landing read word there). With the present
-       constraints it had -6 ps at global route and +29 ps with the timing
-       repair aimed at a margin of 30 ps (previous items). The buffers that spread
-       the slot select over the 1,024 bits take about 280 ps of the 1,455 ps
-       the path is given. Under the old input timing the path was credited
-       with the clock latency of the RAM (about 280 ps at the slow corner),
-       and the worst setup slack of the unit before repair was +152 ps instead
-       of -59 ps. No timing exception is set on the select, and the RTL is
-       unchanged.
+     - The worst path of make synth timed against the clk period runs from
+       the mrt_trn active flag through the mrt_txs round robin, the read
+       entry, the landing lookup, the beat-pair select and its patch to the
+       write data of a store-and-forward RAM (README, Synthesis). The
+       select output goes to the RAM write data only in even cycles and to
+       the landing read word only in odd ones. In the mrt_sfb layout the
+       unit part of this path, from the read entry input (txs_rd_entry, 667
+       ps after the edge) to the RAM write data, is the worst path of the
+       unit and sets its slack (previous row). The buffers that spread the
+       slot select over the 1,024 bits take about 280 ps of the 1,455 ps the
+       path is given. No timing exception is set on the select.
    * - Paths between units timed against budgets
      - A unit layout times its ports against input and output delays of
        30 % of the period, so a path from one unit to another is never timed
@@ -497,9 +466,9 @@ failing.
        nullified_outages reach two queued flits at E across the wrap as well,
        but passed before the fix, since none kept a flit that the hold had
        passed over. The timing of the fix is open. The pick adds a 2:1 select
-       on the path from sfb_credit_ok to lrx_hold_stack. make pnr routed
-       mrt_lrx of the present RTL with +163 ps of setup slack (README, Place
-       and route). The release RTL has the old pick. There a hold can stand for
+       on the path from sfb_credit_ok to lrx_hold_stack. make pnr routes
+       mrt_lrx of the present RTL with no negative slack (README, Place and
+       route). The release RTL has the old pick. There a hold can stand for
        the younger flit's stack, which changes only which downstream credit
        mrt_txs weighs before it holds NOPs back, so it costs latency at most
        and never order or delivery.
@@ -510,7 +479,8 @@ failing.
        16, RPLY_DEPTH 32), range_high (RPLY_DEPTH 128, EB_DEPTH 16),
        range_skip256, range_skip4096 and range_eb4 pass.
    * - Counterexamples of the models as directed tests
-     - Each case of doc/models.rst has a directed test. The ACK during a
+     - Each case of the protocol models has a directed test (Protocol
+       models, Counterexamples as directed tests). The ACK during a
        replay and the idle-hop NOP run as tb_txs ack_in_replay16 and
        ack_in_replay8, tb_lrx idle_nak and tb_fwd lp_nop, and the low-power
        ones against mrt_lpc alone in tb_lpc and at the top level in tb_fwd
@@ -639,11 +609,9 @@ failing.
        margin at the largest skew (20 cycles at slot phase 2 in
        ct_flow_width8_skew_max and ct_flow_eb4_width8), and with the mode on
        corrected flits take up to 35 cycles at 8 lanes against 33 with it
-       off, with their nullified copy sent first. make pnr routed mrt_txs
-       with 0 DRC violations, +46 ps of setup and +33 ps of hold with the
-       earlier constraints, and timed again with the present ones it has
-       +46 ps setup, +34 ps hold, +1,265 ps recovery and +60 ps removal
-       (README, Place and route).
+       off, with their nullified copy sent first. make pnr routes mrt_txs
+       with 0 DRC violations and no negative slack (README, Place and
+       route).
    * - Cut-through after a busy port
      - A stream starts only at a beat 0 that lands while both flit buffers
        of the transmit port are empty and no other flit could be chosen, and

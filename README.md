@@ -23,17 +23,10 @@ below). It changes mrt_txs, mrt_sfb, mrt_lrx, mrt_trn, mrt_csr, mrt_port and
 mrt_top and adds constants to two include files, and the mode is off after
 reset.
 
-The release misses the layout target. make pnr from the release RTL routed
-mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb
-and mrt_csr with no DRC violation and no negative slack. mrt_ftx and
-mrt_rxln reached global route with no negative slack, but their detailed
-routes were stopped unfinished. mrt_ftx left thousands of violations in two detailed
-routes at two placement settings, and mrt_rxln took 17.3 GB in its only one,
-at the first settings. mrt_sfb reached global route, and its detailed route
-was not tried. On this machine of 24 GB the router took up to 17 GB per
-unit, so only two or three routes could run at a time. The figures and the
-state of every unit are under Place and route, and doc/known_issues.rst
-gives the reasons.
+The release misses the layout target. make pnr of the release RTL left
+mrt_ftx, mrt_rxln and mrt_sfb without a detailed route. The present RTL
+routes every unit but mrt_sfb (Place and route, and Known issues, Detailed
+route of mrt_sfb).
 
 At 8 lanes clean flits now take at most 24 cycles, the limit, at every
 transmit slot phase and elastic buffer depth, with no margin at the largest
@@ -47,9 +40,9 @@ back only a slot whose first beat has not entered mrt_ftx, and the first
 replay read may wait up to four cycles for the read port. Delivery and the
 replay bound do not depend on them.
 
-make synth and make gate ran on the release RTL. doc/known_issues.rst lists
-every other known weakness and failing test, none of them a data corruption
-or a hang. Everything under Features is in the release, and every latency,
+make synth and make gate ran on the release RTL. Known issues lists every
+other known weakness and failing test, none of them a data corruption or a
+hang. Everything under Features is in the release, and every latency,
 replay and throughput figure of Measured results meets its limit at both
 widths.
 
@@ -81,7 +74,7 @@ widths.
 - Low-power idle of the whole retimer, coordinated across both ports, with
   wake from either neighbor or a register write.
 
-doc/known_issues.rst lists missed targets, weaknesses and failing tests.
+Known issues lists missed targets, weaknesses and failing tests.
 
 ### Cut-through mode (not in release 1.0)
 
@@ -95,11 +88,11 @@ and 20 at 8 lanes for a clean flit with empty queues at every slot phase,
 at EB_DEPTH 4, 8 and 16 and at zero and the largest skew (tb_fwd ct_flow
 runs), and the limits of the store-and-forward mode with the mode on
 (ct_fix_latency runs). Measured results gives the latency of both modes
-side by side, phase by phase. make pnr took the units it changed through
-global route with no negative slack, mrt_lrx is routed, make synth of the
-whole design has no negative slack, and mrt_txs, which holds most of the
-mode, is routed with no DRC violation and no negative slack (Synthesis,
-Place and route).
+side by side, phase by phase. make synth of the whole design has no
+negative slack. make pnr routes mrt_txs, which holds most of the mode, and
+mrt_lrx, mrt_trn and mrt_csr with no DRC violation and no negative slack,
+and mrt_sfb stops at global route with no negative slack (Synthesis, Place
+and route).
 
 ## Layout
 
@@ -160,7 +153,7 @@ alone, and each run writes its own data file to `build/tests/coverage`.
 `make coverage` merges them with `verilator_coverage`, prints the line and
 branch figures of every RTL file, unit and the total, and fails below 90 % of
 either in a unit or the total. It also prints the count of every cover point
-(`cp_` name) of doc/test_plan.rst and fails if one is absent or zero.
+(`cp_` name) of the test plan and fails if one is absent or zero.
 Excluded lines are listed with their reasons in
 dv/tests/coverage_exclusions.txt. scripts/coverage_report.py states what
 counts as a line and a branch, and leaves the merged data and annotated
@@ -198,9 +191,9 @@ The Make target column names the target that runs each run. A single run can
 be repeated with `RUNS=name scripts/run_tests.sh tb_fwd`, and a `_long` run
 needs `LONG=1` as well. The make test figures are those of the last `.ci/run`
 on the present RTL. The rows by slot phase, and those with cut-through on,
-were read from the `latency by slot phase` lines of its logs
-(doc/test_plan.rst) and agree with the runs of tb_fwd alone that first gave
-them. Each gives the best to worst latency over both
+were read from the `latency by slot phase` lines of its logs (Test plan,
+Latency and replay at the ports) and agree with the runs of tb_fwd alone
+that first gave them. Each gives the best to worst latency over both
 transmit ports at slot phases 0, 1, 2 and 3 in turn, as one figure where
 the two agree. The make test-long figures are from one run of the six long
 runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
@@ -272,8 +265,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 533,649 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
-| Layout per unit, setup (WC) and hold (BC) | every net routed, no DRC violation, no negative slack | mrt_sb, mrt_lpc, mrt_txs, mrt_rply, mrt_lrx, mrt_fdec, mrt_trn, mrt_rxeb and mrt_csr routed with 0 DRC and no negative slack, mrt_ftx, mrt_rxln and mrt_sfb at global route with no negative slack (missed) | units of syn/pnr_blocks.txt | make pnr | no, release RTL |
-| Layout per unit with the present constraints, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -290,9 +282,9 @@ acceptance, as do tb_txs replay_worst16_busy and replay_worst8.
 `make formal` runs every task of the proofs in dv/formal as its own sby job,
 `FORMAL_JOBS` at a time (the core count by default), and fails unless each
 one reports PASS within `FORMAL_LIMIT` seconds (900 by default). `PROOFS`
-narrows it to the named .sby files. doc/test_plan.rst pairs each proved
-property with the bound checker assertion that repeats it in every run
-containing the unit. The table below is one whole `make formal
+narrows it to the named .sby files. The test plan (Proved properties) pairs
+each proved property with the bound checker assertion that repeats it in
+every run containing the unit. The table below is one whole `make formal
 FORMAL_JOBS=4`, which passed all 20 tasks in 17 minutes of wall time and
 1,628 s of process time in all. The machine was shared with other jobs at a
 load average of 13 to 25 on 8 cores, so the wall times are about twice what
@@ -381,7 +373,7 @@ without drift, also let reading stop and start and the writer stop for at
 least 12 cycles while reading is stopped. They show that a stopped read side
 is below the low watermark once the write pointer has stood still for 12
 cycles, and that no beat written before a pause is delivered after it. The
-known issues are listed in doc/known_issues.rst.
+limits of each proof are listed in Known issues.
 
 ### Synthesis
 
@@ -463,8 +455,8 @@ the write data of a store-and-forward RAM with +496 ps. It starts at the
 active flag of mrt_trn and runs through the round robin of mrt_txs, the read
 entry, the landing lookup, the beat-pair select and its patch. That path
 carries no wire delay yet. In the mrt_sfb layout its part inside the unit
-has +2 ps after the clock tree step (doc/known_issues.rst), so it is the
-first to watch.
+is the worst path of the unit (Known issues, Timing of the landing read
+path).
 
 make synth took about 35 minutes on this machine beside three layout runs,
 synthesis about 24 of them.
@@ -572,106 +564,28 @@ placed in mrt_top or mrt_port that is in no unit, so make pnr of every unit
 fails while mrt_sfb stops at grt. A missing, cut or unparsable report, or a
 DRC report whose count differs from the router's own, fails it at once.
 
-Every row below is a fresh make pnr of the release RTL, from synthesis on,
-with the syn/config.mk and syn/constraints.sdc of the release. These
-false-path the reset inputs of a unit and the handshake data, and leave
-recovery and removal out of every figure. The rows of mrt_trn, mrt_rxeb and mrt_csr are from a
-later layout of the release commit with the syn/pnr_blocks.txt of the present
-tree, whose lines for these units are those of the release. The runs shared
-the machine with each other, a make synth, a make gate and test builds. The
-detailed router took up to 17 GB per unit, so detailed routes were paused
-while memory ran short, and several were stopped to let other runs finish.
-A route that was paused or restarted from its own global route result is
-still one run. The figures of a routed unit are after extraction, and those
-of the other units from global route with parasitics estimated from it, as
-scripts/pnr_table.py reads them from the flow's reports.
-
-| Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
-|---|---|---|---|---|---|---|---|---|---|
-| mrt_sb | routed | 3,239 | 464 | 43 % | +621 | 0 | +30 | 0 | 3 passes, 1.9 GB |
-| mrt_lpc | routed | 499 | 61 | 47 % | +1,101 | 0 | +38 | 0 | 3 passes, 1.2 GB |
-| mrt_txs | routed | 25,378 | 3,766 | 41 % | +75 | 0 | +33 | 0 | 4 passes, 8.7 GB |
-| mrt_rply | routed | 7,820 | 1,037 | 40 % | +315 | 0 | +48 | 0 | 3 passes, 3.6 GB |
-| mrt_trn | routed | 10,065 | 1,358 | 40 % | +781 | 0 | +29 | 0 | 8 passes, 4.6 GB, 1 h 50 min beside two other routes |
-| mrt_fdec | routed | 16,992 | 2,169 | 40 % | +961 | 0 | +26 | 0 | 4 passes, 6.0 GB |
-| mrt_lrx | routed | 23,932 | 3,188 | 40 % | +161 | 0 | +30 | 0 | 4 passes, 9.4 GB, after a first try stopped in its first pass |
-| mrt_rxeb | routed | 30,880 | 4,269 | 44 % | +138 (clk), +871 (rx_clk) | 0 | +27 (clk), +31 (rx_clk) | 0 | 7 passes, 9.9 GB |
-| mrt_csr | routed | 27,727 | 3,474 | 43 % | +273 | 0 | +38 | 0 | 5 passes, 8.5 GB, restarted from its global route after the first start was killed for memory |
-| mrt_ftx | global route | 27,194 | 3,855 | 31 % | +516 | 0 | +31 | not routed | 10,120 violations after the first pass, stopped in the second, 12.1 GB |
-| mrt_rxln | global route | 58,527 | 7,892 | 35 % | +1,090 (clk), +163 (rx_clk) | 0 | +23 (clk), +19 (rx_clk) | not routed | not run at these settings; 16,068 violations after the first pass at 40 % and 0.55, stopped in the second at 17.3 GB |
-| mrt_sfb | global route | 66,841 (8 macros) | 25,492 | 43 % | +1 | 0 | +12 | not routed | not tried |
-
-The worst path of mrt_rxln on rx_clk is its 8-lane write into mrt_rxeb. It
-starts at the 8-lane mode flag, which fans out through six buffers to the
-2:1 muxes in front of the rxeb_wr_data ports, and meets the output budget
-with +163 ps at global route (+84 ps at the first settings). It is therefore
-not registered. mrt_sfb took 66 minutes to global route. Its worst path runs
-from txs_rd_entry to the write data of a RAM macro, with +1 ps.
-
-The cut-through mode changed mrt_txs, mrt_sfb, mrt_lrx, mrt_trn and mrt_csr
-after the release. The rows below are make pnr of those units on the present
-RTL, with the release syn/config.mk and syn/constraints.sdc. mrt_trn and
-mrt_csr were run to grt (their step changed in a copy of
-syn/pnr_blocks.txt), because their release rows stood at global route when
-the mode was added. The detailed route of mrt_txs was started and then
-stopped, to leave memory for the release routes and a CI run, so its row is
-from global route. mrt_lrx was routed from its global route result after its
-first start had been stopped the same way. The worst path of mrt_txs runs from
-the input rply_replay_start to the output txs_push_entry, against the input
-and output budgets, as in the release.
-
-| Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | DRC | Detailed route |
-|---|---|---|---|---|---|---|---|---|---|
-| mrt_txs | global route | 30,975 | 4,731 | 41 % | +14 | 0 | +35 | not routed | stopped in its first pass |
-| mrt_lrx | routed | 24,243 | 3,197 | 40 % | +163 | 0 | +33 | 0 | 7 passes, 8.9 GB, restarted from its global route after the first start was stopped in its second pass |
-| mrt_trn | global route | 9,983 | 1,351 | 40 % | +767 | 0 | +32 | not routed | not run |
-| mrt_csr | global route | 29,200 | 3,674 | 43 % | +310 | 0 | +33 | not routed | not run |
-| mrt_sfb | global route | 68,044 (8 macros) | 25,653 | 43 % | +1 | 0 | +34 | not routed | not tried |
-
-The rows below are make pnr of the present RTL with the present
-syn/config.mk and syn/constraints.sdc, in which the reset inputs of a unit
-and the handshake data of mrt_cdc_bus are timed and recovery and removal
-count in every figure from the clock tree on (their own columns give the
-worst of each). The receive reset change altered mrt_rxeb, mrt_rxln and
-mrt_trn, and the lane counter change mrt_port, which is flattened into
-mrt_top. mrt_txs, which these changes did not touch, was first routed by make pnr
-with the earlier constraints, and its routed database and extracted
-parasitics were then timed with the present constraints by
-syn/retime_routed.tcl (run by hand at commit 31db734, outside make pnr).
-Its row below is of a later make pnr of the present RTL.
-
-The detailed router of mrt_rxln took up to 20.4 GB of this machine's 24 GB,
-so no other route could run beside it. The routes of mrt_fdec and mrt_lrx
-ran together after it, each restarted from its own global route, and
-mrt_csr and mrt_ftx were laid out again from synthesis later, side by
-side. mrt_ftx, placed at 30 % utilization and a density of 0.45 with one
-site of padding, routed clean in 7 passes, after the two earlier routes at
-the earlier settings were stopped with thousands of violations. The lane test change that followed altered
-mrt_rxln, mrt_rxln_cross and mrt_trn, and the shorter 16-lane transmit
-pipeline and the slot lock of a cut-through stream altered mrt_ftx and
-mrt_txs. mrt_trn, mrt_rxln, mrt_ftx and mrt_txs were laid out again after them.
-mrt_rxln ran first, almost alone, and mrt_ftx was taken to global route
-beside it and routed once the route of mrt_rxln had ended. mrt_sfb, which
-stops at global route, missed setup by 6 ps there (TNS -6 ps) on its landing
-read path, from txs_rd_entry through the landing lookup and the patch into
-the write data of a RAM macro. Its timing repair now aims at a margin of 30
-ps (syn/pnr_blocks.txt), and the run from the clock tree step on, on the
-same placement, gives the row below.
+Every row below is make pnr of the present RTL with these settings. The
+figures of a routed unit are after extraction, and those of mrt_sfb from
+global route with parasitics estimated from it, as scripts/pnr_table.py
+reads them from the flow's reports. The row of mrt_sfb comes from the
+clock tree step on, with its margin of 30 ps, on the placement of a full
+make pnr. The Detailed route column gives the passes of the detailed router
+and its peak memory on a machine of 24 GB.
 
 | Unit | Step reached | Cells | Area (um2) | Utilization | Worst setup WC (ps) | Total setup WC (ps) | Worst hold BC (ps) | Recovery WC (ps) | Removal BC (ps) | DRC | Detailed route |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mrt_trn | routed | 10,176 | 1,372 | 40 % | +249 | 0 | +29 | +986 | +64 | 0 | 6 passes, 4.3 GB, 88 minutes in all beside two other routes |
-| mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB, 81 minutes in all |
-| mrt_sb | routed | 3,237 | 463 | 43 % | +595 | 0 | +31 | +1,268 | +73 | 0 | 4 passes, 1.8 GB, 17 minutes for the whole flow, with fwd_sb_rx_ready timed |
-| mrt_txs | routed | 30,989 | 4,727 | 41 % | +40 | 0 | +36 | +1,148 | +66 | 0 | 7 passes (7,156 violations after the first), 10.2 GB, 90 minutes (125 minutes for the whole flow) |
-| mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +63 | 0 | 3 passes |
-| mrt_rply | routed | 7,828 | 1,039 | 41 % | +340 | 0 | +48 | +1,268 | +71 | 0 | 3 passes, 3.4 GB, 22 minutes for the whole flow |
-| mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB, 48 minutes beside two other routes |
-| mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB, 73 minutes beside two other routes |
-| mrt_csr | routed | 29,213 | 3,674 | 43 % | +368 | 0 | +38 | +968 | +64 | 0 | 5 passes, 9.0 GB, 89 minutes (2 hours for the whole flow) beside the route of mrt_ftx |
-| mrt_ftx | routed | 24,156 | 3,391 | 32 % | +341 | 0 | +27 | +912 | +87 | 0 | 8 passes (9,436 violations after the first), 10.5 GB, 83 minutes (97 minutes for the whole flow), continued from its own global route result |
-| mrt_rxln | routed | 58,128 | 7,867 | 34 % | +1,172 (clk), +191 (rx_clk) | 0 | +30 (clk), +1 (rx_clk) | +1,412 | +38 | 0 | 7 passes (13,742 violations after the first), 20.4 GB, 61 minutes (84 minutes for the whole flow) |
-| mrt_sfb | global route | 68,004 (8 macros) | 25,656 | 43 % | +29 | 0 | +35 | +795 | +102 | not routed | four routes killed for memory at 24 GB in the first pass (doc/known_issues.rst) |
+| mrt_trn | routed | 10,176 | 1,372 | 40 % | +249 | 0 | +29 | +986 | +64 | 0 | 6 passes, 4.3 GB |
+| mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB |
+| mrt_sb | routed | 3,237 | 463 | 43 % | +595 | 0 | +31 | +1,268 | +73 | 0 | 4 passes, 1.8 GB |
+| mrt_txs | routed | 30,989 | 4,727 | 41 % | +40 | 0 | +36 | +1,148 | +66 | 0 | 7 passes, 10.2 GB |
+| mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +67 | 0 | 3 passes |
+| mrt_rply | routed | 7,828 | 1,039 | 41 % | +340 | 0 | +48 | +1,268 | +71 | 0 | 3 passes, 3.4 GB |
+| mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB |
+| mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB |
+| mrt_csr | routed | 29,213 | 3,674 | 43 % | +368 | 0 | +38 | +968 | +64 | 0 | 5 passes, 9.0 GB |
+| mrt_ftx | routed | 24,156 | 3,391 | 32 % | +341 | 0 | +27 | +912 | +87 | 0 | 8 passes, 10.5 GB |
+| mrt_rxln | routed | 58,128 | 7,867 | 34 % | +1,172 (clk), +191 (rx_clk) | 0 | +30 (clk), +1 (rx_clk) | +1,412 | +38 | 0 | 7 passes, 20.4 GB |
+| mrt_sfb | global route | 68,004 (8 macros) | 25,656 | 43 % | +29 | 0 | +35 | +795 | +102 | not routed | none (Known issues, Detailed route of mrt_sfb) |
 
 The worst setup path of mrt_trn runs from the input sb_trn_rx_msg through
 the lane test capture to the output trn_lanes_capture, against the input
@@ -687,6 +601,6 @@ from X, through reset and then eight messages per client in each direction.
 Every control output must be known from the first edge after reset, and
 every message must arrive in order at the same client on the other side.
 
-The routed mrt_sb netlist (6_final.v) of the release layout passes it, as
-did the synthesized one (1_2_yosys.v) of an earlier layout. Apart from mrt_sb, only mrt_top as a whole has a gate-level
-run (make gate, under Synthesis).
+The routed mrt_sb netlist (6_final.v) of the release RTL passes it. Apart
+from mrt_sb, only mrt_top as a whole has a gate-level run (make gate, under
+Synthesis).
