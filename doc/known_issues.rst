@@ -133,11 +133,10 @@ failing.
        select gave 809 ps at EB_DEPTH 4 and 879 ps at 16 on the deletion
        path, against 876 ps left after setup. make synth at the default
        EB_DEPTH of 8 timed the storage path at 751 ps after floorplan,
-       without wires, with the tag in the select. At global route of make
-       pnr (present RTL, EB_DEPTH 8, parasitics estimated from the route)
-       the pointer path meets its bound with +134 ps, and the three worst
-       paths under a bound are all pointer paths, so every storage path has
-       more. mrt_rxeb has not been routed. The false paths of the
+       without wires, with the tag in the select. make pnr routes mrt_rxeb
+       at EB_DEPTH 8 with no negative setup slack on either clock after
+       extraction (README, Place and route), and the bounded paths are
+       setup paths there, so both bounds are met. The false paths of the
        other crossings match cells by name (sync_first, cdc_src_data_q) and
        asynchronous reset pins by RESET*, which suits the ASAP7 flops only.
        A deletion right after a deletion, where the early tag is picked by a
@@ -276,7 +275,8 @@ failing.
        streamed flit while the new stack has flits waiting. The hold now
        also takes the correction flag, a 2-bit stack compare and the broken
        flag, all on the commit path into the queues and none on the landing
-       read path. Synthesis and layout were not run again after the fix.
+       read path. make synth and the make pnr row of mrt_sfb in the README
+       are of the RTL with the fix.
    * - 300 ppm past the specified offset
      - At 300 ppm the age of the head drifts by a beat or more between skip
        sets at skip intervals of 3,333 and 4,096 (1.23 beats at 4,096), and
