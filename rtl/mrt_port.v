@@ -67,6 +67,7 @@ module mrt_port #(
     lp_tx_valid,
     lp_tx_kind,
     lp_tx_ready,
+    lp_commit,
     lp_sleep,
     lp_wake,
     fwd_sb_tx_valid,
@@ -179,6 +180,7 @@ module mrt_port #(
   input wire lp_tx_valid;
   input wire [MRT_SB_KIND_W-1:0] lp_tx_kind;
   output wire lp_tx_ready;
+  output wire lp_commit;
   input wire lp_sleep;
   input wire lp_wake;
   // sideband forwarding to and from the other port
@@ -212,7 +214,7 @@ module mrt_port #(
   output wire [MRT_PHYS_LANES-1:0] sts_tx_lanes;
   output wire [MRT_HOP_COUNTERS-1:0] evt_hop;
   output wire [MRT_CORRECTED_W-1:0] evt_corrected;
-  output reg [MRT_PHYS_LANES-1:0] evt_lane_fix;
+  output wire [MRT_PHYS_LANES-1:0] evt_lane_fix;
   output wire evt_lane_add;
   output wire [CSR_LANE_ERR_BUS_W-1:0] evt_lane_errors;
   output wire evt_dropped_both;
@@ -299,38 +301,8 @@ module mrt_port #(
       .rxeb_fill         (sts_eb_fill)
   );
 
-  // closing beat gate
-  // A closing beat ends a flit only after three flit beats since the last one
-  // that did. An earlier one goes to mrt_fdec, mrt_lrx and the landing storage
-  // as MRT_TAG_EARLY_CLOSE, which all of them take for a skip beat. The gate
-  // reads flops only, because the beat tag already drives every landing slot.
-  localparam FRAME_COUNT_W = 2;
-  localparam [FRAME_COUNT_W-1:0] FRAME_FULL = 2'd3;
-  localparam [MRT_BEAT_IDX_W-1:0] FRAME_CLOSE_IDX = 2'd3;
-
-  reg  [FRAME_COUNT_W-1:0] port_frame_beats_q;
-  wire                     port_rx_flit_beat;
-  wire                     port_rx_close;
-  wire                     port_rx_early;
-
-  assign port_rx_flit_beat = rxeb_rd_valid & ~rxeb_rd_tag[MRT_TAG_SKIP];
-  assign port_rx_close = port_rx_flit_beat & (rxeb_rd_tag[MRT_BEAT_IDX_W-1:0] == FRAME_CLOSE_IDX);
-  assign port_rx_early = port_rx_close & (port_frame_beats_q != FRAME_FULL);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_frame_beats_q <= FRAME_FULL;
-    end else if (!trn_active) begin
-      port_frame_beats_q <= FRAME_FULL;
-    end else if (port_rx_close && !port_rx_early) begin
-      port_frame_beats_q <= {FRAME_COUNT_W{1'b0}};
-    end else if (port_rx_flit_beat && (port_frame_beats_q != FRAME_FULL)) begin
-      port_frame_beats_q <= port_frame_beats_q + 1'b1;
-    end
-  end
-
+  // receive beat stream, tag from the closing beat gate
   assign port_rx_valid = rxeb_rd_valid;
-  assign port_rx_tag   = port_rx_early ? MRT_TAG_EARLY_CLOSE : rxeb_rd_tag;
   assign port_rx_data  = rxeb_rd_data;
 
   // syndromes, verdict and correction
@@ -631,6 +603,7 @@ module mrt_port #(
   wire                       trn_fatal;
   wire                       trn_lanes_capture;
   wire [MRT_LINK_EVENTS-1:0] trn_err_event;
+  wire                       port_trn_progress;
 
   assign trn_err_event = {lrx_timeout, rply_nak_rcvd, lrx_nak_sent};
 
@@ -646,7 +619,7 @@ module mrt_port #(
       .lpc_trn_wake         (lp_wake),
       .rx_detect            (rx_detect),
       .trn_err_event        (trn_err_event),
-      .trn_progress         (rply_progress | lrx_commit_progress),
+      .trn_progress         (port_trn_progress),
       .trn_good_flit        (lrx_good_flit),
       .trn_rx_mode          (trn_rx_mode),
       .trn_rx_width8        (trn_rx_width8),
@@ -684,38 +657,13 @@ module mrt_port #(
       .trn_fatal            (trn_fatal)
   );
 
-  // LP messages share the training client of the sideband and go first, so
-  // LP_WAKE reaches the neighbor ahead of the TRN_DETECT of the wake. A
-  // message on offer stays until the sideband takes it, whichever came first.
+  // training client of the sideband, shared with LP messages
   wire                       port_trn_tx_valid;
   wire [MRT_SB_CLIENT_W-1:0] port_trn_tx_msg;
   wire                       port_trn_tx_ready;
-  wire                       port_lp_pick;
-  reg                        port_offer_held_q;
-  reg                        port_offer_lp_q;
-
-  assign port_trn_tx_valid = lp_tx_valid | trn_sb_tx_valid;
-  assign port_lp_pick = port_offer_held_q ? port_offer_lp_q : lp_tx_valid;
-  assign port_trn_tx_msg = port_lp_pick ?
-      {{(MRT_SB_BODY_W - MRT_SB_KIND_W) {1'b0}}, lp_tx_kind, MRT_SB_OP_LP} : trn_sb_tx_msg;
-  assign lp_tx_ready = port_trn_tx_ready & port_lp_pick;
-  assign sb_trn_tx_ready = port_trn_tx_ready & ~port_lp_pick;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_offer_held_q <= 1'b0;
-      port_offer_lp_q   <= 1'b0;
-    end else begin
-      port_offer_held_q <= port_trn_tx_valid & ~port_trn_tx_ready;
-      port_offer_lp_q   <= port_lp_pick;
-    end
-  end
-
-  assign lp_rx_valid = sb_trn_rx_valid && (sb_trn_rx_msg[MRT_SB_OP_W-1:0] == MRT_SB_OP_LP);
-  assign lp_rx_kind  = sb_trn_rx_msg[MRT_SB_CLIENT_BODY_LSB+MRT_SB_KIND_LSB+:MRT_SB_KIND_W];
 
   // sideband
-  wire sb_err;
+  wire                       sb_err;
 
   mrt_sb u_sb (
       .clk            (clk),
@@ -746,132 +694,92 @@ module mrt_port #(
   // hop state clear and flush
   assign port_rxbuf_clear = trn_hop_clear;
   assign port_txbuf_flush = trn_link_down;
-  assign port_idle        = rply_empty & ~lrx_nak_state;
 
   // status
   assign sts_width8       = trn_width8;
   assign sts_tx_lanes     = trn_tx_lanes;
 
-  // counter events, in the order of the per-hop counter table
-  wire lrx_proto_err;
-  wire eb_error;
-
-  assign lrx_proto_err = lrx_err_no_credit | lrx_err_type | lrx_err_stack | lrx_err_credit |
-      lrx_err_nop_seq | lrx_err_framing;
-  assign eb_error = rxeb_overflow | rxeb_underflow;
-
-  assign evt_hop = {
-    txbuf_dropped | rply_dropped,
-    eb_error,
-    rxeb_skip_inserted,
-    rxeb_skip_deleted,
-    txs_ev_flit,
-    lrx_progress,
-    lrx_proto_err | rply_proto_err,
-    lrx_duplicate,
-    trn_retrain_start,
-    lrx_timeout,
-    rply_replay_start,
-    rply_nak_rcvd,
-    lrx_nak_sent,
-    lrx_err_uncorrectable,
-    lrx_err_crc,
-    1'b0
-  };
-
-  // the buffer queue and the replay ring can both drop at one link down
-  assign evt_dropped_both = txbuf_dropped & rply_dropped;
-
   // only a lane test whose result training takes is counted
-  assign evt_lane_add = trn_lanes_capture;
-  assign evt_lane_errors = rxln_lane_errors;
+  assign evt_lane_add     = trn_lanes_capture;
+  assign evt_lane_errors  = rxln_lane_errors;
 
-  assign evt_ct_good = txs_ev_ct_good;
-  assign evt_ct_null = txs_ev_ct_null;
+  assign evt_ct_good      = txs_ev_ct_good;
+  assign evt_ct_null      = txs_ev_ct_null;
 
-  // corrected symbol to its physical receive lane
-  // At 8 lanes beat lanes L and L + 8 share logical lane L.
-  wire [MRT_BEAT_LANE_W-1:0] port_fix_logical;
-  wire [ MRT_LANE_IDX_W-1:0] port_fix_phys;
-
-  assign port_fix_logical = trn_rx_width8 ? {1'b0, lrx_fix_lane[MRT_BEAT_LANE_W-2:0]} : lrx_fix_lane;
-  assign port_fix_phys = trn_rx_map[MRT_LANE_IDX_W*port_fix_logical+:MRT_LANE_IDX_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evt_lane_fix <= {MRT_PHYS_LANES{1'b0}};
-    end else begin
-      evt_lane_fix <= {{(MRT_PHYS_LANES - 1) {1'b0}}, lrx_fix_lane_valid} << port_fix_phys;
-    end
-  end
-
-  // interrupt events: link down, retrain, protocol, flit error, elastic buffer, fatal, sideband
-  assign evt_irq = {
-    sb_err,
-    trn_fatal,
-    eb_error,
-    lrx_err_crc | lrx_err_uncorrectable,
-    lrx_proto_err | rply_proto_err,
-    trn_retrain_start,
-    trn_link_down
-  };
-
-  // first error of this cycle for the log
-  reg                           err_valid_c;
-  reg [  MRT_ERRLOG_CODE_W-1:0] err_code_c;
-  reg [MRT_ERRLOG_DETAIL_W-1:0] err_detail_c;
-
-  always @(*) begin
-    err_valid_c  = 1'b1;
-    err_detail_c = {MRT_ERRLOG_DETAIL_W{1'b0}};
-    if (trn_fatal) begin
-      err_code_c = MRT_ERR_NO_PROGRESS;
-      err_detail_c[ENTRY_W-1:0] = rply_oldest_entry;
-      err_detail_c[16+:MRT_SEQ_W] = rply_oldest_seq;
-    end else if (lrx_err_crc) begin
-      err_code_c   = MRT_ERR_CRC_FAIL;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_uncorrectable) begin
-      err_code_c   = MRT_ERR_UNCORRECTABLE;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_gap) begin
-      err_code_c   = MRT_ERR_SEQ_GAP;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_no_credit) begin
-      err_code_c   = MRT_ERR_NO_CREDIT;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_type) begin
-      err_code_c   = MRT_ERR_UNKNOWN_TYPE;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_stack) begin
-      err_code_c   = MRT_ERR_BAD_STACK;
-      err_detail_c = lrx_err_hdr;
-    end else if (rply_proto_err) begin
-      err_code_c = MRT_ERR_ACK_WINDOW;
-    end else if (lrx_err_credit) begin
-      err_code_c   = MRT_ERR_CREDIT_WINDOW;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_nop_seq) begin
-      err_code_c   = MRT_ERR_NOP_SEQ;
-      err_detail_c = lrx_err_hdr;
-    end else if (lrx_err_framing) begin
-      err_code_c = MRT_ERR_EARLY_CLOSE;
-    end else if (rxeb_overflow) begin
-      err_code_c = MRT_ERR_EB_OVERFLOW;
-    end else if (rxeb_underflow) begin
-      err_code_c = MRT_ERR_EB_UNDERFLOW;
-    end else if (trn_lane_loss) begin
-      err_code_c = MRT_ERR_LANE_LOSS;
-    end else if (sb_err) begin
-      err_code_c = MRT_ERR_SB_CRC;
-    end else begin
-      err_valid_c = 1'b0;
-      err_code_c  = {MRT_ERRLOG_CODE_W{1'b0}};
-    end
-  end
-
-  assign err_valid  = err_valid_c;
-  assign err_code   = err_code_c;
-  assign err_detail = err_detail_c;
+  // beat gate, sideband client sharing and event merge
+  mrt_port_glue #(
+      .SFB_DEPTH(SFB_DEPTH)
+  ) u_glue (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trn_active           (trn_active),
+      .rxeb_rd_valid        (rxeb_rd_valid),
+      .rxeb_rd_tag          (rxeb_rd_tag),
+      .port_rx_tag          (port_rx_tag),
+      .lp_tx_valid          (lp_tx_valid),
+      .lp_tx_kind           (lp_tx_kind),
+      .lp_tx_ready          (lp_tx_ready),
+      .trn_sb_tx_valid      (trn_sb_tx_valid),
+      .trn_sb_tx_msg        (trn_sb_tx_msg),
+      .sb_trn_tx_ready      (sb_trn_tx_ready),
+      .port_trn_tx_valid    (port_trn_tx_valid),
+      .port_trn_tx_msg      (port_trn_tx_msg),
+      .port_trn_tx_ready    (port_trn_tx_ready),
+      .sb_trn_rx_valid      (sb_trn_rx_valid),
+      .sb_trn_rx_msg        (sb_trn_rx_msg),
+      .lp_rx_valid          (lp_rx_valid),
+      .lp_rx_kind           (lp_rx_kind),
+      .lrx_commit_valid     (lrx_commit_valid),
+      .lrx_commit_keep      (lrx_commit_keep),
+      .lp_commit            (lp_commit),
+      .rply_progress        (rply_progress),
+      .lrx_commit_progress  (lrx_commit_progress),
+      .port_trn_progress    (port_trn_progress),
+      .rply_empty           (rply_empty),
+      .lrx_nak_state        (lrx_nak_state),
+      .port_idle            (port_idle),
+      .txbuf_dropped        (txbuf_dropped),
+      .rply_dropped         (rply_dropped),
+      .rxeb_overflow        (rxeb_overflow),
+      .rxeb_underflow       (rxeb_underflow),
+      .rxeb_skip_inserted   (rxeb_skip_inserted),
+      .rxeb_skip_deleted    (rxeb_skip_deleted),
+      .txs_ev_flit          (txs_ev_flit),
+      .lrx_progress         (lrx_progress),
+      .lrx_duplicate        (lrx_duplicate),
+      .lrx_timeout          (lrx_timeout),
+      .lrx_nak_sent         (lrx_nak_sent),
+      .lrx_err_crc          (lrx_err_crc),
+      .lrx_err_uncorrectable(lrx_err_uncorrectable),
+      .lrx_err_gap          (lrx_err_gap),
+      .lrx_err_no_credit    (lrx_err_no_credit),
+      .lrx_err_type         (lrx_err_type),
+      .lrx_err_stack        (lrx_err_stack),
+      .lrx_err_credit       (lrx_err_credit),
+      .lrx_err_nop_seq      (lrx_err_nop_seq),
+      .lrx_err_framing      (lrx_err_framing),
+      .lrx_err_hdr          (lrx_err_hdr),
+      .rply_replay_start    (rply_replay_start),
+      .rply_nak_rcvd        (rply_nak_rcvd),
+      .rply_proto_err       (rply_proto_err),
+      .rply_oldest_entry    (rply_oldest_entry),
+      .rply_oldest_seq      (rply_oldest_seq),
+      .trn_retrain_start    (trn_retrain_start),
+      .trn_lane_loss        (trn_lane_loss),
+      .trn_link_down        (trn_link_down),
+      .trn_fatal            (trn_fatal),
+      .sb_err               (sb_err),
+      .trn_rx_width8        (trn_rx_width8),
+      .trn_rx_map           (trn_rx_map),
+      .lrx_fix_lane_valid   (lrx_fix_lane_valid),
+      .lrx_fix_lane         (lrx_fix_lane),
+      .evt_hop              (evt_hop),
+      .evt_dropped_both     (evt_dropped_both),
+      .evt_lane_fix         (evt_lane_fix),
+      .evt_irq              (evt_irq),
+      .err_valid            (err_valid),
+      .err_code             (err_code),
+      .err_detail           (err_detail)
+  );
 
 endmodule

@@ -179,6 +179,7 @@ module mrt_top #(
   wire                            a_lp_tx_valid;
   wire [       MRT_SB_KIND_W-1:0] a_lp_tx_kind;
   wire                            a_lp_tx_ready;
+  wire                            a_lp_commit;
   wire                            a_sb_fwd_tx_ready;
   wire                            a_sb_fwd_rx_valid;
   wire [     MRT_SB_CLIENT_W-1:0] a_sb_fwd_rx_msg;
@@ -252,6 +253,7 @@ module mrt_top #(
   wire                            b_lp_tx_valid;
   wire [       MRT_SB_KIND_W-1:0] b_lp_tx_kind;
   wire                            b_lp_tx_ready;
+  wire                            b_lp_commit;
   wire                            b_sb_fwd_tx_ready;
   wire                            b_sb_fwd_rx_valid;
   wire [     MRT_SB_CLIENT_W-1:0] b_sb_fwd_rx_msg;
@@ -346,6 +348,7 @@ module mrt_top #(
       .lp_tx_valid          (a_lp_tx_valid),
       .lp_tx_kind           (a_lp_tx_kind),
       .lp_tx_ready          (a_lp_tx_ready),
+      .lp_commit            (a_lp_commit),
       .lp_sleep             (lpc_sleep),
       .lp_wake              (lpc_wake),
       .sb_fwd_tx_ready      (a_sb_fwd_tx_ready),
@@ -454,6 +457,7 @@ module mrt_top #(
       .lp_tx_valid          (b_lp_tx_valid),
       .lp_tx_kind           (b_lp_tx_kind),
       .lp_tx_ready          (b_lp_tx_ready),
+      .lp_commit            (b_lp_commit),
       .lp_sleep             (lpc_sleep),
       .lp_wake              (lpc_wake),
       .sb_fwd_tx_ready      (b_sb_fwd_tx_ready),
@@ -604,7 +608,7 @@ module mrt_top #(
       .a_lp_tx_valid (a_lp_tx_valid),
       .a_lp_tx_kind  (a_lp_tx_kind),
       .a_lp_tx_ready (a_lp_tx_ready),
-      .a_commit      (a_lrx_commit_valid & a_lrx_commit_keep),
+      .a_commit      (a_lp_commit),
       .a_port_idle   (a_port_idle),
       .a_hop_clear   (a_port_rxbuf_clear),
       .a_state       (a_sts_state),
@@ -613,7 +617,7 @@ module mrt_top #(
       .b_lp_tx_valid (b_lp_tx_valid),
       .b_lp_tx_kind  (b_lp_tx_kind),
       .b_lp_tx_ready (b_lp_tx_ready),
-      .b_commit      (b_lrx_commit_valid & b_lrx_commit_keep),
+      .b_commit      (b_lp_commit),
       .b_port_idle   (b_port_idle),
       .b_hop_clear   (b_port_rxbuf_clear),
       .b_state       (b_sts_state),

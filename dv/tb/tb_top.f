@@ -32,6 +32,7 @@ rtl/mrt_txs_drr.v
 rtl/mrt_txs.v
 rtl/mrt_rxeb.v
 rtl/mrt_lpc.v
+rtl/mrt_port_glue.v
 rtl/mrt_port.v
 rtl/mrt_top.v
 dv/models/fakeram7_64x256.v
