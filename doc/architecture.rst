@@ -32,7 +32,10 @@ Top level and ports
 ``u_sfb_ba``), the register block ``mrt_csr``, the low-power coordinator
 ``mrt_lpc`` and the three reset synchronizers. ``mrt_port`` contains everything that belongs to one hop:
 ``mrt_rxln``, ``mrt_rxeb``, ``mrt_fdec``, ``mrt_lrx``, ``mrt_rply``,
-``mrt_txs``, ``mrt_ftx``, ``mrt_trn`` and ``mrt_sb``.
+``mrt_txs``, ``mrt_ftx``, ``mrt_trn``, ``mrt_sb`` and ``mrt_port_glue``.
+``mrt_top`` and ``mrt_port`` only connect units and have no logic of their
+own. The logic that joins the units of a port is in ``mrt_port_glue``
+(``u_glue``), so make pnr can lay it out like any other unit.
 
 We keep the buffers in ``mrt_top`` because each one joins the receive side of
 one port to the transmit side of the other. A port therefore has two buffer
@@ -44,51 +47,54 @@ ports are the same module and all cross wiring between the hops is in one
 file. The only other link between the ports is the FWD message path of the
 two ``mrt_sb`` instances.
 
-``mrt_port`` also merges the event pulses of its units into the per-hop
-counter vector, the seven interrupt events and one error log candidate per
-cycle. When several errors arrive in one cycle the port offers the first of:
-fatal, CRC, uncorrectable, gap, no credit, unknown type, bad stack, ACK
-window, credit window, NOP sequence, early closing beat, elastic buffer
+``mrt_port_glue`` merges the event pulses of the port's units into the
+per-hop counter vector, the seven interrupt events and one error log
+candidate per cycle. When several errors arrive in one cycle it offers the
+first of: fatal, CRC, uncorrectable, gap, no credit, unknown type, bad stack,
+ACK window, credit window, NOP sequence, early closing beat, elastic buffer
 overflow, underflow, lane loss, sideband CRC.
 
-``mrt_port`` also turns the corrected symbols that ``mrt_lrx`` reports, one
-per cycle with the beat lane that carried it, into the ``evt_lane_fix`` pulse
-of its physical receive lane through the receive lane map (at 8 lanes beat
-lane L uses logical lane L mod 8), and passes the symbol count of an accepted
-correction as ``evt_corrected``.
+It also turns the corrected symbols that ``mrt_lrx`` reports, one per cycle
+with the beat lane that carried it, into the ``evt_lane_fix`` pulse of its
+physical receive lane through the receive lane map (at 8 lanes beat lane L
+uses logical lane L mod 8). The symbol count of an accepted correction goes
+from ``mrt_lrx`` to ``evt_corrected`` directly.
 
-Between ``mrt_rxeb`` and the units that read the beat stream, ``mrt_port``
-holds the closing beat gate, which marks closing beats that come too early
-(see Receive beat stream). It counts their framing events in PROTO_ERR and
-logs them with code 0x0F.
+Between ``mrt_rxeb`` and the units that read the beat stream,
+``mrt_port_glue`` holds the closing beat gate, which marks closing beats
+that come too early (see Receive beat stream). It counts their framing
+events in PROTO_ERR and logs them with code 0x0F.
 
 Units
 -----
 
-========= ========= ====== ======================================================
-Unit      Instances Clock  Job
-========= ========= ====== ======================================================
-mrt_rxln  per port  rx/clk bit alignment, deskew, lane pattern checks, remap,
-                           descrambling, skip and SDS detection, beat tagging
-mrt_rxeb  per port  rx/clk elastic buffer of tagged beats, skip delete and insert
-mrt_fdec  per port  clk    RS syndromes per beat, verdict per flit, correction
-mrt_lrx   per port  clk    framing check, CRC, sequence check, ACK/NAK, replay
-                           timer, in-order wait and CRC check of corrected flits
-mrt_sfb   per dir   clk    landing storage, SRAM, stack queues, free list,
-                           credits
-mrt_rply  per port  clk    replay descriptor ring, go-back-N, entry freeing
-mrt_txs   per port  clk    slot scheduling, DRR, NOPs, skip sets, header
-                           rewrite, CRC delta
-mrt_ftx   per port  clk    RS encoder, scrambler, training sets, SDS, lane
-                           steering
-mrt_trn   per port  clk    link state machine, training handshakes, retrain
-                           triggers
-mrt_sb    per port  clk    sideband physical layer and message transport
-mrt_csr   one       clk    APB4, sideband register access, registers, counters,
-                           irq
-mrt_lpc   one       clk    low-power handshake with both neighbors, sleep and
-                           wake of both ports
-========= ========= ====== ======================================================
+============= ========= ====== ======================================================
+Unit          Instances Clock  Job
+============= ========= ====== ======================================================
+mrt_rxln      per port  rx/clk bit alignment, deskew, lane pattern checks, remap,
+                               descrambling, skip and SDS detection, beat tagging
+mrt_rxeb      per port  rx/clk elastic buffer of tagged beats, skip delete and insert
+mrt_fdec      per port  clk    RS syndromes per beat, verdict per flit, correction
+mrt_lrx       per port  clk    framing check, CRC, sequence check, ACK/NAK, replay
+                               timer, in-order wait and CRC check of corrected flits
+mrt_sfb       per dir   clk    landing storage, SRAM, stack queues, free list,
+                               credits
+mrt_rply      per port  clk    replay descriptor ring, go-back-N, entry freeing
+mrt_txs       per port  clk    slot scheduling, DRR, NOPs, skip sets, header
+                               rewrite, CRC delta
+mrt_ftx       per port  clk    RS encoder, scrambler, training sets, SDS, lane
+                               steering
+mrt_trn       per port  clk    link state machine, training handshakes, retrain
+                               triggers
+mrt_sb        per port  clk    sideband physical layer and message transport
+mrt_port_glue per port  clk    closing beat gate, LP and TRN messages on the
+                               training client, event merge, error log
+                               candidate, corrected symbol lane
+mrt_csr       one       clk    APB4, sideband register access, registers, counters,
+                               irq
+mrt_lpc       one       clk    low-power handshake with both neighbors, sleep and
+                               wake of both ports
+============= ========= ====== ======================================================
 
 mrt_rxln
 ~~~~~~~~
@@ -196,7 +202,7 @@ order RS, CRC, type, stack, sequence number, credit, and only the first
 failure is reported. The ACK, NAK and credit fields of every good flit of a
 known type go to the port's ``mrt_rply`` and ``mrt_txs``.
 
-A closing beat that ``mrt_port`` marked too early (tag
+A closing beat that ``mrt_port_glue`` marked too early (tag
 ``MRT_TAG_EARLY_CLOSE``, see Receive beat stream) is no flit to us. It
 breaks the framing run like a skip beat and gets no decision and no
 ``lrx_commit_valid``. It raises a framing event instead, provided the hop is
@@ -572,7 +578,7 @@ triggers it watches while active. Every step has a 65,536-cycle timeout and a
 failed attempt waits 4,096 cycles in DOWN. ``mrt_trn_lanes`` reduces the lane
 test to the good-lane mask and builds the transmit and receive maps in three
 registered steps. It pulses ``trn_lanes_capture`` only when it takes the
-result of a lane test, and ``mrt_port`` adds that test's errors to the lane
+result of a lane test, and ``mrt_csr`` adds that test's errors to the lane
 counters only then. It ignores an ``rxln_test_done`` in the cycle of its own
 ``trn_rx_test_start``, which can only close an earlier window. While ``rxln_rx_reset`` is high in training it holds the
 receive mode at train, restarts the lane test in LANE_TEST and the deskew in
@@ -585,13 +591,15 @@ mrt_lpc
 ~~~~~~~
 
 ``mrt_lpc`` sits in ``mrt_top`` between the ports. LP messages reach it from
-each port's ``mrt_sb`` through the training client, and its replies go back
-the same way ahead of any TRN message, so a neighbor always hears LP_WAKE
-before the TRN_DETECT of the wake. It holds the first LP_REQ with a timer in
-units of 16 cycles and declines it on the timeout or on a payload commit from
-that neighbor. The quiet check (both ``sfb_empty``, both ``port_idle``, both
-ports ACTIVE) is registered once, which is safe because a request or an
-answer always follows the last commit by a sideband round trip. After the
+each port's ``mrt_sb`` through the training client, which ``mrt_port_glue``
+shares between LP and TRN messages. Its replies go back the same way ahead
+of any TRN message, so a neighbor always hears LP_WAKE before the TRN_DETECT
+of the wake. It holds the first LP_REQ with a timer in units of 16 cycles and
+declines it on the timeout or on a payload commit from that neighbor
+(``lp_commit`` of its port). The quiet check (both ``sfb_empty``, both
+``port_idle``, both ports ACTIVE) is registered once, which is safe because
+a request or an answer always follows the last commit by a sideband round
+trip. After the
 grant it collects one answer per neighbor, treats a hop clear as an abort,
 checks again and then pulses ``lpc_sleep`` to both ports or sends
 LP_CANCEL. In low power it wakes both ports on LP_WAKE, CTRL.WAKE or a port
@@ -1122,7 +1130,7 @@ A flit that fails any check is dropped in the decision cycle (keep is 0) and
 raises a NAK, except a duplicate, which is dropped and acknowledged. A
 malformed flit (a closing beat not preceded by beats 0, 1 and 2 without a skip
 beat) gets a NAK and no counter. ``mrt_lrx`` and ``mrt_rply`` report each
-error as a one-cycle pulse. ``mrt_port`` maps them to the per-hop counters,
+error as a one-cycle pulse. ``mrt_port_glue`` maps them to the per-hop counters,
 the interrupt events and one error log candidate per cycle, and ``mrt_csr``
 keeps the first error while the log is empty. Lane loss and failed training
 go to ``mrt_trn``, which retrains, or after RETRAIN_LIMIT retrains without
@@ -1250,7 +1258,7 @@ nullified flit gets no decision that touches E, the NAK state, credit or the
 landing ring's commit, and its ACK, NAK and credit fields go to
 ``mrt_rply`` and ``mrt_txs`` exactly as those of a good NOP would.
 ``mrt_trn`` sends NULL_OK = 1 in every TRN_DETECT and keeps the neighbor's
-bit, and ``mrt_port`` counts NULLIFIED.
+bit, and ``mrt_csr`` counts NULLIFIED.
 
 The transmit start touches three units.
 
