@@ -2,15 +2,18 @@
 """Cells, area, utilization, slack and DRC count of each unit from make pnr.
 
 Fails after the table on a negative setup, hold, recovery or removal slack, a
-nonzero total negative slack, router DRC violations or a unit left at global
-route or a module of the design that is in no unit, and at once on a DRC
-count that differs from the router's own."""
+nonzero total negative slack, router DRC violations, a unit left at global
+route, a module placed in mrt_top or mrt_port that is in no unit or a cell of
+mrt_top or mrt_port themselves, and at once on a DRC count that differs from
+the router's own or a Yosys run that fails."""
 
 import argparse
 import json
 import os
 import re
+import subprocess
 import sys
+import tempfile
 
 STEPS = {"route": "6", "grt": "5"}
 FIGURE = re.compile(r"^mrt (cells|macros|area|utilization) ([0-9.]+)$")
@@ -23,10 +26,10 @@ MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(mrt_\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
 DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs:.*|\s*bbox = .*|\s*congestion information:.*|\s*)$")
 
-# mrt_top and mrt_port hold the units. Their own glue and the reset
-# synchronizers of mrt_top are laid out in no unit.
+# mrt_top and mrt_port only connect units, so any cell of their own is laid out
+# in no unit. Yosys names the elaborated ports mrt_port$<instance path>.
 HOLDERS = ("mrt_top", "mrt_port")
-OUTSIDE_UNITS = ("mrt_rst_sync",)
+HOLDER_CELLS = "mrt_top/t:$* mrt_port$*/t:$*"
 
 
 def fail(message):
@@ -70,9 +73,25 @@ def uncovered(file_list, units):
     for holder in HOLDERS:
         if holder not in children:
             fail(f"{file_list}: no {holder}")
-        for module in sorted(children[holder] - set(units) - set(HOLDERS) - set(OUTSIDE_UNITS)):
+        for module in sorted(children[holder] - set(units) - set(HOLDERS)):
             missing.append(f"{module} in {holder}")
     return missing
+
+
+def holder_cells(file_list):
+    """Cells that mrt_top and mrt_port hold outside their unit instances."""
+    with tempfile.TemporaryDirectory() as folder:
+        listing = os.path.join(folder, "cells.txt")
+        script = (f"read_slang -Irtl/include -f {file_list} --top mrt_top --keep-hierarchy; "
+                  f"hierarchy -top mrt_top; proc; opt_clean; select -write {listing} {HOLDER_CELLS}")
+        try:
+            run = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+        except OSError as error:
+            fail(f"yosys: {error}")
+        if run.returncode != 0 or not os.path.exists(listing):
+            fail(f"yosys did not list the cells of mrt_top and mrt_port:\n{run.stdout}{run.stderr}")
+        with open(listing) as cells:
+            return [cell.strip() for cell in cells if cell.strip()]
 
 
 def read_unit(path):
@@ -195,6 +214,11 @@ def main():
     listed = [unit for unit, _ in read_blocks(args.blocks, [])]
     failures += [f"{module}: in no unit of {args.blocks}"
                  for module in uncovered(args.rtl, listed)]
+    held = {}
+    for cell in holder_cells(args.rtl):
+        held.setdefault(cell.split("/")[0], []).append(cell.split("/", 1)[1])
+    failures += [f"{holder}: {len(cells):,} cells of its own, in no unit (such as {', '.join(cells[:3])})"
+                 for holder, cells in sorted(held.items())]
 
     for failure in failures:
         print(f"FAIL {failure}")

@@ -33,12 +33,13 @@ foreach rx_clock {a_rx_clk b_rx_clk rx_clk} {
 
 # The chip's resets, lane detect and the sideband inputs are asynchronous and
 # enter through synchronizers, so no path from them is timed. Only mrt_top has
-# a_rx_rst_n. In a unit layout rst_n and rx_rst_n come from the reset
+# a_rx_rst_n, and rst_n_in of mrt_rst_sync is one of these resets in the layout
+# of that unit. In a unit layout rst_n and rx_rst_n come from the reset
 # synchronizers of mrt_top and are timed below. The sideband patterns name the
 # receive pins alone, because fwd_sb_rx_ready of mrt_sb is the other port's
 # sb_fwd_tx_ready on clk.
 set chip [expr {[llength [get_ports -quiet a_rx_rst_n]] > 0}]
-set async_patterns {*rx_detect* *sb_rx_clk *sb_rx_data}
+set async_patterns {*rx_detect* *sb_rx_clk *sb_rx_data rst_n_in}
 if {$chip} {
   lappend async_patterns rst_n a_rx_rst_n b_rx_rst_n
 }
@@ -62,7 +63,7 @@ foreach async_pattern $async_patterns {
 # the core reset synchronizer on clk, so it is one of the unit inputs and its
 # recovery and removal are timed the same way.
 set io_skew 50
-set chip_inputs {*rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_clk *sb_rx_data rxeb_wr_* \
+set chip_inputs {*rx_rst_n *rx_clk *rx_data* *rx_detect* *sb_rx_clk *sb_rx_data rst_n_in rxeb_wr_* \
   paddr* psel penable pwrite pwdata* pstrb* pprot*}
 if {$chip} {
   lappend chip_inputs rst_n
