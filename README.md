@@ -21,7 +21,9 @@ Release 1.0 is the RTL of commit 30716e6. Main has since gained the
 cut-through mode, which is not part of the release (see Cut-through mode
 below). It changes mrt_txs, mrt_sfb, mrt_lrx, mrt_trn, mrt_csr, mrt_port and
 mrt_top and adds constants to two include files, and the mode is off after
-reset.
+reset. Main has also moved the logic that mrt_port and mrt_top held between
+their units into mrt_port_glue, with no change of behaviour, so that every
+gate of the design is in a unit layout.
 
 The release misses the layout target. make pnr of the release RTL left
 mrt_ftx, mrt_rxln and mrt_sfb without a detailed route. The present RTL
@@ -265,7 +267,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
 | Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 533,649 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
-| Layout per unit, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
+| Layout per unit, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_port_glue, mrt_rst_sync, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
 `make model` has twelve runs: the hop protocol model in nine
 configurations (five with nullified flits, four of those with cut-through),
@@ -531,7 +533,11 @@ passed as well, with the same cycle of link-up, flit counts and ID.
 ### Place and route
 
 `make pnr` takes each unit of syn/pnr_blocks.txt through the stock OpenROAD
-flow on its own, from the same syn/config.mk and syn/constraints.sdc. Every
+flow on its own, from the same syn/config.mk and syn/constraints.sdc. The
+units together hold all the logic of the design, because mrt_top and
+mrt_port only connect units. The logic between the units of a port is in
+mrt_port_glue, and the three reset synchronizers of mrt_top are instances of
+mrt_rst_sync, which is laid out once. Every
 clock of a unit runs at 2,222 ps. Its ports get input and output delays of
 30 % of the period as the maximum and 5 % as the minimum, against clk or, for
 the lane data and beats of mrt_rxln and mrt_rxeb, against rx_clk. An input
@@ -541,7 +547,9 @@ the capturing one (syn/constraints.sdc). The reset inputs of a unit (rst_n,
 and rx_rst_n of mrt_rxeb and mrt_rxln) come from the reset synchronizers of
 mrt_top and are timed the same way, against rx_clk for rx_rst_n. Only the
 raw resets of mrt_top are false paths, together with the core reset's way
-into the reset synchronizers of the receive clocks. The data register of an
+into the reset synchronizers of the receive clocks. In the layout of
+mrt_rst_sync its input rst_n_in is such a raw reset, so that unit has no
+recovery or removal path. The data register of an
 mrt_cdc_bus handshake and its request and acknowledge toggles must reach the
 far side within one period, and the first stages of the other synchronizers
 are not timed. mrt_sfb places its RAMs as macros. Setup and recovery are
@@ -554,15 +562,19 @@ stops after placement, clock tree and global route, with parasitics
 estimated from the global route. Units above about 60,000 cells stop at grt.
 Any further fields of a line are flow settings of that unit alone (mrt_ftx and
 mrt_rxln are placed at 30 % utilization and a density of 0.45, with one site
-of padding, and the timing repair of mrt_sfb aims at a setup margin of 30 ps). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
+of padding, the timing repair of mrt_sfb aims at a setup margin of 30 ps,
+and mrt_rst_sync, whose two flops leave detailed placement no room at the
+default 40 %, is placed at 2 %). Each unit has its own work folder in build/pnr. `UNITS="mrt_sb mrt_trn"`
 runs only the named units, and `PNR_CORES` (4 by default) sets the threads
 of a run. make pnr ends with scripts/pnr_table.py, which prints the table
 below from the flow's reports. After printing it fails on a negative setup,
 hold, recovery or removal slack, a nonzero total negative slack, DRC
-violations after detailed route, a unit left at global route or a module
-placed in mrt_top or mrt_port that is in no unit, so make pnr of every unit
-fails while mrt_sfb stops at grt. A missing, cut or unparsable report, or a
-DRC report whose count differs from the router's own, fails it at once.
+violations after detailed route, a unit left at global route, a module
+placed in mrt_top or mrt_port that is in no unit, or a cell of mrt_top or
+mrt_port themselves, which Yosys lists from the RTL with the hierarchy kept.
+So make pnr of every unit fails while mrt_sfb stops at grt. A missing, cut or
+unparsable report, a DRC report whose count differs from the router's own,
+or a Yosys run that fails, fails it at once.
 
 Every row below is make pnr of the present RTL with these settings. The
 figures of a routed unit are after extraction, and those of mrt_sfb from
@@ -578,7 +590,9 @@ and its peak memory on a machine of 24 GB.
 | mrt_rxeb | routed | 31,339 | 4,309 | 44 % | +135 (clk), +521 (rx_clk) | 0 | +28 (clk), +31 (rx_clk) | +970 | +39 | 0 | 4 passes, 10.6 GB |
 | mrt_sb | routed | 3,237 | 463 | 43 % | +595 | 0 | +31 | +1,268 | +73 | 0 | 4 passes, 1.8 GB |
 | mrt_txs | routed | 30,989 | 4,727 | 41 % | +40 | 0 | +36 | +1,148 | +66 | 0 | 7 passes, 10.2 GB |
-| mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +67 | 0 | 3 passes |
+| mrt_lpc | routed | 500 | 61 | 47 % | +1,102 | 0 | +38 | +1,319 | +63 | 0 | 3 passes, 1.6 GB |
+| mrt_port_glue | routed | 773 | 69 | 61 % | +446 | 0 | +54 | +1,423 | +68 | 0 | 3 passes, 1.4 GB |
+| mrt_rst_sync | routed | 12 | 1 | 3 % | +1,375 | 0 | +34 | no paths | no paths | 0 | 2 passes, 1.1 GB |
 | mrt_rply | routed | 7,828 | 1,039 | 41 % | +340 | 0 | +48 | +1,268 | +71 | 0 | 3 passes, 3.4 GB |
 | mrt_fdec | routed | 16,990 | 2,172 | 40 % | +963 | 0 | +25 | +1,236 | +69 | 0 | 5 passes, 6.0 GB |
 | mrt_lrx | routed | 24,252 | 3,197 | 40 % | +178 | 0 | +32 | +1,088 | +78 | 0 | 7 passes, 8.8 GB |
