@@ -135,14 +135,12 @@ header of up to 100 MB, and in the builds at -O1 it leaves unoptimized only the
 files that hold nothing but test code (initial blocks and the methods of the
 `*_tests` classes of tb_fwd). The whole `.ci/run` must stay under 10,000 CPU-s,
 so that it ends within two hours on 2 cores. Its last run, on a clean clone
-with an empty HOME on 8 cores (3 test and proof jobs) beside three layout
-runs, a make gate and test builds, took 2,964 s and about 6,460 CPU-s: make
-lint 44 s (67 CPU-s), make test 2,368 s (4,684), make elab 25 s (82), make
-coverage 5 s (5), make formal 380 s (1,003) and make mutants 138 s (618).
-The run before it, on a slightly shorter list, took about 10,760 CPU-s
-beside two layout runs, and the cause of that difference was not traced.
-The CPU time of a run grows when the cores are shared, so these are upper
-figures.
+with an empty HOME and an empty compile cache on 8 cores, beside a make synth
+and two small layout runs, passed in 832 s and about 4,900 CPU-s: make lint
+11 s (45 CPU-s), make test 605 s (3,765, 610 runs passed and 6 long runs
+skipped), make elab 13 s (65), make coverage 5 s (5), make formal 130 s
+(688) and make mutants 68 s (333). The CPU time of a run grows when the
+cores are shared, so these are upper figures.
 
 Every run starts from random flop values (`+verilator+rand+reset+2`) with
 its own `+verilator+seed`, a checksum of its testbench and run name, so the
