@@ -263,7 +263,7 @@ runs on the present RTL (`LONG=1 RUNS=... scripts/run_tests.sh tb_fwd`).
 | Line and branch coverage of the RTL over the make test runs (every unit at least 93.9 % of lines and 96.4 % of branches) | 90 % | 99.0 % of lines, 99.2 % of branches | every make test run | make test, then make coverage | yes |
 | Planted faults of dv/tests/mutants.tsv, each killed by the run it names | every row | 43 of 45 killed, M037 and M046 waived as equivalent | the run named in each row | make mutants | yes |
 | Proofs of dv/formal, at the depths of the table under Proofs | every task passes | 31 of 31 | every task of dv/formal | make formal | yes |
-| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 533,649 cells (release RTL: +149 and +31 ps, 520,158 cells) | mrt_top | make synth | yes |
+| Synthesis of mrt_top, data-path setup (WC) and hold (BC) at floorplan, ideal clocks | no negative slack | +146 ps and +31 ps on clk, 531,328 cells | mrt_top | make synth | yes |
 | Flops whose asynchronous reset is reached from another clock domain | none | none | mrt_top | make synth | yes |
 | Layout per unit, setup and recovery (WC), hold and removal (BC) | every net routed, no DRC violation, no negative slack | mrt_trn, mrt_rxeb, mrt_sb, mrt_lpc, mrt_port_glue, mrt_rst_sync, mrt_rply, mrt_fdec, mrt_lrx, mrt_csr, mrt_ftx, mrt_txs and mrt_rxln routed with 0 DRC and no negative slack, mrt_sfb at global route with no negative slack (not routed, missed) | units of syn/pnr_blocks.txt | make pnr | yes |
 
@@ -396,46 +396,49 @@ printing it fails on a negative slack, a nonzero total negative slack or any
 such flop, and before that on a missing report or section and on any line it
 cannot parse.
 
-The table below is the output of make synth on the release RTL. The
+The table below is the output of make synth on the present RTL. The
 instances are named from mrt_top, so u_port_a holds the units of port A and
-u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc and the
-port wrapper mrt_port fall below the flow's keep size and are flattened into
-mrt_top, so their cells count as its own logic.
+u_sfb_ab the store-and-forward buffer from port A to port B. mrt_lpc,
+mrt_port_glue and mrt_rst_sync fall below the flow's keep size and are
+flattened into mrt_top, as is the port wrapper mrt_port, so their cells count
+as the own logic of mrt_top.
 
 | Module | Instance | Cells | Area (um2) | Share of cells |
 |---|---|---|---|---|
-| mrt_sb | u_port_a.u_sb | 3,015 | 438 | 0.6 % |
-| mrt_sb | u_port_b.u_sb | 3,006 | 437 | 0.6 % |
-| mrt_trn | u_port_a.u_trn | 10,385 | 1,367 | 2.0 % |
-| mrt_trn | u_port_b.u_trn | 10,391 | 1,367 | 2.0 % |
-| mrt_fdec | u_port_a.u_fdec | 17,251 | 2,170 | 3.3 % |
-| mrt_fdec | u_port_b.u_fdec | 17,190 | 2,155 | 3.3 % |
-| mrt_txs | u_port_a.u_txs | 25,486 | 3,635 | 4.9 % |
-| mrt_txs | u_port_b.u_txs | 25,399 | 3,629 | 4.9 % |
-| mrt_ftx | u_port_a.u_ftx | 25,951 | 3,689 | 5.0 % |
-| mrt_ftx | u_port_b.u_ftx | 25,641 | 3,674 | 4.9 % |
-| mrt_rxeb | u_port_a.u_rxeb | 26,482 | 3,889 | 5.1 % |
-| mrt_rxeb | u_port_b.u_rxeb | 26,482 | 3,889 | 5.1 % |
-| mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.6 % |
-| mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.6 % |
-| mrt_rxln | u_port_a.u_rxln | 47,286 | 6,875 | 9.1 % |
-| mrt_rxln | u_port_b.u_rxln | 47,304 | 6,873 | 9.1 % |
-| mrt_csr | u_csr | 24,941 | 3,251 | 4.8 % |
-| mrt_lrx | u_port_a.u_lrx | 23,970 | 3,190 | 4.6 % |
-| mrt_lrx | u_port_b.u_lrx | 23,979 | 3,192 | 4.6 % |
-| mrt_sfb | u_sfb_ab | 59,083 | 23,612 | 11.4 % |
-| mrt_sfb | u_sfb_ba | 59,458 | 23,645 | 11.4 % |
-| mrt_top | mrt_top (own logic) | 1,203 | 138 | 0.2 % |
+| mrt_sb | u_port_a.u_sb | 2,961 | 432 | 0.6 % |
+| mrt_sb | u_port_b.u_sb | 3,013 | 439 | 0.6 % |
+| mrt_trn | u_port_a.u_trn | 10,405 | 1,371 | 2.0 % |
+| mrt_trn | u_port_b.u_trn | 10,435 | 1,374 | 2.0 % |
+| mrt_fdec | u_port_a.u_fdec | 17,289 | 2,169 | 3.3 % |
+| mrt_fdec | u_port_b.u_fdec | 17,282 | 2,164 | 3.3 % |
+| mrt_txs | u_port_a.u_txs | 31,306 | 4,622 | 5.9 % |
+| mrt_txs | u_port_b.u_txs | 31,578 | 4,675 | 5.9 % |
+| mrt_ftx | u_port_a.u_ftx | 22,134 | 3,213 | 4.2 % |
+| mrt_ftx | u_port_b.u_ftx | 21,529 | 3,159 | 4.1 % |
+| mrt_rxeb | u_port_a.u_rxeb | 26,286 | 3,631 | 4.9 % |
+| mrt_rxeb | u_port_b.u_rxeb | 26,286 | 3,631 | 4.9 % |
+| mrt_rply | u_port_a.u_rply | 8,128 | 1,028 | 1.5 % |
+| mrt_rply | u_port_b.u_rply | 8,127 | 1,027 | 1.5 % |
+| mrt_rxln | u_port_a.u_rxln | 46,717 | 6,848 | 8.8 % |
+| mrt_rxln | u_port_b.u_rxln | 47,035 | 6,888 | 8.9 % |
+| mrt_csr | u_csr | 26,594 | 3,470 | 5.0 % |
+| mrt_lrx | u_port_a.u_lrx | 24,203 | 3,189 | 4.6 % |
+| mrt_lrx | u_port_b.u_lrx | 24,116 | 3,181 | 4.5 % |
+| mrt_sfb | u_sfb_ab | 62,791 | 23,939 | 11.8 % |
+| mrt_sfb | u_sfb_ba | 61,935 | 23,905 | 11.7 % |
+| mrt_top | mrt_top (own logic) | 1,178 | 136 | 0.2 % |
 | mrt_lpc | flattened into its parent | - | - | - |
-| mrt_top | total | 520,158 | 103,171 | 100 % |
+| mrt_port_glue | flattened into its parent | - | - | - |
+| mrt_rst_sync | flattened into its parent | - | - | - |
+| mrt_top | total | 531,328 | 104,491 | 100 % |
 
 | Check | Corner | Clock | Slack (ps) |
 |---|---|---|---|
-| setup | WC | a_rx_clk | +968 |
+| setup | WC | a_rx_clk | +1,069 |
 | hold | BC | a_rx_clk | +31 |
-| setup | WC | b_rx_clk | +1,036 |
+| setup | WC | b_rx_clk | +1,057 |
 | hold | BC | b_rx_clk | +31 |
-| setup | WC | clk | +149 |
+| setup | WC | clk | +146 |
 | hold | BC | clk | +31 |
 | setup total | WC | all | 0 |
 | hold total | BC | all | 0 |
@@ -443,52 +446,23 @@ mrt_top, so their cells count as its own logic.
 The landing storage (mrt_sfb_land, inside mrt_sfb) took 45,395 and 45,211
 cells (9,750 and 9,700 um2) in the two directions in an earlier make synth
 run, and its RTL has not changed since. Before it was rebuilt it took
-184,274 and 186,371 cells (about 21,800 um2 each), and the whole design
-873,444 cells and 135,239 um2. With the deskew ahead of the remap, mrt_rxln
-went from 67,117 and 67,202 cells (9,411 and 9,414 um2) to about 47,300 per
-port, and the whole design from 551,967 cells to about 518,000.
+184,274 and 186,371 cells (about 21,800 um2 each).
 
-The worst setup slack on clk, +149 ps, is the bound of 300 ps on the gray
+The worst setup slack on clk, +146 ps, is the bound of 300 ps on the gray
 write pointer of the elastic buffer into its first synchronizer stage
-(syn/constraints.sdc). The worst path timed against the clk period ends at
-the write data of a store-and-forward RAM with +496 ps. It starts at the
-active flag of mrt_trn and runs through the round robin of mrt_txs, the read
-entry, the landing lookup, the beat-pair select and its patch. That path
-carries no wire delay yet. In the mrt_sfb layout its part inside the unit
-is the worst path of the unit (Known issues, Timing of the landing read
-path).
+(syn/constraints.sdc), which covers every bit of the pointer. In make synth
+of the release RTL the worst path timed against the clk period ended at the
+write data of a store-and-forward RAM with +496 ps. It starts at the active
+flag of mrt_trn and runs through the round robin of mrt_txs, the read entry,
+the landing lookup, the beat-pair select and its patch. That path carries no
+wire delay yet. In the mrt_sfb layout its part inside the unit is the worst
+path of the unit (Known issues, Timing of the landing read path). The reset
+crossing check finds no flop on the present RTL. On the release RTL it finds
+the read side of mrt_rxeb and the clk side of mrt_rxln_cross cleared from
+the receive reset (two flops in a run of mrt_rxeb alone).
 
-make synth took about 35 minutes on this machine beside three layout runs,
-synthesis about 24 of them.
-
-make synth of the present RTL, with the cut-through mode, the receive
-reset taken on a clk edge and the shorter 16-lane transmit pipeline, gives
-533,649 cells and 104,807 um2 in all, +146 ps of setup and +31 ps of hold on
-clk, +1,069 and +1,057 ps of setup on the receive clocks, and no flop whose
-reset crosses a clock domain. The worst
-setup slack is still the 300 ps bound on the elastic buffer's write pointer,
-which now covers every bit of the pointer. The same check on the release RTL
-finds the read side of mrt_rxeb and the clk side of mrt_rxln_cross cleared
-from the receive reset (two flops in a run of mrt_rxeb alone). It took about
-70 minutes beside three layout runs and test builds. The units that
-changed since the release differ as below, and every other unit stays within
-5 % of its release figure.
-
-| Module | Instance | Cells, release | Cells, present RTL | Area (um2), present RTL |
-|---|---|---|---|---|
-| mrt_txs | u_port_a.u_txs | 25,486 | 30,903 | 4,596 |
-| mrt_txs | u_port_b.u_txs | 25,399 | 31,100 | 4,603 |
-| mrt_ftx | u_port_a.u_ftx | 25,951 | 22,286 | 3,229 |
-| mrt_ftx | u_port_b.u_ftx | 25,641 | 22,394 | 3,226 |
-| mrt_lrx | u_port_a.u_lrx | 23,970 | 24,203 | 3,189 |
-| mrt_lrx | u_port_b.u_lrx | 23,979 | 24,116 | 3,181 |
-| mrt_sfb | u_sfb_ab | 59,083 | 62,724 | 23,929 |
-| mrt_sfb | u_sfb_ba | 59,458 | 62,012 | 23,902 |
-| mrt_trn | u_port_a.u_trn | 10,385 | 10,434 | 1,373 |
-| mrt_trn | u_port_b.u_trn | 10,391 | 10,439 | 1,374 |
-| mrt_csr | u_csr | 24,941 | 26,510 | 3,487 |
-| mrt_rxeb | u_port_a.u_rxeb | 26,482 | 27,447 | 3,796 |
-| mrt_rxeb | u_port_b.u_rxeb | 26,482 | 27,447 | 3,797 |
+make synth took about 22 minutes on this machine beside a CI run and two
+small layout runs.
 
 `make gate` simulates the netlist of make synth (1_2_yosys.v) with the ASAP7
 cell models and the RAM model of dv/models, in two runs of scripts/gate.sh.
@@ -515,18 +489,15 @@ the 192 cells with a Liberty function was simulated against its cell model
 in Verilator for 200,000 random input steps without a mismatch. That
 comparison is not part of make gate.
 
-make gate passed both runs on the netlist of the present RTL (533,649 cells)
-in about 29 minutes beside layout runs and a CI run, with the same link-up
-cycle (3,057), 3,010 and 3,011 good flits and no bad one at the neighbors,
-and every output known from X. It passed them on the release RTL in 34 minutes beside
-layout runs and test builds. The Icarus run goes on
-while Verilator builds. Earlier netlists (539,414, 518,136, 517,161 and 551,995 cells)
-passed as well, with the same cycle of link-up, flit counts and ID.
+make gate passed both runs on the netlist of the present RTL (531,328 cells)
+in about 9 minutes beside a CI run, with link-up after 3,057 cycles, 3,010
+and 3,011 good flits and no bad one at the neighbors, and every output known
+from X. The Icarus run goes on while Verilator builds.
 
-| Run | Simulator | clk cycles | Result | Time |
-|---|---|---|---|---|
-| From X, idle inputs | Icarus 13 | 16 in reset, 410 after | reset values as specified, every output known at all 820 edges, ID read 0x4D525401 | 12 min compile, about 5 min run |
-| tb_top linkup, +seed=1 | Verilator 5.052 | about 15,300 | both hops ACTIVE after 3,057 cycles, 3,000 flits at each neighbor, none bad | 17 min mapping, 15 min build, 1.5 min run |
+| Run | Simulator | clk cycles | Result |
+|---|---|---|---|
+| From X, idle inputs | Icarus 13 | 16 in reset, 410 after | reset values as specified, every output known at all 820 edges, ID read 0x4D525401 |
+| tb_top linkup, +seed=1 | Verilator 5.052 | about 15,300 | both hops ACTIVE after 3,057 cycles, 3,000 flits at each neighbor, none bad |
 
 ### Place and route
 
