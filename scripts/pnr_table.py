@@ -29,7 +29,7 @@ DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs:.*|\s*bbox = .*|\s*congesti
 # mrt_top and mrt_port only connect units, so any cell of their own is laid out
 # in no unit. Yosys names the elaborated ports mrt_port$<instance path>.
 HOLDERS = ("mrt_top", "mrt_port")
-HOLDER_CELLS = "mrt_top/t:$* mrt_port$*/t:$*"
+HOLDER_CELLS = " ".join(f"{holder}/t:$* {holder}$*/t:$*" for holder in HOLDERS)
 
 
 def fail(message):
